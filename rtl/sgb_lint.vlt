@@ -1,0 +1,9 @@
+// =============================================================================
+// sgb_lint.vlt : Verilator lint waivers
+// =============================================================================
+
+`verilator_config
+
+// The assertion macros disable on the synchronized reset, which is also the
+// asynchronous reset of every flop. Only the assertions use it synchronously.
+lint_off -rule SYNCASYNCNET

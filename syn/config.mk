@@ -1,0 +1,35 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration, ASAP7
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= sgb_top
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
+export SGB_ROOT           ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export SGB_LANES          ?= 4
+export SGB_INSTRUMENTS    ?= 256
+
+export VERILOG_FILES       = $(shell sed -e '/^\s*\#/d' -e '/^\s*$$/d' -e 's|^|$(SGB_ROOT)/|' \
+                               $(SGB_ROOT)/rtl/sgb.f)
+export VERILOG_INCLUDE_DIRS = $(SGB_ROOT)/rtl
+export VERILOG_TOP_PARAMS  = LANES $(SGB_LANES) INSTRUMENTS $(SGB_INSTRUMENTS)
+export SDC_FILE            = $(SGB_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      :=
+
+export MACRO_NAMES         = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 \
+                             fakeram_64x22 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS     = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.55
