@@ -1,0 +1,274 @@
+.. =============================================================================
+.. design_review.rst : design review findings and their fixes
+.. =============================================================================
+
+=============================
+Sutherlin-GBDT Design Review
+=============================
+
+1. Scope
+========
+
+The architecture was reviewed before any design work by reviewers who had no part in it and
+saw only the requirements and the plan. They worked concrete cases through the plan step by
+step and recomputed its budgets, and each finding below was shown by a failing case. A second
+review of the revised plan added the cases S1 to S6. The plan was then fixed, and the fixes
+are part of the Sutherlin-GBDT Interface Specification.
+
+Each table gives the failing case, its severity, the fix or the reason for none, and the test
+or run that covers it. Top-level tests are named test_<name>. A test marked "planned" does not
+exist yet.
+
+2. Ordinary operation
+=====================
+
+The findings on ordinary operation are listed in the following table.
+
++----+---------------------------------+------------+----------------------+---------------------------------+
+| ID | Failing case                    | Severity   | Fix                  | Test or run                     |
++====+=================================+============+======================+=================================+
+| O1 | A good packet ends with an      | data       | The token follows    | test_marker_last_beat_tuser     |
+|    | evaluating message whose marker | corruption | the packet's last    | (planned),                      |
+|    | is in the last beat. The        |            | update through the   | test_back_to_back_packets_abort |
+|    | packet-end token reaches the    |            | feature unit, and    | (planned), Murphi pipeline      |
+|    | context manager before that     |            | the context manager  | model with an update in flight  |
+|    | message's update, so the commit |            | commits or aborts    | at commit and at abort (make    |
+|    | misses the update, which then   |            | only when the token  | model)                          |
+|    | becomes part of the next packet |            | leaves the feature   |                                 |
+|    | and is lost when that one       |            | unit.                |                                 |
+|    | aborts.                         |            |                      |                                 |
++----+---------------------------------+------------+----------------------+---------------------------------+
+| O2 | Each of 100 packets signals     | wrong      | The token follows    | test_signal_last_in_packet_x100 |
+|    | once, from its last message.    | record,    | the packet's last    | (planned)                       |
+|    | The token skips the reduction   | then hang  | score through the    |                                 |
+|    | and overtakes the score, so the |            | evaluation queue,    |                                 |
+|    | signal arrives after the        |            | tree array and       |                                 |
+|    | confirm point, opens a          |            | reduction. An        |                                 |
+|    | reservation that is never       |            | assertion checks     |                                 |
+|    | released, and after about 31    |            | that no score        |                                 |
+|    | packets nothing can signal.     |            | arrives for a packet |                                 |
+|    |                                 |            | whose token has      |                                 |
+|    |                                 |            | passed.              |                                 |
++----+---------------------------------+------------+----------------------+---------------------------------+
+| O3 | Messages for A, B, A at minimum | data       | Every lookup is      | test_aba_min_spacing (planned), |
+|    | spacing in one packet. The      | corruption | resolved in message  | test_abca_min_spacing           |
+|    | third lookup finds A in the     |            | order against every  | (planned), Murphi pipeline      |
+|    | active register just as it      |            | context in flight,   | model (make model)              |
+|    | leaves, and its update and      |            | the youngest first.  |                                 |
+|    | features are computed from B's  |            |                      |                                 |
+|    | words.                          |            |                      |                                 |
++----+---------------------------------+------------+----------------------+---------------------------------+
+| O4 | Back-to-back 16-byte messages   | data       | The outgoing context | test_alternating_16b_line_rate  |
+|    | for alternating instruments at  | corruption | retires through a    | (planned)                       |
+|    | line rate. Each context swap    |            | second register that |                                 |
+|    | waits for the FMA pipeline, the |            | collects its update  |                                 |
+|    | state path runs at one message  |            | results in flight,   |                                 |
+|    | per 5 cycles against one        |            | so the state path    |                                 |
+|    | arriving every 4.1, and the     |            | takes one message    |                                 |
+|    | ingress buffer overflows after  |            | every 4 cycles for   |                                 |
+|    | about 10 frames.                |            | any instrument       |                                 |
+|    |                                 |            | sequence.            |                                 |
++----+---------------------------------+------------+----------------------+---------------------------------+
+| O5 | Two evaluating messages whose   | missed     | The budget counts    | test_latency_32b (planned),     |
+|    | markers are one beat apart. The | target     | the 6-cycle wait,    | worst case reported             |
+|    | second waits up to 6 cycles for |            | and the tree array   |                                 |
+|    | the first one's issue slots,    |            | advances one level   |                                 |
+|    | which the 53-cycle budget left  |            | per cycle by reading |                                 |
+|    | out, and reaches 57 to 59       |            | sibling pairs one    |                                 |
+|    | cycles.                         |            | level ahead.         |                                 |
++----+---------------------------------+------------+----------------------+---------------------------------+
+
+3. Limits, errors and mode changes
+==================================
+
+The findings on limits, errors and mode changes are listed in the following table.
+
++----+--------------------------------+------------+------------------------+--------------------------------+
+| ID | Failing case                   | Severity   | Fix                    | Test or run                    |
++====+================================+============+========================+================================+
+| E1 | The marker field arrives in    | data       | As O1.                 | test_marker_last_beat_tuser    |
+|    | the final beat together with a | corruption |                        | (planned), followed by a good  |
+|    | tuser error. The abort runs    |            |                        | packet for the same and for    |
+|    | before the update lands, and   |            |                        | another instrument, committed  |
+|    | the failed frame's update is   |            |                        | state checked                  |
+|    | later committed with the next  |            |                        |                                |
+|    | packet.                        |            |                        |                                |
++----+--------------------------------+------------+------------------------+--------------------------------+
+| E2 | A, B, A where the third lookup | data       | As O3.                 | test_aba_min_spacing           |
+|    | comes while A's write into the | corruption |                        | (planned), Murphi pipeline     |
+|    | speculative context buffer is  |            |                        | model (make model)             |
+|    | not yet visible. The memory    |            |                        |                                |
+|    | returns A without the first    |            |                        |                                |
+|    | update, and at commit this     |            |                        |                                |
+|    | older copy replaces the right  |            |                        |                                |
+|    | one.                           |            |                        |                                |
++----+--------------------------------+------------+------------------------+--------------------------------+
+| E3 | The receiver holds off the     | lost       | A packet's first       | test_sink_stall_failing_packet |
+|    | output with 31 records queued  | record     | signal is queued only  | (planned), random backpressure |
+|    | and nothing reserved. A        |            | with two entries free  | in test_random_<seed>          |
+|    | packet's first signal takes    |            | beyond the             | (planned)                      |
+|    | the last entry, the packet     |            | reservations. An       |                                |
+|    | then fails, and its retract    |            | assertion checks that  |                                |
+|    | finds the FIFO full and is     |            | occupancy plus         |                                |
+|    | lost.                          |            | reservations never     |                                |
+|    |                                |            | exceeds 32.            |                                |
++----+--------------------------------+------------+------------------------+--------------------------------+
+| E4 | After a gap the host clears    | wrong      | Host state operations  | test_gap_host_clear (planned)  |
+|    | instrument A while A has a     | records    | enter the context      |                                |
+|    | committed version still        |            | manager between        |                                |
+|    | draining and a speculative     |            | packets, in order with |                                |
+|    | copy active. The clear is lost |            | the messages, and a    |                                |
+|    | or is overwritten by the older |            | clear acts as a        |                                |
+|    | versions.                      |            | snapshot with no       |                                |
+|    |                                |            | updates.               |                                |
++----+--------------------------------+------------+------------------------+--------------------------------+
+| E5 | A scrub or lookup reads a      | data       | A write-back or        | test_ecc_writeback_cancel      |
+|    | symbol entry with a single-bit | corruption | rewrite is cancelled   | (planned), one case per array  |
+|    | error, the host then remaps    |            | when any other write   |                                |
+|    | the symbol, and the corrected  |            | reached the word in    |                                |
+|    | old entry is written back over |            | between, on every      |                                |
+|    | the new one. Thresholds and    |            | array.                 |                                |
+|    | model words fail in the same   |            |                        |                                |
+|    | way.                           |            |                        |                                |
++----+--------------------------------+------------+------------------------+--------------------------------+
+
+4. Budgets
+==========
+
+The findings on the budgets are listed in the following table.
+
++----+----------------------------------+------------+-------------------------------+-----------------------+
+| ID | Failing case                     | Severity   | Fix                           | Test or run           |
++====+==================================+============+===============================+=======================+
+| B1 | The reduced instance (4 lanes,   | infeasible | make pnr lays out the reduced | make synth (cells per |
+|    | 256 instruments) is still about  | layout     | configuration unit by unit    | unit), make pnr       |
+|    | 250,000 cells, because the node  |            | from one config and SDC, and  |                       |
+|    | levels, the level stages and the |            | a unit still above about      |                       |
+|    | feature unit's arithmetic do not |            | 60,000 cells as its repeated  |                       |
+|    | shrink with lanes or             |            | slice. The feature unit       |                       |
+|    | instruments. That is more than   |            | shares its arithmetic within  |                       |
+|    | these machines can route.        |            | its latency share.            |                       |
++----+----------------------------------+------------+-------------------------------+-----------------------+
+| B2 | Evaluating messages shorter than | missed     | None within the required      | test_latency_32b      |
+|    | 32 bytes at line rate arrive     | target     | structure, which would need   | (planned), which also |
+|    | faster than the 8-cycle issue    |            | 32 lanes or two reads per     | reports the 16- and   |
+|    | interval that 8 trees per lane   |            | bank per cycle. The           | 24-byte streams       |
+|    | impose, so queued messages       |            | specification states the      |                       |
+|    | exceed 56 cycles (about 69       |            | limit and the target is not   |                       |
+|    | cycles by the fifth 16-byte      |            | changed.                      |                       |
+|    | message).                        |            |                               |                       |
++----+----------------------------------+------------+-------------------------------+-----------------------+
+| B3 | At reduced size the level-2 node | wrong      | Every array word carries      | test_scrub_all_arrays |
+|    | bank exceeds 4,096 bits,         | figure     | SECDED and is scrubbed, in    | (planned)             |
+|    | flop-based banks had no check    |            | flops or in a macro. Small    |                       |
+|    | bits, and the evaluation queue   |            | banks may use macros. The     |                       |
+|    | and the feature vectors in       |            | storage table lists the queue |                       |
+|    | flight were missing from the     |            | and the vectors in flight.    |                       |
+|    | storage table.                   |            |                               |                       |
++----+----------------------------------+------------+-------------------------------+-----------------------+
+| B4 | A 2-byte symbol field lets one   | wrong      | Every field, the symbol       | extractor unit test   |
+|    | beat complete fields of two      | figure     | included, is 4 or 8 bytes     | (dv/unit/extractor),  |
+|    | messages, which an extractor     |            | long and starts at message    | messages starting at  |
+|    | that handles one completion per  |            | offset 4 or later.            | every byte lane       |
+|    | beat gets wrong.                 |            |                               |                       |
++----+----------------------------------+------------+-------------------------------+-----------------------+
+
+The budget review found no fault in the 32-byte throughput figure (45 messages per full frame,
+8.19 cycles apart, against an issue interval of 8 cycles), in the scrub time or in the size of
+the speculative context buffer.
+
+5. Second review
+================
+
+The second review of the revised plan found the cases in the following table.
+
++----+------------------+------------+--------------------------------+--------------------------------------+
+| ID | Failing case     | Severity   | Fix                            | Test or run                          |
++====+==================+============+================================+======================================+
+| S1 | A valid          | hang       | The parser drops a frame whose | test_long_frame_drop (planned)       |
+|    | 2,300-byte frame |            | IPv4 total length is above     |                                      |
+|    | carries 140      |            | 1,500 (DROP_LENGTH), so a      |                                      |
+|    | messages for 140 |            | packet carries at most 91      |                                      |
+|    | instruments,     |            | messages.                      |                                      |
+|    | fills the        |            |                                |                                      |
+|    | speculative      |            |                                |                                      |
+|    | context buffer   |            |                                |                                      |
+|    | and hangs the    |            |                                |                                      |
+|    | engine.          |            |                                |                                      |
++----+------------------+------------+--------------------------------+--------------------------------------+
+| S2 | After a backlog, | data       | A packet's first lookup waits  | Murphi pipeline model (make model),  |
+|    | the first lookup | corruption | until the previous packet's    | test_back_to_back_packets_abort      |
+|    | of packet P2     |            | commit or abort is complete.   | (planned)                            |
+|    | reads P1's       |            |                                |                                      |
+|    | speculative      |            |                                |                                      |
+|    | state before     |            |                                |                                      |
+|    | P1's abort has   |            |                                |                                      |
+|    | been applied.    |            |                                |                                      |
++----+------------------+------------+--------------------------------+--------------------------------------+
+| S3 | Back-to-back     | data       | The EWMA is computed as        | test_single_instrument_16b_line_rate |
+|    | short messages   | corruption | fma(BETA, s, ALPHA times x),   | (planned)                            |
+|    | for one          |            | with ALPHA times x formed      |                                      |
+|    | instrument at    |            | beside the load and a 3-cycle  |                                      |
+|    | line rate        |            | FMA, so the state path takes   |                                      |
+|    | overrun the      |            | one message every four cycles  |                                      |
+|    | ingress buffer   |            | for any instrument sequence.   |                                      |
+|    | while the EWMA   |            |                                |                                      |
+|    | loop takes six   |            |                                |                                      |
+|    | cycles.          |            |                                |                                      |
++----+------------------+------------+--------------------------------+--------------------------------------+
+| S4 | The host         | data       | Table writes are accepted only | test_table_write_while_running       |
+|    | rewrites a       | corruption | while STATUS.IDLE is 1 (ENABLE | (planned)                            |
+|    | program table    |            | clear, no frame in progress,   |                                      |
+|    | while an         |            | pipeline empty) and get SLVERR |                                      |
+|    | accepted packet  |            | otherwise.                     |                                      |
+|    | is still using   |            |                                |                                      |
+|    | it.              |            |                                |                                      |
++----+------------------+------------+--------------------------------+--------------------------------------+
+| S5 | A slot is        | data       | Any write or uncorrectable     | test_model_write_during_verify       |
+|    | verified or      | corruption | error in a slot cancels its    | (planned)                            |
+|    | activated after  |            | running verify and its pending |                                      |
+|    | its contents     |            | activation, and VERIFIED is    |                                      |
+|    | changed.         |            | checked again at the swap.     |                                      |
++----+------------------+------------+--------------------------------+--------------------------------------+
+| S6 | A double-bit     | data       | A corrupt program table aborts | test_program_table_double_error      |
+|    | error in a       | corruption | every packet and suppresses    | (planned)                            |
+|    | program table,   |            | every evaluation until the     |                                      |
+|    | the ingress      |            | host rewrites the word, a      |                                      |
+|    | buffer or the    |            | corrupt filter entry misses,   |                                      |
+|    | evaluation queue |            | an ingress buffer error aborts |                                      |
+|    | has no defined   |            | its packet, and an evaluation  |                                      |
+|    | action.          |            | queue error suppresses that    |                                      |
+|    |                  |            | evaluation.                    |                                      |
++----+------------------+------------+--------------------------------+--------------------------------------+
+
+6. Changes to the plan
+======================
+
+The design departs from the plan in the ways listed in the following table.
+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
+| ID | Case in the plan      | Severity | Change and reason           | Test or run                          |
++====+=======================+==========+=============================+======================================+
+| D1 | The imbalance feature | missed   | The difference is scaled by | feature cases in test_random_<seed>  |
+|    | (A - B) / (A + B)     | target   | the power of two 2^(127-e), | (planned)                            |
+|    | needs a divider,      |          | where e is the biased       |                                      |
+|    | which does not fit    |          | exponent of the sum, and    |                                      |
+|    | the feature unit's    |          | the feature is missing when |                                      |
+|    | 7-cycle latency       |          | the sum is zero, subnormal, |                                      |
+|    | share.                |          | infinite or NaN.            |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D2 | The suggested EWMA    | missed   | The EWMA is fma(BETA, s,    | test_single_instrument_16b_line_rate |
+|    | form fma(ALPHA, x,    | target   | ALPHA times x), so the      | (planned), FP32 unit test            |
+|    | BETA times s) puts a  |          | loop-carried path is one    | (dv/unit/fp)                         |
+|    | multiply and an FMA   |          | FMA and ALPHA times x is    |                                      |
+|    | in the loop-carried   |          | formed before it. The       |                                      |
+|    | path of one           |          | formula is fixed in the     |                                      |
+|    | instrument's state.   |          | specification.              |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D3 | Frames up to the      | hang     | Frames with an IPv4 total   | test_long_frame_drop (planned),      |
+|    | Ethernet maximum      |          | length above 1,500 bytes    | test_drop_reasons (planned)          |
+|    | could carry more      |          | are dropped as DROP_LENGTH. |                                      |
+|    | messages than the     |          |                             |                                      |
+|    | speculative context   |          |                             |                                      |
+|    | buffer holds (S1).    |          |                             |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+
