@@ -1,0 +1,94 @@
+// =============================================================================
+// sgb_ram_1rw.sv : single-port RAM wrapper
+// =============================================================================
+
+module sgb_ram_1rw #(
+  parameter  int unsigned WIDTH  = 32,
+  parameter  int unsigned DEPTH  = 64,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk_i,
+  input  logic              req_i,
+  input  logic              we_i,
+  input  logic [ADDR_W-1:0] addr_i,
+  input  logic [ WIDTH-1:0] wdata_i,
+  output logic [ WIDTH-1:0] rdata_o
+);
+
+  `include "sgb_assert.svh"
+
+  // Arrays above this size map to macros in the synthesis view
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+
+`ifdef SYNTHESIS
+  localparam bit MACRO_VIEW = 1'b1;
+`elsif SGB_MACRO_VIEW
+  localparam bit MACRO_VIEW = 1'b1;
+`else
+  localparam bit MACRO_VIEW = 1'b0;
+`endif
+
+  // Arrays shallower than the smallest macro stay as flops too, because most of
+  // every macro would go unused.
+  localparam int unsigned MACRO_MIN_DEPTH = 32;
+
+  localparam bit USE_MACRO = MACRO_VIEW && (WIDTH * DEPTH > FLOP_LIMIT_BITS)
+                             && (DEPTH >= MACRO_MIN_DEPTH);
+
+  if (USE_MACRO) begin : g_macro
+
+    sgb_ram_1rw_macro #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+    ) u_macro (
+      .clk_i  (clk_i),
+      .req_i  (req_i),
+      .we_i   (we_i),
+      .addr_i (addr_i),
+      .wdata_i(wdata_i),
+      .rdata_o(rdata_o)
+    );
+
+  end else begin : g_flops
+
+    logic [WIDTH-1:0] mem_q   [DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+`ifndef SYNTHESIS
+    // Random start content, because the design must never rely on it
+    initial begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        for (int unsigned b = 0; b < WIDTH; b++) begin
+          mem_q[i][b] = 1'($urandom);
+        end
+      end
+    end
+`endif
+
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  address_in_range :
+  assert property (@(posedge clk_i) (req_i === 1'b1) |-> (32'(addr_i) < DEPTH))
+  else $error("%m: address out of range");
+`endif
+
+endmodule
