@@ -1,0 +1,4 @@
+rtl/sgb_pkg.sv
+rtl/ingress/sgb_msg_sequence.sv
+rtl/ingress/sgb_msg_framer.sv
+dv/unit/framer/tb_framer.sv

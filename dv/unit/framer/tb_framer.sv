@@ -1,0 +1,386 @@
+// =============================================================================
+// tb_framer.sv : message framer against the packet-level model
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_framer;
+  import sgb_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 5000;
+  localparam int unsigned SEED            = 7;
+
+  logic           clk;
+  logic           rst_n;
+  pay_beat_t      beat;
+  logic           beat_valid;
+  logic           beat_ready;
+  host_state_op_t host_op;
+  logic           host_op_valid;
+  logic           host_op_ready;
+  frm_item_t      item;
+  logic           item_valid;
+  logic           item_ready;
+  logic           gap_event;
+  logic           busy;
+  reg_req_t       reg_req;
+  reg_rsp_t       reg_rsp;
+  count_inc_t     count_inc;
+  fault_t         fault;
+
+  sgb_msg_framer dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .beat_i          (beat),
+    .beat_valid_i    (beat_valid),
+    .beat_ready_o    (beat_ready),
+    .host_op_i       (host_op),
+    .host_op_valid_i (host_op_valid),
+    .host_op_ready_o (host_op_ready),
+    .item_o          (item),
+    .item_valid_o    (item_valid),
+    .item_ready_i    (item_ready),
+    .gap_event_o     (gap_event),
+    .busy_o          (busy),
+    .reg_req_i       (reg_req),
+    .reg_rsp_o       (reg_rsp),
+    .count_inc_o     (count_inc),
+    .fault_o         (fault)
+  );
+
+  initial clk = 1'b0;
+  always #1.5625 clk = !clk;
+
+  // ===========================================================================
+  // Watchdog and bookkeeping
+  // ===========================================================================
+
+  int unsigned cycle;
+  int unsigned idle_cycles;
+  int unsigned counters [COUNTERS];
+  int unsigned gap_events;
+  int unsigned format_faults;
+  int unsigned gap_faults;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    idle_cycles <= (beat_valid && beat_ready) || (item_valid && item_ready) ? 0 : idle_cycles + 1;
+    if (idle_cycles > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress for %0d cycles at cycle %0d, %0d items checked",
+             idle_cycles, cycle, items_checked);
+    end
+    if (rst_n) begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        if (count_inc[i]) begin
+          counters[i]++;
+        end
+      end
+      if (gap_event) begin
+        gap_events++;
+      end
+      if (fault.valid && fault.code == FAULT_FORMAT) begin
+        format_faults++;
+      end
+      if (fault.valid && fault.code == FAULT_GAP) begin
+        gap_faults++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Source
+  // ===========================================================================
+
+  bit          driver_done;
+  bit          latency_mode;
+  logic        beat_taken;
+  logic        host_taken;
+  int unsigned beats_taken;
+  int unsigned taken_cycle [int unsigned];
+  int unsigned latency_items;
+  int unsigned latency_beats;
+  int unsigned latency_first;
+  int unsigned latency_last;
+
+  // Handshakes are sampled here and the source drives on the falling edge
+  always @(posedge clk) begin
+    beat_taken <= beat_valid && beat_ready;
+    host_taken <= host_op_valid && host_op_ready;
+    if (beat_valid && beat_ready) begin
+      beats_taken++;
+      taken_cycle[beats_taken] = cycle;
+      if (latency_mode) begin
+        latency_beats++;
+        latency_first = (latency_first == 0) ? cycle : latency_first;
+        latency_last  = cycle;
+      end
+    end
+  end
+
+  task automatic drive();
+    int    fd;
+    int    gap;
+    string kind;
+    int    code;
+    logic [63:0] data;
+    int    keep, sop, eop, slot, length, tuser, lenerr, overrun, ecc, op;
+    logic [31:0] pkt_id;
+    logic [31:0] symbol;
+
+    fd = $fopen("stim.txt", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open stim.txt");
+    end
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%s", kind);
+      if (code != 1) begin
+        break;
+      end
+      if (kind == "B") begin
+        code = $fscanf(fd, "%d %h %h %d %d %h %d %d %d %d %d %d", gap, data, keep, sop, eop,
+                       pkt_id, slot, length, tuser, lenerr, overrun, ecc);
+        repeat (gap) @(negedge clk);
+        beat                     = '0;
+        beat.data                = data;
+        beat.keep                = 8'(keep);
+        beat.sop                 = 1'(sop);
+        beat.eop                 = 1'(eop);
+        beat.pkt_id              = pkt_id;
+        beat.model_slot          = 1'(slot);
+        beat.length              = PAY_LEN_W'(length);
+        beat.status.tuser_error  = 1'(tuser);
+        beat.status.length_error = 1'(lenerr);
+        beat.status.overrun      = 1'(overrun);
+        beat.status.ecc_error    = 1'(ecc);
+        beat_valid               = 1'b1;
+        do @(negedge clk); while (!beat_taken);
+        beat_valid = 1'b0;
+        beat       = 'x;
+      end else if (kind == "L") begin
+        latency_mode = 1'b1;
+      end else begin
+        code = $fscanf(fd, "%d %d %h", gap, op, symbol);
+        repeat (gap) @(negedge clk);
+        host_op.op     = host_op_e'(op);
+        host_op.symbol = symbol;
+        host_op_valid  = 1'b1;
+        do @(negedge clk); while (!host_taken);
+        host_op_valid = 1'b0;
+      end
+    end
+    $fclose(fd);
+    driver_done = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Sink with backpressure
+  // ===========================================================================
+
+  int unsigned items_checked;
+  int unsigned items_expected;
+  int          expect_fd;
+  int unsigned stall_phase;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      item_ready  <= 1'b0;
+      stall_phase <= 0;
+    end else begin
+      // Long stalls now and then, otherwise random ready
+      if (latency_mode) begin
+        item_ready <= 1'b1;
+      end else if (stall_phase != 0) begin
+        stall_phase <= stall_phase - 1;
+        item_ready  <= 1'b0;
+      end else if ($urandom_range(0, 999) < 3) begin
+        stall_phase <= $urandom_range(20, 300);
+        item_ready  <= 1'b0;
+      end else begin
+        item_ready <= $urandom_range(0, 99) < 70;
+      end
+    end
+  end
+
+  function automatic logic [63:0] keep_mask(logic [7:0] keep);
+    logic [63:0] mask;
+    for (int i = 0; i < 8; i++) begin
+      mask[8*i +: 8] = {8{keep[i]}};
+    end
+    return mask;
+  endfunction
+
+  always @(posedge clk) begin
+    string       tag;
+    int          code;
+    int          kind, msg_idx, partition, gapped, slot, keep, beat_idx, first, last;
+    int          commit, op, lat, order;
+    logic [31:0] pkt_id;
+    logic [63:0] data;
+    logic [63:0] mask;
+    bit          ok;
+
+    if (rst_n && item_valid && item_ready) begin
+      code = $fscanf(expect_fd, "%s %d %h %d %d %d %d %h %h %d %d %d %d %d %d %d", tag, kind,
+                     pkt_id, msg_idx, partition, gapped, slot, data, keep, beat_idx, first, last,
+                     commit, op, lat, order);
+      if (code != 16) begin
+        $fatal(1, "item %0d: more items than expected (%p)", items_checked, item);
+      end
+      ok = int'(item.kind) == kind;
+      if (kind != int'(ITEM_HOST)) begin
+        ok &= item.tag.pkt_id == pkt_id && int'(item.tag.partition) == partition
+           && int'(item.tag.gapped) == gapped && int'(item.tag.model_slot) == slot;
+      end
+      if (kind == int'(ITEM_MSG)) begin
+        mask = keep_mask(8'(keep));
+        ok &= int'(item.tag.msg_idx) == msg_idx && int'(item.keep) == keep
+           && ((item.data & mask) == (data & mask)) && int'(item.beat) == beat_idx
+           && int'(item.first) == first && int'(item.last) == last;
+      end else if (kind == int'(ITEM_TOKEN)) begin
+        ok &= int'(item.commit) == commit;
+      end else begin
+        ok &= int'(item.host_op) == op && item.data[31:0] == data[31:0];
+      end
+      if (!ok) begin
+        $write("expected kind %0d pkt %h idx %0d part %0d gapped %0d slot %0d", kind, pkt_id,
+               msg_idx, partition, gapped, slot);
+        $display(" data %h keep %h beat %0d first %0d last %0d commit %0d op %0d", data, keep,
+                 beat_idx, first, last, commit, op);
+        $write("got      kind %0d pkt %h idx %0d part %0d gapped %0d slot %0d", item.kind,
+               item.tag.pkt_id, item.tag.msg_idx, item.tag.partition, item.tag.gapped,
+               item.tag.model_slot);
+        $display(" data %h keep %h beat %0d first %0d last %0d commit %0d op %0d", item.data,
+                 item.keep, item.beat, item.first, item.last, item.commit, item.host_op);
+        $fatal(1, "item %0d mismatch at cycle %0d", items_checked, cycle);
+      end
+      if (lat != 0) begin
+        latency_items++;
+        if (cycle != taken_cycle[lat] + 2 + order) begin
+          $fatal(1, "item %0d left %0d cycles after its beat, expected %0d", items_checked,
+                 cycle - taken_cycle[lat], 2 + order);
+        end
+      end
+      items_checked++;
+    end
+  end
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  task automatic reg_access(input logic write, input logic [15:0] addr,
+                            output logic [31:0] rdata, output logic error);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = addr;
+    reg_req.wdata = 32'h5A5A_A5A5;
+    do @(negedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    reg_req = '0;
+    @(negedge clk);
+  endtask
+
+  task automatic check_final();
+    int          fd;
+    string       tag;
+    int          code;
+    int          index;
+    int unsigned value;
+    int          part, synced;
+    logic [63:0] expected;
+    logic [31:0] epoch;
+    logic [31:0] rdata;
+    logic        error;
+
+    fd = $fopen("final.txt", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open final.txt");
+    end
+    while (!$feof(fd)) begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1) begin
+        break;
+      end
+      if (tag == "C") begin
+        code = $fscanf(fd, "%d %d", index, value);
+        if (counters[index] != value) begin
+          $fatal(1, "counter %0d: got %0d, expected %0d", index, counters[index], value);
+        end
+        if (index == int'(CNT_GAPS) && (gap_events != value || gap_faults != value)) begin
+          $fatal(1, "gap events %0d and faults %0d, expected %0d", gap_events, gap_faults,
+                 value);
+        end
+        if (index == int'(CNT_PKT_FORMAT_ERROR) && format_faults != value) begin
+          $fatal(1, "format faults %0d, expected %0d", format_faults, value);
+        end
+      end else begin
+        code = $fscanf(fd, "%d %h %d %h", part, expected, synced, epoch);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part), rdata, error);
+        if (error || rdata != expected[31:0]) $fatal(1, "EXPECTED_LO[%0d] %h", part, rdata);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 4), rdata, error);
+        if (error || rdata != expected[63:32]) $fatal(1, "EXPECTED_HI[%0d] %h", part, rdata);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 8), rdata, error);
+        if (error || rdata != epoch) $fatal(1, "EPOCH[%0d] %h", part, rdata);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 12), rdata, error);
+        if (error || rdata != 32'(synced)) $fatal(1, "SYNCED[%0d] %h", part, rdata);
+      end
+    end
+    $fclose(fd);
+
+    reg_access(1'b1, REG_BASE_SEQUENCE, rdata, error);
+    if (!error) $fatal(1, "write to the sequence window was not refused");
+    reg_access(1'b0, REG_BASE_SEQUENCE + 16'h2, rdata, error);
+    if (!error) $fatal(1, "unaligned read was not refused");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    void'($urandom(SEED));
+    rst_n         = 1'b0;
+    beat          = '0;
+    beat_valid    = 1'b0;
+    host_op       = '0;
+    host_op_valid = 1'b0;
+    reg_req       = '0;
+    cycle         = 0;
+    idle_cycles   = 0;
+    driver_done   = 1'b0;
+    latency_mode  = 1'b0;
+    beats_taken   = 0;
+    latency_items = 0;
+    latency_beats = 0;
+    latency_first = 0;
+    latency_last  = 0;
+    expect_fd     = $fopen("expect.txt", "r");
+    if (expect_fd == 0) begin
+      $fatal(1, "cannot open expect.txt");
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(negedge clk);
+
+    drive();
+    while (busy || item_valid) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (!$feof(expect_fd)) begin
+      string rest;
+      if ($fscanf(expect_fd, "%s", rest) == 1) begin
+        $fatal(1, "items missing after %0d checked", items_checked);
+      end
+    end
+    check_final();
+    if (latency_items == 0) begin
+      $fatal(1, "no latency item was checked");
+    end
+    $display("latency checked on %0d items, %0d beats in %0d cycles without gaps",
+             latency_items, latency_beats, latency_last - latency_first + 1);
+    $display("items checked %0d, cycles %0d", items_checked, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

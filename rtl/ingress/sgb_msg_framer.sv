@@ -1,0 +1,740 @@
+// =============================================================================
+// sgb_msg_framer.sv : message boundaries, format checks, sequence tracking
+// =============================================================================
+
+module sgb_msg_framer
+  import sgb_pkg::*;
+(
+  input  logic           clk_i,
+  // The assertion disable counts as a synchronous reset use in lint
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic           rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  input  pay_beat_t      beat_i,
+  input  logic           beat_valid_i,
+  output logic           beat_ready_o,
+
+  input  host_state_op_t host_op_i,
+  input  logic           host_op_valid_i,
+  output logic           host_op_ready_o,
+
+  output frm_item_t      item_o,
+  output logic           item_valid_o,
+  input  logic           item_ready_i,
+
+  output logic           gap_event_o,
+  output logic           busy_o,
+
+  input  reg_req_t       reg_req_i,
+  output reg_rsp_t       reg_rsp_o,
+  output count_inc_t     count_inc_o,
+  output fault_t         fault_o
+);
+
+  `include "sgb_assert.svh"
+
+  // ===========================================================================
+  // Positions
+  // ===========================================================================
+
+  // A position counts bytes from lane 0 of the packet's first beat, so the
+  // byte at position f always sits in lane f mod 8 of beat f div 8.
+  localparam int unsigned POS_W          = 12;
+  localparam int unsigned BEAT_W         = POS_W - 3;
+  localparam int unsigned COUNT_W        = 16;
+  localparam int unsigned LEN_W          = 7;
+  localparam int unsigned WINDOW         = 2 * KEEP_W;
+  localparam int unsigned PARTITION_BYTE = 0;
+  localparam int unsigned FLAG_BYTE      = 1;
+  localparam int unsigned COUNT_LO       = 2;
+  localparam int unsigned SEQ_LO         = 8;
+
+  typedef logic [POS_W-1:0]   pos_t;
+  typedef logic [BEAT_W-1:0]  beat_idx_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic pos_t beat_base(input beat_idx_t j);
+    return {j, 3'b000};
+  endfunction
+
+  function automatic beat_idx_t beat_of(input pos_t pos);
+    return beat_idx_t'(pos >> 3);
+  endfunction
+
+  // ===========================================================================
+  // Processing stage registers
+  // ===========================================================================
+
+  logic              stage_valid_q;
+  logic              stage_host_q;
+  logic [DATA_W-1:0] stage_data_q;
+  logic              stage_eop_q;
+  pkt_status_t       stage_status_q;
+  host_state_op_t    stage_host_op_q;
+  beat_idx_t         stage_beat_q;
+  logic [1:0]        step_q;
+  logic [DATA_W-1:0] prev_data_q;
+  logic              in_pkt_q;
+
+  // Packet
+  logic [2:0]                    sop_lane_q;
+  pos_t                          payload_end_q;
+  logic [PAY_LEN_W-1:0]          payload_len_q;
+  pkt_id_t                       pkt_id_q;
+  logic                          slot_q;
+  logic [7:0]                    partition_q;
+  logic [SEQ_W-1:0]              expected_sel_q;
+  logic                          synced_sel_q;
+  logic [PKT_HDR_BYTES-1:0][7:0] hdr_q;
+
+  // Classification
+  logic             classified_q;
+  logic             dup_q;
+  logic             gapped_q;
+  count_t           skip_q;
+  count_t           hdr_count_q;
+  logic [SEQ_W-1:0] next_expected_q;
+
+  // Current message
+  pos_t             msg_start_q;
+  logic             msg_len_valid_q;
+  logic [LEN_W-1:0] msg_len_q;
+  logic [2:0]       msg_beat_q;
+  count_t           msg_count_q;
+  pos_t             next_start_q;
+  logic             next_done_q;
+  logic             next_bad_q;
+
+  // Outcome
+  logic format_q;
+  logic failed_q;
+  logic done_q;
+
+  // ===========================================================================
+  // Window over the previous and the current beat
+  // ===========================================================================
+
+  logic [WINDOW-1:0][7:0] window;
+  logic [KEEP_W-1:0][7:0] cur_lane;
+  pos_t                   cur_base;
+
+  assign window   = {stage_data_q, prev_data_q};
+  assign cur_lane = stage_data_q;
+  assign cur_base = beat_base(stage_beat_q);
+
+  function automatic logic [7:0] window_byte(input pos_t pos,
+                                             input pos_t base,
+                                             input logic [WINDOW-1:0][7:0] win);
+    logic [3:0] offset;
+    offset = 4'(pos + pos_t'(KEEP_W) - base);
+    return win[offset];
+  endfunction
+
+  // ===========================================================================
+  // Packet header
+  // ===========================================================================
+
+  logic [PKT_HDR_BYTES-1:0][7:0] hdr_now;
+  beat_idx_t                     hdr_beat;
+
+  always_comb begin
+    pos_t pos;
+    for (int unsigned k = 0; k < PKT_HDR_BYTES; k++) begin
+      pos        = pos_t'(sop_lane_q) + pos_t'(k);
+      hdr_now[k] = (beat_of(pos) == stage_beat_q) ? cur_lane[pos[2:0]] : hdr_q[k];
+    end
+  end
+
+  assign hdr_beat = beat_of(pos_t'(sop_lane_q) + pos_t'(PKT_HDR_BYTES - 1));
+
+  // ===========================================================================
+  // Beat status
+  // ===========================================================================
+
+  logic is_beat;
+  logic is_eop;
+  logic fail_now;
+  logic beat_ok;
+
+  assign is_beat  = stage_valid_q && !stage_host_q;
+  assign is_eop   = is_beat && stage_eop_q;
+  assign fail_now = is_beat && (stage_status_q.ecc_error
+                 || (stage_eop_q && (stage_status_q.overrun || stage_status_q.length_error)));
+  assign beat_ok  = is_beat && !fail_now && !failed_q;
+
+  // ===========================================================================
+  // Sequence classification
+  // ===========================================================================
+
+  logic [SEQ_W-1:0] sel_expected;
+  logic             sel_synced;
+  logic             partition_bad;
+  logic             classify_now;
+  logic [SEQ_W-1:0] hdr_seq;
+  count_t           hdr_count;
+  logic             hdr_restart;
+  logic [SEQ_W-1:0] seq_delta;
+  logic [SEQ_W-1:0] seq_delta_end;
+  logic             class_dup;
+  logic             class_partial;
+  logic             class_gapped;
+  logic             class_format;
+  logic             class_done;
+
+  assign partition_bad = beat_ok && (stage_beat_q == '0)
+                      && (hdr_now[PARTITION_BYTE] >= 8'(PARTITIONS));
+  assign classify_now  = beat_ok && !classified_q && !format_q && (stage_beat_q == hdr_beat);
+
+  assign hdr_seq     = hdr_now[SEQ_LO +: 8];
+  assign hdr_count   = hdr_now[COUNT_LO +: 2];
+  assign hdr_restart = hdr_now[FLAG_BYTE][0];
+
+  assign seq_delta     = hdr_seq - expected_sel_q;
+  assign seq_delta_end = seq_delta + SEQ_W'(hdr_count);
+
+  always_comb begin
+    logic ordinary;
+    ordinary      = synced_sel_q && !hdr_restart;
+    class_gapped  = hdr_restart || (ordinary && !seq_delta[SEQ_W-1] && (seq_delta != '0));
+    class_dup     = ordinary && seq_delta[SEQ_W-1]
+                 && (seq_delta_end[SEQ_W-1] || (seq_delta_end == '0));
+    class_partial = ordinary && seq_delta[SEQ_W-1] && !class_dup;
+  end
+
+  // First message start, from the payload length
+  always_comb begin
+    class_format = 1'b0;
+    class_done   = 1'b0;
+    if (!class_dup) begin
+      if (hdr_count == '0) begin
+        class_done   = payload_len_q == PAY_LEN_W'(PKT_HDR_BYTES);
+        class_format = !class_done;
+      end else begin
+        class_format = payload_len_q < PAY_LEN_W'(PKT_HDR_BYTES + MSG_MIN_BYTES);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Current message
+  // ===========================================================================
+
+  logic             msg_open;
+  logic             msg_en;
+  logic             skipped;
+  logic             len_ready;
+  logic [15:0]      len_field;
+  logic             len_new;
+  logic             len_bad;
+  logic             msg_ok;
+  logic [LEN_W-1:0] msg_len;
+  logic [2:0]       last_beat;
+  pos_t             msg_last;
+  pos_t             beat_start;
+  pos_t             beat_end;
+  logic             beat_last;
+  logic             beat_due;
+  logic             tail_due;
+  logic             msg_end;
+  logic             started;
+  pos_t             next_start;
+  logic             last_of_count;
+
+  // A length that arrived in the good beat before a failing one is still
+  // checked and counted, though no beat of its message leaves
+  assign msg_open   = is_beat && !failed_q && classified_q && !dup_q && !format_q && !done_q;
+  assign msg_en     = msg_open && !fail_now;
+  assign skipped    = msg_count_q < skip_q;
+  assign len_ready  = beat_of(msg_start_q + 1'b1) <= stage_beat_q;
+  assign len_field  = {window_byte(msg_start_q + 1'b1, cur_base, window),
+                       window_byte(msg_start_q, cur_base, window)};
+  assign len_new    = msg_open && !msg_len_valid_q
+                   && (fail_now ? (beat_of(msg_start_q + 1'b1) < stage_beat_q) : len_ready);
+  assign len_bad    = len_new && (len_field < 16'(MSG_MIN_BYTES) || len_field > 16'(MSG_MAX_BYTES)
+                   || (msg_start_q + pos_t'(len_field) > payload_end_q));
+  assign msg_ok     = msg_en && (msg_len_valid_q || (len_new && !len_bad));
+  assign msg_len    = msg_len_valid_q ? msg_len_q : len_field[LEN_W-1:0];
+  assign last_beat  = 3'((msg_len - 1'b1) >> 3);
+  assign msg_last   = msg_start_q + pos_t'(msg_len) - 1'b1;
+  assign beat_start = msg_start_q + pos_t'({msg_beat_q, 3'b000});
+  assign beat_last  = msg_beat_q == last_beat;
+  assign beat_end   = beat_last ? msg_last : beat_start + pos_t'(KEEP_W - 1);
+  assign beat_due   = msg_ok && (beat_of(beat_end) <= stage_beat_q);
+  assign tail_due   = beat_due && !beat_last && (msg_beat_q + 1'b1 == last_beat)
+                   && (beat_of(msg_last) <= stage_beat_q);
+  assign msg_end    = beat_due && (beat_last || tail_due);
+  assign started    = !skipped && (msg_beat_q != '0);
+
+  assign next_start    = msg_start_q + pos_t'(len_field);
+  assign last_of_count = msg_count_q + 1'b1 == hdr_count_q;
+
+  // ===========================================================================
+  // Items of the beat
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    SEL_NONE,
+    SEL_BEAT,
+    SEL_TAIL,
+    SEL_CLOSE,
+    SEL_TOKEN,
+    SEL_HOST
+  } item_sel_e;
+
+  logic       emit_beat;
+  logic       emit_tail;
+  logic       emit_close;
+  logic       emit_token;
+  logic       token_wait;
+  logic       done_after;
+  logic       incomplete;
+  logic       header_open;
+  logic       format_new;
+  logic       format_any;
+  logic [1:0] item_total;
+  item_sel_e  item_sel;
+  logic       out_can_load;
+  logic       item_load;
+  logic       beat_done;
+
+  assign emit_beat  = beat_due && !skipped;
+  assign emit_tail  = tail_due && !skipped;
+  assign done_after = done_q || (msg_end && next_done_q);
+
+  // A good last beat must close the structure. Anything still open is a
+  // format error, and a message already begun gets a closing beat
+  assign incomplete  = is_eop && !fail_now && !failed_q && classified_q && !dup_q && !format_q
+                    && !done_after && !(msg_end && next_bad_q);
+  assign header_open = is_eop && !classified_q && !format_q && !fail_now && !failed_q
+                    && !classify_now;
+  assign format_new  = partition_bad || len_bad || (msg_end && next_bad_q) || incomplete
+                    || header_open || (classify_now && class_format && !class_dup);
+  assign format_any  = format_q || format_new;
+
+  assign emit_close = is_beat && !failed_q && !skipped && !msg_end
+                   && ((fail_now && started) || (is_eop && !fail_now && (started || beat_due)));
+  assign token_wait = classify_now && is_eop;
+  assign emit_token = is_eop && !(classified_q && dup_q);
+
+  assign item_total = stage_host_q ? 2'd1
+                    : 2'(emit_beat) + 2'(emit_tail) + 2'(emit_close) + 2'(emit_token);
+
+  // Beat, then tail or closing beat, then token
+  always_comb begin
+    item_sel = SEL_NONE;
+    if (stage_valid_q) begin
+      if (stage_host_q) begin
+        item_sel = SEL_HOST;
+      end else begin
+        unique case (step_q)
+          2'd0: begin
+            if (emit_beat) begin
+              item_sel = SEL_BEAT;
+            end else if (emit_close) begin
+              item_sel = SEL_CLOSE;
+            end else if (emit_token) begin
+              item_sel = SEL_TOKEN;
+            end
+          end
+          2'd1: begin
+            if (emit_tail) begin
+              item_sel = SEL_TAIL;
+            end else if (emit_beat && emit_close) begin
+              item_sel = SEL_CLOSE;
+            end else if (emit_token) begin
+              item_sel = SEL_TOKEN;
+            end
+          end
+          default: begin
+            if (emit_token) begin
+              item_sel = SEL_TOKEN;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign out_can_load = !item_valid_o || item_ready_i;
+  assign item_load    = (item_sel != SEL_NONE) && out_can_load
+                     && !(item_sel == SEL_TOKEN && token_wait);
+  assign beat_done    = stage_valid_q && ((item_total == '0)
+                     || (item_load && (step_q == item_total - 1'b1)));
+
+  // ===========================================================================
+  // Item contents
+  // ===========================================================================
+
+  logic      commit;
+  frm_item_t item_d;
+  msg_tag_t  tag;
+
+  assign commit = classified_q && !dup_q && !format_any && !failed_q && !fail_now
+               && !stage_status_q.tuser_error;
+
+  always_comb begin
+    tag            = '0;
+    tag.pkt_id     = pkt_id_q;
+    tag.msg_idx    = msg_count_q[MSG_IDX_W-1:0];
+    tag.partition  = partition_q[PART_W-1:0];
+    tag.gapped     = classified_q && gapped_q;
+    tag.model_slot = slot_q;
+  end
+
+  always_comb begin
+    pos_t       start;
+    logic [2:0] index;
+    logic [3:0] offset;
+    pos_t       remain;
+
+    item_d     = '0;
+    item_d.tag = tag;
+    start      = beat_start;
+    index      = msg_beat_q;
+    if (item_sel == SEL_TAIL) begin
+      start = beat_start + pos_t'(KEEP_W);
+      index = msg_beat_q + 1'b1;
+    end
+    offset = 4'(start + pos_t'(KEEP_W) - cur_base);
+    remain = pos_t'(msg_len) - pos_t'({index, 3'b000});
+
+    unique case (item_sel)
+      SEL_BEAT, SEL_TAIL: begin
+        item_d.kind  = ITEM_MSG;
+        item_d.beat  = index;
+        item_d.first = index == '0;
+        item_d.last  = index == last_beat;
+        for (int unsigned i = 0; i < KEEP_W; i++) begin
+          item_d.data[8*i +: 8] = (32'(offset) + i < WINDOW) ? window[offset + 4'(i)] : 8'h00;
+          item_d.keep[i]        = pos_t'(i) < remain;
+        end
+      end
+      SEL_CLOSE: begin
+        item_d.kind = ITEM_MSG;
+        item_d.beat = msg_beat_q;
+        item_d.last = 1'b1;
+      end
+      SEL_TOKEN: begin
+        item_d.kind        = ITEM_TOKEN;
+        item_d.tag.msg_idx = '0;
+        item_d.commit      = commit;
+      end
+      SEL_HOST: begin
+        item_d.kind       = ITEM_HOST;
+        item_d.tag        = '0;
+        item_d.data[31:0] = stage_host_op_q.symbol;
+        item_d.host_op    = stage_host_op_q.op;
+      end
+      default: begin
+        item_d.kind = ITEM_MSG;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+
+  frm_item_t item_q;
+  logic      item_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_valid_q <= 1'b0;
+    end else if (out_can_load) begin
+      item_valid_q <= item_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (item_load) begin
+      item_q <= item_d;
+    end
+  end
+
+  assign item_o       = item_q;
+  assign item_valid_o = item_valid_q;
+
+  // ===========================================================================
+  // Input acceptance
+  // ===========================================================================
+
+  logic take_host;
+  logic take_beat;
+  logic stage_free;
+
+  assign stage_free      = !stage_valid_q || beat_done;
+  assign take_host       = host_op_valid_i && !in_pkt_q && stage_free;
+  assign beat_ready_o    = stage_free && !take_host;
+  assign host_op_ready_o = take_host;
+  assign take_beat       = beat_valid_i && beat_ready_o;
+
+  logic [2:0] sop_lane;
+
+  always_comb begin
+    sop_lane = '0;
+    for (int i = KEEP_W - 1; i >= 0; i--) begin
+      if (beat_i.keep[i]) begin
+        sop_lane = 3'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_host_q  <= 1'b0;
+      stage_beat_q  <= '0;
+      in_pkt_q      <= 1'b0;
+      step_q        <= '0;
+    end else begin
+      if (take_beat) begin
+        stage_valid_q <= 1'b1;
+        stage_host_q  <= 1'b0;
+        in_pkt_q      <= !beat_i.eop;
+        if (beat_i.sop) begin
+          stage_beat_q <= '0;
+        end else if (stage_beat_q != '1) begin
+          stage_beat_q <= stage_beat_q + 1'b1;
+        end
+      end else if (take_host) begin
+        stage_valid_q <= 1'b1;
+        stage_host_q  <= 1'b1;
+      end else if (beat_done) begin
+        stage_valid_q <= 1'b0;
+      end
+
+      if (beat_done) begin
+        step_q <= '0;
+      end else if (item_load) begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_beat) begin
+      stage_data_q   <= beat_i.data;
+      stage_eop_q    <= beat_i.eop;
+      stage_status_q <= beat_i.status;
+    end
+    if (take_host) begin
+      stage_host_op_q <= host_op_i;
+    end
+    if (beat_done && is_beat) begin
+      prev_data_q <= stage_data_q;
+    end
+  end
+
+  // ===========================================================================
+  // Packet and message state
+  // ===========================================================================
+
+  logic seq_commit;
+
+  assign seq_commit = item_load && (item_sel == SEL_TOKEN) && commit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sop_lane_q      <= '0;
+      payload_end_q   <= '0;
+      payload_len_q   <= '0;
+      pkt_id_q        <= '0;
+      slot_q          <= 1'b0;
+      partition_q     <= '0;
+      expected_sel_q  <= '0;
+      synced_sel_q    <= 1'b0;
+      hdr_q           <= '0;
+      classified_q    <= 1'b0;
+      dup_q           <= 1'b0;
+      gapped_q        <= 1'b0;
+      skip_q          <= '0;
+      hdr_count_q     <= '0;
+      next_expected_q <= '0;
+      msg_start_q     <= '0;
+      msg_len_valid_q <= 1'b0;
+      msg_len_q       <= '0;
+      msg_beat_q      <= '0;
+      msg_count_q     <= '0;
+      next_start_q    <= '0;
+      next_done_q     <= 1'b0;
+      next_bad_q      <= 1'b0;
+      format_q        <= 1'b0;
+      failed_q        <= 1'b0;
+      done_q          <= 1'b0;
+    end else if (take_beat && beat_i.sop) begin
+      sop_lane_q      <= sop_lane;
+      payload_end_q   <= pos_t'(sop_lane) + pos_t'(beat_i.length);
+      payload_len_q   <= beat_i.length;
+      pkt_id_q        <= beat_i.pkt_id;
+      slot_q          <= beat_i.model_slot;
+      partition_q     <= '0;
+      classified_q    <= 1'b0;
+      dup_q           <= 1'b0;
+      gapped_q        <= 1'b0;
+      skip_q          <= '0;
+      msg_start_q     <= pos_t'(sop_lane) + pos_t'(PKT_HDR_BYTES);
+      msg_len_valid_q <= 1'b0;
+      msg_beat_q      <= '0;
+      msg_count_q     <= '0;
+      format_q        <= 1'b0;
+      failed_q        <= 1'b0;
+      done_q          <= 1'b0;
+    end else if (is_beat) begin
+      hdr_q <= hdr_now;
+
+      if (beat_ok && stage_beat_q == '0) begin
+        partition_q    <= hdr_now[PARTITION_BYTE];
+        expected_sel_q <= sel_expected;
+        synced_sel_q   <= sel_synced;
+      end
+
+      // Classification loads in the beat's first cycle, because a token in
+      // the same beat waits for it
+      if (classify_now) begin
+        classified_q    <= 1'b1;
+        dup_q           <= class_dup;
+        gapped_q        <= class_gapped;
+        skip_q          <= class_partial ? count_t'(-seq_delta) : '0;
+        hdr_count_q     <= hdr_count;
+        next_expected_q <= hdr_seq + SEQ_W'(hdr_count);
+        done_q          <= class_done;
+        if (class_format) begin
+          format_q <= 1'b1;
+        end
+      end
+
+      if (beat_done) begin
+        if (format_new) begin
+          format_q <= 1'b1;
+        end
+        if (fail_now) begin
+          failed_q <= 1'b1;
+        end
+
+        // Checks of the next message start, ready before this message ends
+        if (len_new && !len_bad) begin
+          msg_len_valid_q <= 1'b1;
+          msg_len_q       <= len_field[LEN_W-1:0];
+          next_start_q    <= next_start;
+          next_done_q     <= last_of_count && (next_start == payload_end_q);
+          if (last_of_count) begin
+            next_bad_q <= next_start != payload_end_q;
+          end else begin
+            next_bad_q <= payload_end_q - next_start < pos_t'(MSG_MIN_BYTES);
+          end
+        end
+
+        if (msg_end) begin
+          msg_start_q     <= next_start_q;
+          msg_len_valid_q <= 1'b0;
+          msg_beat_q      <= '0;
+          msg_count_q     <= msg_count_q + 1'b1;
+          done_q          <= next_done_q;
+        end else if (beat_due) begin
+          msg_beat_q <= msg_beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence state
+  // ===========================================================================
+
+  sgb_msg_sequence u_sequence (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .sel_partition_i    (hdr_now[PARTITION_BYTE][PART_W-1:0]),
+    .sel_expected_o     (sel_expected),
+    .sel_synced_o       (sel_synced),
+    .commit_i           (seq_commit),
+    .commit_partition_i (partition_q[PART_W-1:0]),
+    .commit_expected_i  (next_expected_q),
+    .commit_gapped_i    (gapped_q),
+    .reg_req_i          (reg_req_i),
+    .reg_rsp_o          (reg_rsp_o)
+  );
+
+  // ===========================================================================
+  // Counters, faults and gap events
+  // ===========================================================================
+
+  logic       length_cut;
+  logic       format_set;
+  logic       token_out;
+  count_inc_t count_q;
+  fault_t     fault_q;
+  logic       gap_q;
+
+  // A frame cut short of its IPv4 total length also counts as a format error
+  assign length_cut = is_eop && stage_status_q.length_error && !(classified_q && dup_q);
+  assign format_set = !format_q && ((classify_now && class_format && !class_dup)
+                                 || (beat_done && (format_new || length_cut)));
+  assign token_out  = item_load && (item_sel == SEL_TOKEN);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      fault_q <= '0;
+      gap_q   <= 1'b0;
+    end else begin
+      count_q                            <= '0;
+      count_q[CNT_PKT_COMMITTED]         <= token_out && commit;
+      count_q[CNT_PKT_ABORTED]           <= token_out && !commit;
+      count_q[CNT_PKT_TUSER_ERROR]       <= token_out && stage_status_q.tuser_error;
+      count_q[CNT_PKT_FORMAT_ERROR]      <= format_set;
+      count_q[CNT_PKT_DUPLICATE]         <= classify_now && !classified_q && class_dup;
+      count_q[CNT_PKT_PARTIAL_DUPLICATE] <= classify_now && !classified_q && class_partial;
+      count_q[CNT_MSG_DUPLICATE]         <= beat_done && len_new && !len_bad && skipped;
+      count_q[CNT_GAPS]                  <= seq_commit && gapped_q;
+      count_q[CNT_MESSAGES]              <= beat_done && len_new && !len_bad && !skipped;
+
+      gap_q <= seq_commit && gapped_q;
+
+      fault_q <= '0;
+      if (format_set) begin
+        fault_q.valid  <= 1'b1;
+        fault_q.code   <= FAULT_FORMAT;
+        fault_q.index  <= 16'(partition_bad ? hdr_now[PARTITION_BYTE] : partition_q);
+        fault_q.pkt_id <= pkt_id_q;
+      end else if (seq_commit && gapped_q) begin
+        fault_q.valid  <= 1'b1;
+        fault_q.code   <= FAULT_GAP;
+        fault_q.index  <= 16'(partition_q[PART_W-1:0]);
+        fault_q.pkt_id <= pkt_id_q;
+      end
+    end
+  end
+
+  assign count_inc_o = count_q;
+  assign fault_o     = fault_q;
+  assign gap_event_o = gap_q;
+  assign busy_o      = in_pkt_q || stage_valid_q || item_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SGB_ASSERT(item_held, item_valid_o && !item_ready_i |=> item_valid_o && $stable(item_o))
+  `SGB_ASSERT(beat_starts_packet, beat_valid_i && !in_pkt_q |-> beat_i.sop)
+  `SGB_ASSERT(no_sop_inside_packet, beat_valid_i && in_pkt_q |-> !beat_i.sop)
+  `SGB_ASSERT(host_between_packets, take_host |-> !in_pkt_q)
+  `SGB_ASSERT(b_follows_a, emit_tail |-> emit_beat)
+  `SGB_ASSERT(close_excludes_b, emit_close |-> !emit_tail)
+  `SGB_ASSERT(no_message_in_token_wait, token_wait |-> !beat_due)
+  `SGB_ASSERT(length_from_window, len_new |-> msg_start_q + pos_t'(KEEP_W) >= cur_base)
+  `SGB_ASSERT(beat_from_window, beat_due |-> beat_start + pos_t'(KEEP_W) > cur_base)
+  `SGB_ASSERT(classified_before_message, beat_due |-> classified_q)
+  `SGB_COVER(two_beats_from_one, item_load && item_sel == SEL_TAIL)
+  `SGB_COVER(closing_beat, item_load && item_sel == SEL_CLOSE)
+  `SGB_COVER(token_waits_for_header, token_wait)
+  `SGB_COVER(partial_duplicate, classify_now && class_partial)
+  `SGB_COVER(duplicate, classify_now && class_dup)
+  `SGB_COVER(host_item, item_load && item_sel == SEL_HOST)
+  `SGB_COVER(gap_commit, seq_commit && gapped_q)
+  `SGB_ASSERT_KNOWN(item_valid_known, item_valid_o)
+  `SGB_ASSERT_KNOWN(ready_known, beat_ready_o)
+
+endmodule
