@@ -1,0 +1,482 @@
+// =============================================================================
+// tb_extractor.sv : field extractor against the reference script
+// =============================================================================
+
+module tb_extractor;
+
+  import sgb_pkg::*;
+
+  localparam int unsigned MAX_ERRORS = 20;
+  localparam int unsigned CYCLE_LIMIT = 400_000;
+  localparam int unsigned DRAIN_LIMIT = 20_000;
+  localparam int unsigned LATENCY = 3;
+  localparam int SEED_TB = 11;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  frm_item_t                item;
+  logic                     item_valid;
+  logic                     item_ready;
+  sym_req_t                 sym;
+  logic                     sym_valid;
+  logic                     sym_ready;
+  fld_item_t                fld;
+  logic                     fld_valid;
+  logic                     fld_ready;
+  logic                     busy;
+  reg_req_t                 reg_req;
+  reg_rsp_t                 reg_rsp;
+  count_inc_t               count_inc;
+  fault_t                   fault;
+  scrub_cfg_t               scrub_cfg;
+  ecc_inject_t              ecc_inject;
+  logic                     inject_done;
+  logic                     init_done;
+  logic        [ARRAYS-1:0] scrub_wrap;
+
+  sgb_field_extractor u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .item_i       (item),
+      .item_valid_i (item_valid),
+      .item_ready_o (item_ready),
+      .sym_o        (sym),
+      .sym_valid_o  (sym_valid),
+      .sym_ready_i  (sym_ready),
+      .fld_o        (fld),
+      .fld_valid_o  (fld_valid),
+      .fld_ready_i  (fld_ready),
+      .busy_o       (busy),
+      .reg_req_i    (reg_req),
+      .reg_rsp_o    (reg_rsp),
+      .count_inc_o  (count_inc),
+      .fault_o      (fault),
+      .scrub_cfg_i  (scrub_cfg),
+      .ecc_inject_i (ecc_inject),
+      .inject_done_o(inject_done),
+      .init_done_o  (init_done),
+      .scrub_wrap_o (scrub_wrap)
+  );
+
+  // ===========================================================================
+  // Expected records
+  // ===========================================================================
+
+  typedef struct {
+    frm_item_t item;
+    bit        launch;
+  } stim_t;
+
+  typedef struct {
+    logic [7:0]  code;
+    logic [7:0]  array;
+    logic [15:0] index;
+  } fault_exp_t;
+
+  sym_req_t    sym_exp       [$];
+  fld_item_t   fld_exp       [$];
+  stim_t       stim          [$];
+  fault_exp_t  fault_exp     [$];
+  int unsigned launch_cycle  [$];
+
+  int unsigned sym_seen;
+  int unsigned fld_seen;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned unknown_count;
+  int unsigned format_count;
+  int unsigned field_wraps;
+  int unsigned injections;
+  int unsigned worst_latency;
+
+  // Traffic profile, in percent
+  int unsigned sym_ready_pct;
+  int unsigned fld_ready_pct;
+  int unsigned valid_pct;
+  bit          check_latency;
+
+  function automatic void report(string text);
+    errors++;
+    if (errors <= MAX_ERRORS) begin
+      $display("ERROR at cycle %0d: %s", cycle, text);
+    end
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  task automatic load_expected();
+    int fd;
+    sym_req_t sym_value;
+    fld_item_t fld_value;
+    fd = $fopen("sym.vec", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open sym.vec");
+    end
+    while ($fscanf(
+        fd, "%h", sym_value
+    ) == 1) begin
+      sym_exp.push_back(sym_value);
+    end
+    $fclose(fd);
+    fd = $fopen("fld.vec", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open fld.vec");
+    end
+    while ($fscanf(
+        fd, "%h", fld_value
+    ) == 1) begin
+      fld_exp.push_back(fld_value);
+    end
+    $fclose(fd);
+    $display("expected: %0d symbol requests, %0d field items", sym_exp.size(), fld_exp.size());
+    if (sym_exp.size() == 0 || fld_exp.size() == 0) begin
+      $fatal(1, "no expected items");
+    end
+  endtask
+
+  // ===========================================================================
+  // Streams, sampled and driven at the clock edge
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Input, never held off while both outputs are taken every cycle
+      if (item_valid && !item_ready && check_latency) begin
+        report("input stalled with both outputs ready");
+      end
+      if (item_valid && item_ready) begin
+        if (stim[0].launch) begin
+          launch_cycle.push_back(cycle);
+        end
+        void'(stim.pop_front());
+        item_valid <= 1'b0;
+      end
+      if (!(item_valid && !item_ready)) begin
+        if (stim.size() > 0 && chance(valid_pct)) begin
+          item       <= stim[0].item;
+          item_valid <= 1'b1;
+        end else begin
+          item_valid <= 1'b0;
+          item       <= frm_item_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        end
+      end
+
+      // Symbol requests
+      if (sym_valid && sym_ready) begin
+        if (sym_seen >= sym_exp.size()) begin
+          report("unexpected symbol request");
+        end else if (sym !== sym_exp[sym_seen]) begin
+          report($sformatf(
+                 "symbol request %0d: got %h, expected %h", sym_seen, sym, sym_exp[sym_seen]));
+        end
+        sym_seen++;
+      end
+      sym_ready <= chance(sym_ready_pct);
+
+      // Field items
+      if (fld_valid && fld_ready) begin
+        int unsigned latency;
+        if (fld_seen >= fld_exp.size() || launch_cycle.size() == 0) begin
+          report("unexpected field item");
+        end else begin
+          if (fld !== fld_exp[fld_seen]) begin
+            report($sformatf("field item %0d: got %h, expected %h", fld_seen, fld, fld_exp[fld_seen]
+                   ));
+          end
+          latency = cycle - launch_cycle.pop_front();
+          if (latency > worst_latency && check_latency) begin
+            worst_latency = latency;
+          end
+          if (latency < LATENCY || (check_latency && latency != LATENCY)) begin
+            report($sformatf("field item %0d: latency %0d", fld_seen, latency));
+          end
+        end
+        fld_seen++;
+      end
+      fld_ready <= chance(fld_ready_pct);
+
+      // Faults
+      if (fault.valid) begin
+        if (fault_exp.size() == 0) begin
+          report($sformatf("unexpected fault %h", fault));
+        end else begin
+          fault_exp_t expected;
+          expected = fault_exp.pop_front();
+          if (fault.code !== expected.code || fault.array !== expected.array
+              || fault.index !== expected.index || fault.pkt_id !== '0) begin
+            report($sformatf(
+                   "fault %h, expected code %h array %h index %h",
+                   fault,
+                   expected.code,
+                   expected.array,
+                   expected.index
+                   ));
+          end
+        end
+      end
+
+      unknown_count += int'(count_inc[CNT_MSG_UNKNOWN_TYPE]);
+      format_count += int'(count_inc[CNT_MSG_FORMAT]);
+      field_wraps += int'(scrub_wrap[ARR_FIELD]);
+      injections += int'(inject_done);
+      if ((count_inc & ~((COUNTERS'(1) << CNT_MSG_UNKNOWN_TYPE)
+                         | (COUNTERS'(1) << CNT_MSG_FORMAT))) != '0) begin
+        report("counter outside the extractor's own");
+      end
+
+      if (cycle > CYCLE_LIMIT) begin
+        $fatal(1, "watchdog: %0d cycles", cycle);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                            output logic [31:0] rdata, output logic error);
+    int unsigned wait_cycles;
+    @(negedge clk);
+    reg_req <= '{valid: 1'b1, write: write, addr: addr, wdata: data};
+    wait_cycles = 0;
+    do begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 100) begin
+        $fatal(1, "register access to %h never answered", addr);
+      end
+    end while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    reg_req <= '0;
+  endtask
+
+  task automatic drain();
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (stim.size() != 0 || item_valid || busy || launch_cycle.size() != 0) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > DRAIN_LIMIT) begin
+        $fatal(1, "drain: %0d items left, busy %0d", stim.size(), busy);
+      end
+    end
+    repeat (8) @(negedge clk);
+    if (sym_valid || fld_valid || busy) begin
+      $fatal(1, "outputs still active after drain");
+    end
+  endtask
+
+  // Reset after some cycles of traffic. The cut traffic's outputs are
+  // skipped, and a register read is presented in the first cycle after reset.
+  task automatic reset_in_traffic(input int unsigned wait_cycles, input int unsigned sym_mark,
+                                  input int unsigned fld_mark);
+    repeat (wait_cycles) @(negedge clk);
+    if (stim.size() == 0) begin
+      report("traffic ended before the reset");
+    end
+    rst_n = 1'b0;
+    item_valid <= 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (item_ready || sym_valid || fld_valid || busy || reg_rsp.ready || fault.valid
+          || init_done) begin
+        report("outputs active in reset");
+      end
+    end
+    stim.delete();
+    launch_cycle.delete();
+    sym_seen      = sym_mark;
+    fld_seen      = fld_mark;
+    unknown_count = 0;
+    format_count  = 0;
+    reg_req <= '{valid: 1'b1, write: 1'b0, addr: 16'h0400, wdata: '0};
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (!reg_rsp.ready) begin
+      @(negedge clk);
+    end
+    if (!reg_rsp.ready || reg_rsp.error || reg_rsp.rdata !== '0) begin
+      report("register read right after reset failed");
+    end
+    reg_req <= '0;
+  endtask
+
+  // ===========================================================================
+  // Script
+  // ===========================================================================
+
+  task automatic run_script();
+    int                  fd;
+    string               command;
+    logic        [127:0] value;
+    int unsigned         a;
+    int unsigned         b;
+    int unsigned         c;
+    int unsigned         d;
+    logic        [ 31:0] rdata;
+    logic                error;
+    stim_t               entry;
+
+    fd = $fopen("script.txt", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open script.txt");
+    end
+    while ($fscanf(
+        fd, "%s", command
+    ) == 1) begin
+      case (command)
+        "T": begin
+          void'($fscanf(fd, "%h %h", value, a));
+          entry.item   = frm_item_t'(value);
+          entry.launch = (a != 0);
+          stim.push_back(entry);
+        end
+        "W", "X": begin
+          void'($fscanf(fd, "%h %h", a, b));
+          reg_access(1'b1, 16'(a), 32'(b), rdata, error);
+          if (error !== (command == "X")) begin
+            report($sformatf("write %h: error %0d", a, error));
+          end
+          if (ecc_inject.arm) begin
+            repeat (2) @(negedge clk);
+            if (injections == 0) begin
+              report("injection not applied");
+            end
+            injections = 0;
+            ecc_inject <= '0;
+          end
+        end
+        "R": begin
+          void'($fscanf(fd, "%h %h %h", a, b, c));
+          reg_access(1'b0, 16'(a), '0, rdata, error);
+          if (error || ((rdata & 32'(c)) !== 32'(b))) begin
+            report($sformatf("read %h: %h error %0d, expected %h", a, rdata, error, b));
+          end
+        end
+        "P": begin
+          void'($fscanf(fd, "%d %d %d %d", a, b, c, d));
+          sym_ready_pct = a;
+          fld_ready_pct = b;
+          valid_pct     = c;
+          check_latency = (d != 0);
+        end
+        "S": begin
+          void'($fscanf(fd, "%h %h", a, b));
+          scrub_cfg <= '{enable: (a != 0), interval: 16'(b)};
+        end
+        "I": begin
+          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
+          injections = 0;
+          ecc_inject <= '{
+              arm: 1'b1,
+              array: array_e'(a),
+              bit_a: 8'(b),
+              bit_b: 8'(c),
+              double_bit: (d != 0)
+          };
+        end
+        "F": begin
+          void'($fscanf(fd, "%h %h %h", a, b, c));
+          fault_exp.push_back('{code: 8'(a), array: 8'(b), index: 16'(c)});
+        end
+        "Y": begin
+          void'($fscanf(fd, "%d", a));
+          repeat (a) @(negedge clk);
+        end
+        "D": begin
+          drain();
+        end
+        "C": begin
+          void'($fscanf(fd, "%h %h", a, b));
+          if (unknown_count != a || format_count != b) begin
+            report($sformatf(
+                   "skips: %0d unknown type, %0d format, expected %0d and %0d",
+                   unknown_count,
+                   format_count,
+                   a,
+                   b
+                   ));
+          end
+          unknown_count = 0;
+          format_count  = 0;
+        end
+        "Z": begin
+          void'($fscanf(fd, "%d %h %h", a, b, c));
+          reset_in_traffic(a, b, c);
+        end
+        "Q": begin
+          break;
+        end
+        default: begin
+          $fatal(1, "unknown script command %s", command);
+        end
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    rst_n         = 1'b0;
+    item_valid    = 1'b0;
+    item          = '0;
+    sym_ready     = 1'b0;
+    fld_ready     = 1'b0;
+    reg_req       = '0;
+    scrub_cfg     = '0;
+    ecc_inject    = '0;
+    sym_ready_pct = 100;
+    fld_ready_pct = 100;
+    valid_pct     = 100;
+    check_latency = 1'b0;
+    void'($urandom(SEED_TB));
+    load_expected();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (!init_done) begin
+      $fatal(1, "tables not initialized after reset");
+    end
+
+    run_script();
+
+    if (sym_seen != sym_exp.size() || fld_seen != fld_exp.size()) begin
+      report($sformatf(
+             "%0d of %0d symbol requests, %0d of %0d field items",
+             sym_seen,
+             sym_exp.size(),
+             fld_seen,
+             fld_exp.size()
+             ));
+    end
+    if (fault_exp.size() != 0) begin
+      report($sformatf("%0d expected faults missing", fault_exp.size()));
+    end
+    if (field_wraps == 0) begin
+      report("field table scrub never wrapped");
+    end
+    $display("checked %0d symbol requests, %0d field items, %0d cycles, latency %0d", sym_seen,
+             fld_seen, cycle, worst_latency);
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
