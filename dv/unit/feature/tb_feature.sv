@@ -1,0 +1,673 @@
+// =============================================================================
+// tb_feature.sv : feature unit testbench against model vectors
+// =============================================================================
+
+module tb_feature;
+
+  import sgb_pkg::*;
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned LATENCY         = 7;
+  localparam int unsigned ITEM_INTERVAL   = 4;
+
+  // ===========================================================================
+  // Clock, reset and device
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  fld_item_t    fld = '0;
+  logic         fld_valid = 1'b0;
+  logic         fld_ready;
+  ctx_rsp_t     rsp = '0;
+  logic         rsp_valid = 1'b0;
+  logic         rsp_ready;
+  ctx_wb_t      wb;
+  logic         wb_valid;
+  token_t       token;
+  logic         token_valid;
+  logic         token_ready = 1'b0;
+  eval_item_t   eval_item;
+  logic         eval_valid;
+  logic         eval_ready = 1'b1;
+  logic         busy;
+  reg_req_t     reg_req = '0;
+  reg_rsp_t     reg_rsp;
+  count_inc_t   count_inc;
+  fault_t       fault;
+  scrub_cfg_t   scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+  ecc_inject_t  ecc_inject = '0;
+  logic         inject_done;
+  logic         init_done;
+  logic [ARRAYS-1:0] scrub_wrap;
+
+  sgb_feature_unit u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .fld_i         (fld),
+    .fld_valid_i   (fld_valid),
+    .fld_ready_o   (fld_ready),
+    .rsp_i         (rsp),
+    .rsp_valid_i   (rsp_valid),
+    .rsp_ready_o   (rsp_ready),
+    .wb_o          (wb),
+    .wb_valid_o    (wb_valid),
+    .token_o       (token),
+    .token_valid_o (token_valid),
+    .token_ready_i (token_ready),
+    .eval_o        (eval_item),
+    .eval_valid_o  (eval_valid),
+    .eval_ready_i  (eval_ready),
+    .busy_o        (busy),
+    .reg_req_i     (reg_req),
+    .reg_rsp_o     (reg_rsp),
+    .count_inc_o   (count_inc),
+    .fault_o       (fault),
+    .scrub_cfg_i   (scrub_cfg),
+    .ecc_inject_i  (ecc_inject),
+    .inject_done_o (inject_done),
+    .init_done_o   (init_done),
+    .scrub_wrap_o  (scrub_wrap)
+  );
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, what);
+      if (errors > 20) begin
+        $fatal(1, "too many errors");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Vector files
+  // ===========================================================================
+
+  function automatic logic [63:0] next_hex(int fd);
+    logic [63:0] value;
+    if ($fscanf(fd, "%h", value) != 1) begin
+      $fatal(1, "vector file ended early");
+    end
+    return value;
+  endfunction
+
+  typedef struct {
+    fld_item_t   fld;
+    ctx_rsp_t    rsp;
+    bit          burst;
+    int unsigned gap;
+  } item_t;
+
+  item_t         items[$];
+  ctx_wb_t       wb_expect[$];
+  eval_item_t    eval_expect[$];
+  token_t        token_expect[$];
+  int unsigned   expect_counts[6];
+
+  task automatic load_vectors();
+    int fd;
+    fd = $fopen("items.txt", "r");
+    if (fd == 0) $fatal(1, "items.txt missing");
+    while (!$feof(fd)) begin
+      item_t item;
+      int    c;
+      c = $fgetc(fd);
+      if (c < 0) break;
+      void'($ungetc(c, fd));
+      if (c == "\n") begin
+        void'($fgetc(fd));
+        continue;
+      end
+      item.fld                = '0;
+      item.rsp                = '0;
+      item.fld.kind           = fld_kind_e'(next_hex(fd));
+      item.fld.msg_type       = TYPE_W'(next_hex(fd));
+      item.fld.evaluate       = 1'(next_hex(fd));
+      item.fld.snapshot       = 1'(next_hex(fd));
+      item.fld.host_op        = host_op_e'(next_hex(fd));
+      item.fld.commit         = 1'(next_hex(fd));
+      item.fld.tag.pkt_id     = PKT_ID_W'(next_hex(fd));
+      item.fld.tag.msg_idx    = MSG_IDX_W'(next_hex(fd));
+      item.fld.tag.partition  = PART_W'(next_hex(fd));
+      item.fld.tag.gapped     = 1'(next_hex(fd));
+      item.fld.tag.model_slot = 1'(next_hex(fd));
+      item.fld.present        = FIELDS'(next_hex(fd));
+      for (int unsigned f = 0; f < FIELDS; f++) begin
+        item.fld.value[f] = FP_W'(next_hex(fd));
+      end
+      item.rsp.skip          = 1'(next_hex(fd));
+      item.rsp.suppress_eval = 1'(next_hex(fd));
+      item.rsp.stale         = 1'(next_hex(fd));
+      item.rsp.same_as_prev  = 1'(next_hex(fd));
+      item.rsp.ctx_id        = SCB_IDX_W'(next_hex(fd));
+      item.rsp.instrument    = INSTR_W'(next_hex(fd));
+      item.rsp.symbol        = SYMBOL_IDX_W'(next_hex(fd));
+      item.rsp.epoch_eff     = EPOCH_W'(next_hex(fd));
+      item.rsp.ctx.valid     = STATE_WORDS'(next_hex(fd));
+      for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+        item.rsp.ctx.word[w] = FP_W'(next_hex(fd));
+      end
+      item.rsp.ctx.epoch = EPOCH_W'(next_hex(fd));
+      item.burst         = 1'(next_hex(fd));
+      item.gap           = 32'(next_hex(fd));
+      items.push_back(item);
+    end
+    $fclose(fd);
+
+    fd = $fopen("wb.txt", "r");
+    if (fd == 0) $fatal(1, "wb.txt missing");
+    while (1) begin
+      ctx_wb_t entry;
+      int      c;
+      c = $fgetc(fd);
+      if (c < 0) break;
+      if (c == "\n") continue;
+      void'($ungetc(c, fd));
+      entry.ctx_id     = SCB_IDX_W'(next_hex(fd));
+      entry.instrument = INSTR_W'(next_hex(fd));
+      entry.modified   = 1'(next_hex(fd));
+      entry.ctx.valid  = STATE_WORDS'(next_hex(fd));
+      for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+        entry.ctx.word[w] = FP_W'(next_hex(fd));
+      end
+      entry.ctx.epoch = EPOCH_W'(next_hex(fd));
+      wb_expect.push_back(entry);
+    end
+    $fclose(fd);
+
+    fd = $fopen("eval.txt", "r");
+    if (fd == 0) $fatal(1, "eval.txt missing");
+    while (1) begin
+      eval_item_t entry;
+      int         c;
+      c = $fgetc(fd);
+      if (c < 0) break;
+      if (c == "\n") continue;
+      void'($ungetc(c, fd));
+      entry                      = '0;
+      entry.is_token             = 1'(next_hex(fd));
+      entry.token.pkt_id         = PKT_ID_W'(next_hex(fd));
+      entry.token.partition      = PART_W'(next_hex(fd));
+      entry.token.gapped         = 1'(next_hex(fd));
+      entry.token.commit         = 1'(next_hex(fd));
+      entry.etag.tag.pkt_id      = PKT_ID_W'(next_hex(fd));
+      entry.etag.tag.msg_idx     = MSG_IDX_W'(next_hex(fd));
+      entry.etag.tag.partition   = PART_W'(next_hex(fd));
+      entry.etag.tag.gapped      = 1'(next_hex(fd));
+      entry.etag.tag.model_slot  = 1'(next_hex(fd));
+      entry.etag.instrument      = INSTR_W'(next_hex(fd));
+      entry.etag.symbol          = SYMBOL_IDX_W'(next_hex(fd));
+      entry.missing              = FEATURES'(next_hex(fd));
+      for (int unsigned j = 0; j < FEATURES; j++) begin
+        entry.feature[j] = FP_W'(next_hex(fd));
+      end
+      eval_expect.push_back(entry);
+    end
+    $fclose(fd);
+
+    fd = $fopen("token.txt", "r");
+    if (fd == 0) $fatal(1, "token.txt missing");
+    while (1) begin
+      token_t entry;
+      int     c;
+      c = $fgetc(fd);
+      if (c < 0) break;
+      if (c == "\n") continue;
+      void'($ungetc(c, fd));
+      entry.pkt_id    = PKT_ID_W'(next_hex(fd));
+      entry.partition = PART_W'(next_hex(fd));
+      entry.gapped    = 1'(next_hex(fd));
+      entry.commit    = 1'(next_hex(fd));
+      token_expect.push_back(entry);
+    end
+    $fclose(fd);
+
+    fd = $fopen("counts.txt", "r");
+    if (fd == 0) $fatal(1, "counts.txt missing");
+    for (int unsigned i = 0; i < 6; i++) begin
+      expect_counts[i] = 32'(next_hex(fd));
+    end
+    $fclose(fd);
+    check(items.size() == expect_counts[0], "item count");
+    check(wb_expect.size() == expect_counts[1], "write-back count");
+    check(eval_expect.size() == expect_counts[2], "evaluation count");
+    check(token_expect.size() == expect_counts[3], "token count");
+  endtask
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+
+  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [REG_DATA_W-1:0] data,
+                            output logic [REG_DATA_W-1:0] rdata, output logic error);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = addr;
+    reg_req.wdata = data;
+    @(negedge clk);
+    #1;
+    while (!reg_rsp.ready) begin
+      @(negedge clk);
+      #1;
+    end
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    @(negedge clk);
+    reg_req = '0;
+  endtask
+
+  task automatic load_program();
+    int                    fd;
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    fd = $fopen("program.txt", "r");
+    if (fd == 0) $fatal(1, "program.txt missing");
+    while (1) begin
+      logic [REG_ADDR_W-1:0] addr;
+      logic [REG_DATA_W-1:0] data;
+      if ($fscanf(fd, "%h %h", addr, data) != 2) break;
+      reg_access(1'b1, addr, data, rdata, error);
+      check(!error, "program write accepted");
+      reg_access(1'b0, addr, '0, rdata, error);
+      if (addr[15:11] == 5'b00010) begin
+        if (addr[2]) begin
+          check(rdata == data, $sformatf("coefficient readback at 0x%04h", addr));
+        end else begin
+          check(rdata == (data & 32'h0000_00F7), $sformatf("update readback at 0x%04h", addr));
+        end
+      end else begin
+        check(rdata == (data & 32'h0000_3FFF), $sformatf("feature readback at 0x%04h", addr));
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  bit          drive_done = 1'b0;
+  int unsigned accept_cycle[$];
+  logic [PKT_ID_W+MSG_IDX_W-1:0] accept_key[$];
+
+  task automatic drive_fields();
+    foreach (items[i]) begin
+      if (items[i].gap != 0) begin
+        fld_valid = 1'b0;
+        repeat (items[i].gap) @(negedge clk);
+      end
+      fld       = items[i].fld;
+      fld_valid = 1'b1;
+      #1;
+      while (!fld_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+    end
+    fld_valid = 1'b0;
+  endtask
+
+  task automatic drive_responses();
+    foreach (items[i]) begin
+      int unsigned delay;
+      if (items[i].fld.kind == FLD_TOKEN) continue;
+      delay = items[i].burst ? 0 : $urandom_range(0, 6);
+      if (delay != 0) begin
+        rsp_valid = 1'b0;
+        repeat (delay) @(negedge clk);
+      end
+      rsp       = items[i].rsp;
+      rsp_valid = 1'b1;
+      #1;
+      while (!rsp_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+    end
+    rsp_valid = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+
+  fault_t      faults[$];
+  int unsigned wb_seen = 0;
+  int unsigned eval_seen = 0;
+  int unsigned token_seen = 0;
+  int unsigned evaluations = 0;
+  int unsigned suppressed = 0;
+  int unsigned accepted = 0;
+  int unsigned burst_last_cycle = 0;
+  bit          burst_last_valid = 1'b0;
+
+  // Inputs change at the falling edge and settle before the monitor samples
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // Ready choices for this cycle, with stalls only where the protocol allows them
+      token_ready = ($urandom_range(0, 3) != 0);
+      eval_ready  = !(eval_valid && eval_item.is_token && ($urandom_range(0, 2) == 0));
+      #2;
+
+      if (fld_valid && fld_ready) begin
+        item_t item;
+        item = items[accepted];
+        if (fld.kind != FLD_TOKEN) begin
+          accept_cycle.push_back(cycle);
+          accept_key.push_back({fld.tag.pkt_id, fld.tag.msg_idx});
+          if (item.burst && burst_last_valid) begin
+            check(cycle - burst_last_cycle == ITEM_INTERVAL,
+                  $sformatf("burst item %0d taken %0d cycles after the previous one", accepted,
+                            cycle - burst_last_cycle));
+          end
+          burst_last_valid = item.burst;
+          burst_last_cycle = cycle;
+        end else begin
+          burst_last_valid = 1'b0;
+        end
+        accepted++;
+      end
+
+      if (wb_valid) begin
+        if (wb_seen >= wb_expect.size()) begin
+          check(1'b0, "unexpected write-back");
+        end else begin
+          ctx_wb_t expected;
+          expected = wb_expect[wb_seen];
+          check(wb.ctx_id == expected.ctx_id && wb.instrument == expected.instrument
+                && wb.modified == expected.modified && wb.ctx.epoch == expected.ctx.epoch
+                && wb.ctx.valid == expected.ctx.valid,
+                $sformatf("write-back %0d: id %h/%h instrument %h/%h modified %b/%b epoch %h/%h valid %h/%h",
+                          wb_seen, wb.ctx_id, expected.ctx_id, wb.instrument, expected.instrument,
+                          wb.modified, expected.modified, wb.ctx.epoch, expected.ctx.epoch,
+                          wb.ctx.valid, expected.ctx.valid));
+          for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+            check(wb.ctx.word[w] == expected.ctx.word[w],
+                  $sformatf("write-back %0d word %0d: got %h expected %h", wb_seen, w,
+                            wb.ctx.word[w], expected.ctx.word[w]));
+          end
+        end
+        wb_seen++;
+      end
+
+      if (token_valid && token_ready) begin
+        if (token_seen >= token_expect.size()) begin
+          check(1'b0, "unexpected token");
+        end else begin
+          check(token == token_expect[token_seen], $sformatf("token %0d: got %p expected %p",
+                token_seen, token, token_expect[token_seen]));
+        end
+        token_seen++;
+      end
+
+      if (eval_valid && eval_ready) begin
+        if (eval_seen >= eval_expect.size()) begin
+          check(1'b0, "unexpected evaluation");
+        end else begin
+          eval_item_t expected;
+          expected = eval_expect[eval_seen];
+          check(eval_item.is_token == expected.is_token, $sformatf("eval %0d kind", eval_seen));
+          if (expected.is_token) begin
+            check(eval_item.token == expected.token && eval_item.etag.tag == expected.etag.tag,
+                  $sformatf("eval token %0d: got %p expected %p", eval_seen, eval_item.token,
+                            expected.token));
+          end else begin
+            check(eval_item.etag == expected.etag, $sformatf("eval %0d tag: got %p expected %p",
+                  eval_seen, eval_item.etag, expected.etag));
+            check(eval_item.missing == expected.missing,
+                  $sformatf("eval %0d missing: got %h expected %h", eval_seen,
+                            eval_item.missing, expected.missing));
+            for (int unsigned j = 0; j < FEATURES; j++) begin
+              check(eval_item.feature[j] == expected.feature[j],
+                    $sformatf("eval %0d feature %0d: got %h expected %h", eval_seen, j,
+                              eval_item.feature[j], expected.feature[j]));
+            end
+            // Latency from the cycle the item was taken
+            foreach (accept_key[k]) begin
+              if (accept_key[k] == {expected.etag.tag.pkt_id, expected.etag.tag.msg_idx}) begin
+                check(cycle - accept_cycle[k] == LATENCY, $sformatf(
+                      "eval %0d latency %0d", eval_seen, cycle - accept_cycle[k]));
+              end
+            end
+          end
+        end
+        eval_seen++;
+      end
+
+      if (count_inc[CNT_EVALUATIONS]) evaluations++;
+      if (count_inc[CNT_EVAL_SUPPRESSED]) suppressed++;
+      if (fault.valid) begin
+        faults.push_back(fault);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Program table errors
+  // ===========================================================================
+
+  task automatic wait_fault(input fault_code_e code, input array_e array,
+                            input logic [15:0] index, input pkt_id_t pkt_id, input string what);
+    int unsigned waited = 0;
+    while (faults.size() == 0 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (faults.size() == 0) begin
+      check(1'b0, $sformatf("%s: no fault", what));
+    end else begin
+      fault_t seen;
+      seen = faults.pop_front();
+      check(seen.code == code && seen.array == 8'(array) && seen.index == index
+            && seen.pkt_id == pkt_id,
+            $sformatf("%s: fault code %h array %0d index %0d packet %h", what, seen.code,
+                      seen.array, seen.index, seen.pkt_id));
+    end
+  endtask
+
+  task automatic arm_injection(input array_e array, input logic [7:0] bit_a,
+                               input logic [7:0] bit_b, input logic double_bit);
+    ecc_inject.arm        = 1'b1;
+    ecc_inject.array      = array;
+    ecc_inject.bit_a      = bit_a;
+    ecc_inject.bit_b      = bit_b;
+    ecc_inject.double_bit = double_bit;
+  endtask
+
+  always @(negedge clk) begin
+    if (inject_done) begin
+      ecc_inject.arm = 1'b0;
+    end
+  end
+
+  // A corrected word found by a message carries its packet, one found by the
+  // scrubber none, and both are written back
+  task automatic test_single_bit();
+    logic [REG_DATA_W-1:0] original;
+    logic [REG_DATA_W-1:0] coefficient;
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    fld_item_t             message;
+    ctx_rsp_t              response;
+
+    scrub_cfg.enable = 1'b0;
+    reg_access(1'b0, 16'h1800 + 16'(4 * 37), '0, original, error);
+    arm_injection(ARR_FEATURE, 8'd2, 8'd0, 1'b0);
+    reg_access(1'b1, 16'h1800 + 16'(4 * 37), original, rdata, error);
+    repeat (3) @(negedge clk);
+    check(!ecc_inject.arm, "injection applied to the feature write");
+
+    message                = '0;
+    message.kind           = FLD_MSG;
+    message.msg_type       = 4'd5;
+    message.tag.pkt_id     = 32'h0C0F_FEE0;
+    response               = '0;
+    response.stale         = 1'b1;
+    response.ctx_id        = 7'd4;
+    response.instrument    = 10'd2;
+    response.ctx.epoch     = 32'd3;
+    wb_expect.push_back('{ctx_id: 7'd4, instrument: 10'd2, modified: 1'b0, ctx: response.ctx});
+    send_item(message, response);
+    wait_fault(FAULT_ECC_CORRECTED, ARR_FEATURE, 16'd37, 32'h0C0F_FEE0, "feature word at use");
+    reg_access(1'b0, 16'h1800 + 16'(4 * 37), '0, rdata, error);
+    check(rdata == original, "feature word corrected");
+
+    reg_access(1'b0, 16'h1000 + 16'(128 * 12 + 8 * 7 + 4), '0, coefficient, error);
+    arm_injection(ARR_UPDATE, 8'd36, 8'd0, 1'b0);
+    reg_access(1'b1, 16'h1000 + 16'(128 * 12 + 8 * 7 + 4), coefficient, rdata, error);
+    scrub_cfg.enable = 1'b1;
+    wait_fault(FAULT_ECC_CORRECTED, ARR_UPDATE, 16'(12 * 16 + 7), '0, "coefficient by scrub");
+    reg_access(1'b0, 16'h1000 + 16'(128 * 12 + 8 * 7 + 4), '0, rdata, error);
+    check(rdata == coefficient, "coefficient corrected");
+    repeat (10000) @(negedge clk);
+    check(faults.size() == 0, "corrected words written back");
+  endtask
+
+  // An uncorrectable word clears commit and suppresses evaluations until rewritten
+  task automatic send_item(input fld_item_t item, input ctx_rsp_t response);
+    fld       = item;
+    fld_valid = 1'b1;
+    rsp       = response;
+    rsp_valid = item.kind != FLD_TOKEN;
+    #1;
+    while (!fld_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    fld_valid = 1'b0;
+    rsp_valid = 1'b0;
+    repeat (12) @(negedge clk);
+  endtask
+
+  task automatic test_double_bit();
+    logic [REG_DATA_W-1:0] original;
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    fld_item_t             token_item;
+    fld_item_t             message;
+    ctx_rsp_t              response;
+    eval_item_t            token_eval;
+    int unsigned           suppressed_before;
+    logic [REG_ADDR_W-1:0] addr;
+
+    addr = 16'h1000 + 16'(128 * 9 + 8 * 3 + 4);
+    reg_access(1'b0, addr, '0, original, error);
+    arm_injection(ARR_UPDATE, 8'd5, 8'd30, 1'b1);
+    reg_access(1'b1, addr, original, rdata, error);
+    wait_fault(FAULT_TABLE_CORRUPT, ARR_UPDATE, 16'(9 * 16 + 3), '0, "double-bit coefficient");
+
+    token_item                  = '0;
+    token_item.kind             = FLD_TOKEN;
+    token_item.commit           = 1'b1;
+    token_item.tag.pkt_id       = 32'h0BAD_0001;
+    token_expect.push_back('{pkt_id: 32'h0BAD_0001, partition: '0, gapped: 1'b0, commit: 1'b0});
+    token_eval                  = '0;
+    token_eval.is_token         = 1'b1;
+    token_eval.token            = token_expect[$];
+    token_eval.etag.tag.pkt_id  = 32'h0BAD_0001;
+    eval_expect.push_back(token_eval);
+    send_item(token_item, '0);
+
+    // A stale message writes its context back unchanged, and its evaluation is suppressed
+    message                 = '0;
+    message.kind            = FLD_MSG;
+    message.evaluate        = 1'b1;
+    message.msg_type        = 4'd2;
+    message.present         = '1;
+    response                = '0;
+    response.stale          = 1'b1;
+    response.ctx_id         = 7'd9;
+    response.instrument     = 10'd3;
+    response.ctx.valid      = 16'h00F0;
+    response.ctx.word[4]    = 32'h4040_0000;
+    response.ctx.epoch      = 32'd77;
+    wb_expect.push_back('{ctx_id: 7'd9, instrument: 10'd3, modified: 1'b0, ctx: response.ctx});
+    suppressed_before = suppressed;
+    send_item(message, response);
+    check(suppressed == suppressed_before + 1, "evaluation suppressed while a word is bad");
+
+    // Rewriting the word clears the mark
+    reg_access(1'b1, addr, original, rdata, error);
+    token_item.tag.pkt_id = 32'h0BAD_0002;
+    token_expect.push_back('{pkt_id: 32'h0BAD_0002, partition: '0, gapped: 1'b0, commit: 1'b1});
+    token_eval.token           = token_expect[$];
+    token_eval.etag.tag.pkt_id = 32'h0BAD_0002;
+    eval_expect.push_back(token_eval);
+    send_item(token_item, '0);
+    repeat (20) @(negedge clk);
+    check(token_seen == token_expect.size(), "tokens after the table error");
+    check(wb_seen == wb_expect.size(), "write-back after the table error");
+    check(eval_seen == eval_expect.size(), "evaluation stream after the table error");
+    repeat (9000) @(negedge clk);
+    check(faults.size() == 0, "no further fault after the rewrite");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    load_vectors();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    while (!init_done) @(negedge clk);
+    check(!busy, "idle after reset");
+    load_program();
+
+    fork
+      drive_fields();
+      drive_responses();
+    join
+    repeat (40) @(negedge clk);
+
+    check(wb_seen == wb_expect.size(), $sformatf("write-backs %0d of %0d", wb_seen,
+                                                 wb_expect.size()));
+    check(eval_seen == eval_expect.size(), $sformatf("evaluations %0d of %0d", eval_seen,
+                                                     eval_expect.size()));
+    check(token_seen == token_expect.size(), $sformatf("tokens %0d of %0d", token_seen,
+                                                       token_expect.size()));
+    check(evaluations == expect_counts[4], $sformatf("EVALUATIONS %0d expected %0d",
+                                                     evaluations, expect_counts[4]));
+    check(suppressed == expect_counts[5], $sformatf("EVAL_SUPPRESSED %0d expected %0d",
+                                                    suppressed, expect_counts[5]));
+    check(!busy, "idle at the end");
+    check(faults.size() == 0, "no fault without an injected error");
+
+    test_single_bit();
+    test_double_bit();
+
+    $display("%0d items, %0d write-backs, %0d evaluations, %0d cycles", items.size(), wb_seen,
+             eval_seen, cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

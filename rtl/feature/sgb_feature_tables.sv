@@ -1,0 +1,568 @@
+// =============================================================================
+// sgb_feature_tables.sv : update and feature programs with SECDED
+// =============================================================================
+
+module sgb_feature_tables
+  import sgb_pkg::*;
+  import sgb_feature_pkg::*;
+(
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+
+  input  reg_req_t                              reg_req_i,
+  output reg_rsp_t                              reg_rsp_o,
+
+  input  logic                                  use_i,
+  input  logic [TYPE_W-1:0]                     use_type_i,
+  input  pkt_id_t                               use_pkt_id_i,
+  output update_ctrl_t [STATE_WORDS-1:0]        update_ctrl_o,
+  output update_coef_t [STATE_WORDS-1:0]        update_coef_o,
+  output feature_ctrl_t [FEATURES-1:0]          feature_o,
+  output logic                                  use_ue_o,
+  output logic                                  bad_o,
+
+  output fault_t                                fault_o,
+  input  scrub_cfg_t                            scrub_cfg_i,
+  input  ecc_inject_t                           ecc_inject_i,
+  output logic                                  inject_done_o,
+  output logic [ARRAYS-1:0]                     scrub_wrap_o
+);
+
+  `include "sgb_assert.svh"
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned CTRL_CODE_W = UPDATE_CTRL_W + secded_check_w(UPDATE_CTRL_W);
+  localparam int unsigned COEF_CODE_W = UPDATE_COEF_W + secded_check_w(UPDATE_COEF_W);
+  localparam int unsigned FEAT_CODE_W = FEATURE_CTRL_W + secded_check_w(FEATURE_CTRL_W);
+  localparam int unsigned ENTRY_IDX_W = $clog2(UPDATE_ENTRIES);
+  localparam int unsigned UPD_ADDR_W  = $clog2(UPDATE_WORDS);
+
+  typedef logic [CTRL_CODE_W-1:0] ctrl_code_t;
+  typedef logic [COEF_CODE_W-1:0] coef_code_t;
+  typedef logic [FEAT_CODE_W-1:0] feat_code_t;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  // The all-zero codeword is valid, so reset leaves every word initialized.
+  ctrl_code_t [UPDATE_ENTRIES-1:0] ctrl_q;
+  coef_code_t [UPDATE_ENTRIES-1:0] coef_q;
+  feat_code_t [FEATURES-1:0]       feat_q;
+  logic [UPDATE_ENTRIES-1:0]       ctrl_bad_q;
+  logic [UPDATE_ENTRIES-1:0]       coef_bad_q;
+  logic [FEATURES-1:0]             feat_bad_q;
+
+  assign bad_o = |{ctrl_bad_q, coef_bad_q, feat_bad_q};
+
+  // ===========================================================================
+  // Decode at use
+  // ===========================================================================
+
+  logic [STATE_WORDS-1:0][ENTRY_IDX_W-1:0] use_entry;
+  logic [STATE_WORDS-1:0]                  ctrl_use_ce;
+  logic [STATE_WORDS-1:0]                  ctrl_use_ue;
+  logic [STATE_WORDS-1:0]                  coef_use_ce;
+  logic [STATE_WORDS-1:0]                  coef_use_ue;
+  logic [FEATURES-1:0]                     feat_use_ce;
+  logic [FEATURES-1:0]                     feat_use_ue;
+
+  for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update_use
+    assign use_entry[w] = {use_type_i, 4'(w)};
+
+    sgb_secded_dec #(
+      .DATA_W (UPDATE_CTRL_W)
+    ) u_ctrl_dec (
+      .code_i (ctrl_q[use_entry[w]]),
+      .data_o (update_ctrl_o[w]),
+      .ce_o   (ctrl_use_ce[w]),
+      .ue_o   (ctrl_use_ue[w])
+    );
+
+    sgb_secded_dec #(
+      .DATA_W (UPDATE_COEF_W)
+    ) u_coef_dec (
+      .code_i (coef_q[use_entry[w]]),
+      .data_o (update_coef_o[w]),
+      .ce_o   (coef_use_ce[w]),
+      .ue_o   (coef_use_ue[w])
+    );
+  end
+
+  for (genvar j = 0; j < FEATURES; j++) begin : g_feature_use
+    sgb_secded_dec #(
+      .DATA_W (FEATURE_CTRL_W)
+    ) u_feat_dec (
+      .code_i (feat_q[j]),
+      .data_o (feature_o[j]),
+      .ce_o   (feat_use_ce[j]),
+      .ue_o   (feat_use_ue[j])
+    );
+  end
+
+  assign use_ue_o = use_i && |{ctrl_use_ue, coef_use_ue, feat_use_ue};
+
+  // ===========================================================================
+  // Word picked at use
+  // ===========================================================================
+
+  // One word per use goes through the single port below to be written back
+  // and reported. An uncorrectable word that is not yet marked bad comes first.
+  pick_e                 ue_pick;
+  pick_e                 ce_pick;
+  logic [FIELD_W-1:0]    ue_word;
+  logic [FIELD_W-1:0]    ce_word;
+  logic [FEATURE_W-1:0]  ue_feature;
+  logic [FEATURE_W-1:0]  ce_feature;
+
+  always_comb begin
+    ue_pick    = PICK_NONE;
+    ce_pick    = PICK_NONE;
+    ue_word    = '0;
+    ce_word    = '0;
+    ue_feature = '0;
+    ce_feature = '0;
+    for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+      if ((ue_pick == PICK_NONE) && ctrl_use_ue[w] && !ctrl_bad_q[use_entry[w]]) begin
+        ue_pick = PICK_CTRL;
+        ue_word = FIELD_W'(w);
+      end
+      if ((ue_pick == PICK_NONE) && coef_use_ue[w] && !coef_bad_q[use_entry[w]]) begin
+        ue_pick = PICK_COEF;
+        ue_word = FIELD_W'(w);
+      end
+      if ((ce_pick == PICK_NONE) && ctrl_use_ce[w]) begin
+        ce_pick = PICK_CTRL;
+        ce_word = FIELD_W'(w);
+      end
+      if ((ce_pick == PICK_NONE) && coef_use_ce[w]) begin
+        ce_pick = PICK_COEF;
+        ce_word = FIELD_W'(w);
+      end
+    end
+    for (int unsigned j = 0; j < FEATURES; j++) begin
+      if ((ue_pick == PICK_NONE) && feat_use_ue[j] && !feat_bad_q[j]) begin
+        ue_pick    = PICK_FEAT;
+        ue_feature = FEATURE_W'(j);
+      end
+      if ((ce_pick == PICK_NONE) && feat_use_ce[j]) begin
+        ce_pick    = PICK_FEAT;
+        ce_feature = FEATURE_W'(j);
+      end
+    end
+    if (!use_i) begin
+      ue_pick = PICK_NONE;
+      ce_pick = PICK_NONE;
+    end
+  end
+
+  // ===========================================================================
+  // Single word port
+  // ===========================================================================
+
+  reg_rsp_t                 rsp_q;
+  logic                     host_active;
+  logic                     host_update;
+  logic                     host_write;
+  logic                     upd_scrub_req;
+  logic [UPD_ADDR_W-1:0]    upd_scrub_addr;
+  logic                     upd_scrub_wrap;
+  logic                     feat_scrub_req;
+  logic [FEATURE_W-1:0]     feat_scrub_addr;
+  logic                     feat_scrub_wrap;
+  logic                     upd_idle;
+  logic                     feat_idle;
+
+  logic [ENTRY_IDX_W-1:0]   upd_port_entry;
+  logic [FEATURE_W-1:0]     feat_port_addr;
+  update_ctrl_t             ctrl_port_data;
+  update_coef_t             coef_port_data;
+  feature_ctrl_t            feat_port_data;
+  logic                     ctrl_port_ce;
+  logic                     ctrl_port_ue;
+  logic                     coef_port_ce;
+  logic                     coef_port_ue;
+  logic                     feat_port_ce;
+  logic                     feat_port_ue;
+  ctrl_code_t               ctrl_port_fix;
+  coef_code_t               coef_port_fix;
+  feat_code_t               feat_port_fix;
+
+  // A host access waits while a message reads the tables, so the port is free
+  // for that message's write-back.
+  assign reg_rsp_o   = rsp_q;
+  assign host_active = reg_req_i.valid && !rsp_q.ready && !use_i;
+  assign host_update = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
+  assign host_write  = host_active && reg_req_i.write;
+
+  assign upd_idle  = !use_i && !host_active;
+  assign feat_idle = upd_idle && !upd_scrub_req;
+
+  sgb_scrub_walker #(
+    .DEPTH  (UPDATE_WORDS)
+  ) u_update_scrub (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .cfg_i  (scrub_cfg_i),
+    .idle_i (upd_idle),
+    .req_o  (upd_scrub_req),
+    .addr_o (upd_scrub_addr),
+    .wrap_o (upd_scrub_wrap)
+  );
+
+  sgb_scrub_walker #(
+    .DEPTH  (FEATURES)
+  ) u_feature_scrub (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .cfg_i  (scrub_cfg_i),
+    .idle_i (feat_idle),
+    .req_o  (feat_scrub_req),
+    .addr_o (feat_scrub_addr),
+    .wrap_o (feat_scrub_wrap)
+  );
+
+  always_comb begin
+    scrub_wrap_o                  = '0;
+    scrub_wrap_o[4'(ARR_UPDATE)]  = upd_scrub_wrap;
+    scrub_wrap_o[4'(ARR_FEATURE)] = feat_scrub_wrap;
+  end
+
+  always_comb begin
+    if (host_active) begin
+      upd_port_entry = reg_req_i.addr[UPD_ADDR_W+1:3];
+      feat_port_addr = reg_req_i.addr[FEATURE_W+1:2];
+    end else if (use_i) begin
+      upd_port_entry = {use_type_i, (ue_pick != PICK_NONE) ? ue_word : ce_word};
+      feat_port_addr = (ue_pick != PICK_NONE) ? ue_feature : ce_feature;
+    end else begin
+      upd_port_entry = upd_scrub_addr[UPD_ADDR_W-1:1];
+      feat_port_addr = feat_scrub_addr;
+    end
+  end
+
+  sgb_secded_dec #(
+    .DATA_W (UPDATE_CTRL_W)
+  ) u_ctrl_port_dec (
+    .code_i (ctrl_q[upd_port_entry]),
+    .data_o (ctrl_port_data),
+    .ce_o   (ctrl_port_ce),
+    .ue_o   (ctrl_port_ue)
+  );
+
+  sgb_secded_dec #(
+    .DATA_W (UPDATE_COEF_W)
+  ) u_coef_port_dec (
+    .code_i (coef_q[upd_port_entry]),
+    .data_o (coef_port_data),
+    .ce_o   (coef_port_ce),
+    .ue_o   (coef_port_ue)
+  );
+
+  sgb_secded_dec #(
+    .DATA_W (FEATURE_CTRL_W)
+  ) u_feat_port_dec (
+    .code_i (feat_q[feat_port_addr]),
+    .data_o (feat_port_data),
+    .ce_o   (feat_port_ce),
+    .ue_o   (feat_port_ue)
+  );
+
+  // ===========================================================================
+  // Port checks
+  // ===========================================================================
+
+  logic ctrl_checked;
+  logic coef_checked;
+  logic feat_checked;
+  logic ctrl_fix;
+  logic coef_fix;
+  logic feat_fix;
+  logic ctrl_ue_new;
+  logic coef_ue_new;
+  logic feat_ue_new;
+
+  // The word picked at use, or the scrub read
+  assign ctrl_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_CTRL))
+                              : (upd_scrub_req && !upd_scrub_addr[0]);
+  assign coef_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_COEF))
+                              : (upd_scrub_req && upd_scrub_addr[0]);
+  assign feat_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_FEAT))
+                              : feat_scrub_req;
+
+  assign ctrl_fix = ctrl_checked && ctrl_port_ce;
+  assign coef_fix = coef_checked && coef_port_ce;
+  assign feat_fix = feat_checked && feat_port_ce;
+
+  assign ctrl_ue_new = !use_i && upd_scrub_req && !upd_scrub_addr[0] && ctrl_port_ue
+                    && !ctrl_bad_q[upd_port_entry];
+  assign coef_ue_new = !use_i && upd_scrub_req && upd_scrub_addr[0] && coef_port_ue
+                    && !coef_bad_q[upd_port_entry];
+  assign feat_ue_new = !use_i && feat_scrub_req && feat_port_ue && !feat_bad_q[feat_port_addr];
+
+  // ===========================================================================
+  // Port writes
+  // ===========================================================================
+
+  update_ctrl_t  ctrl_port_wdata;
+  update_coef_t  coef_port_wdata;
+  feature_ctrl_t feat_port_wdata;
+  ctrl_code_t    ctrl_port_code;
+  coef_code_t    coef_port_code;
+  feat_code_t    feat_port_code;
+  logic          ctrl_host_write;
+  logic          coef_host_write;
+  logic          feat_host_write;
+  logic          ctrl_write;
+  logic          coef_write;
+  logic          feat_write;
+
+  assign ctrl_host_write = host_write && host_update && !reg_req_i.addr[2];
+  assign coef_host_write = host_write && host_update && reg_req_i.addr[2];
+  assign feat_host_write = host_write && !host_update;
+
+  assign ctrl_write = ctrl_host_write || ctrl_fix;
+  assign coef_write = coef_host_write || coef_fix;
+  assign feat_write = feat_host_write || feat_fix;
+
+  always_comb begin
+    ctrl_port_wdata = ctrl_port_data;
+    coef_port_wdata = coef_port_data;
+    feat_port_wdata = feat_port_data;
+    if (host_write) begin
+      ctrl_port_wdata.src = reg_req_i.wdata[7:4];
+      ctrl_port_wdata.op  = reg_req_i.wdata[2:0];
+      coef_port_wdata     = reg_req_i.wdata;
+      feat_port_wdata     = reg_req_i.wdata[FEATURE_CTRL_W-1:0];
+    end
+  end
+
+  sgb_secded_enc #(
+    .DATA_W (UPDATE_CTRL_W)
+  ) u_ctrl_port_enc (
+    .data_i (ctrl_port_wdata),
+    .code_o (ctrl_port_code)
+  );
+
+  sgb_secded_enc #(
+    .DATA_W (UPDATE_COEF_W)
+  ) u_coef_port_enc (
+    .data_i (coef_port_wdata),
+    .code_o (coef_port_code)
+  );
+
+  sgb_secded_enc #(
+    .DATA_W (FEATURE_CTRL_W)
+  ) u_feat_port_enc (
+    .data_i (feat_port_wdata),
+    .code_o (feat_port_code)
+  );
+
+  // Error injection applies to host writes and write-backs alike. The two
+  // update formats share one arming, so the first flip masks the other.
+  logic        ctrl_inject_done;
+  logic        coef_inject_done;
+  logic        feat_inject_done;
+  logic        update_inject_used_q;
+  ecc_inject_t update_inject;
+
+  always_comb begin
+    update_inject     = ecc_inject_i;
+    update_inject.arm = ecc_inject_i.arm && !update_inject_used_q && !ctrl_inject_done
+                     && !coef_inject_done;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_inject_used_q <= 1'b0;
+    end else if (!ecc_inject_i.arm) begin
+      update_inject_used_q <= 1'b0;
+    end else if (ctrl_inject_done || coef_inject_done) begin
+      update_inject_used_q <= 1'b1;
+    end
+  end
+
+  sgb_ecc_inject #(
+    .CODE_W   (CTRL_CODE_W),
+    .ARRAY    (ARR_UPDATE)
+  ) u_ctrl_inject (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .inject_i (update_inject),
+    .write_i  (ctrl_write),
+    .code_i   (ctrl_port_code),
+    .code_o   (ctrl_port_fix),
+    .done_o   (ctrl_inject_done)
+  );
+
+  sgb_ecc_inject #(
+    .CODE_W   (COEF_CODE_W),
+    .ARRAY    (ARR_UPDATE)
+  ) u_coef_inject (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .inject_i (update_inject),
+    .write_i  (coef_write),
+    .code_i   (coef_port_code),
+    .code_o   (coef_port_fix),
+    .done_o   (coef_inject_done)
+  );
+
+  sgb_ecc_inject #(
+    .CODE_W   (FEAT_CODE_W),
+    .ARRAY    (ARR_FEATURE)
+  ) u_feat_inject (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .inject_i (ecc_inject_i),
+    .write_i  (feat_write),
+    .code_i   (feat_port_code),
+    .code_o   (feat_port_fix),
+    .done_o   (feat_inject_done)
+  );
+
+  assign inject_done_o = ctrl_inject_done || coef_inject_done || feat_inject_done;
+
+  // ===========================================================================
+  // Fault report
+  // ===========================================================================
+
+  fault_t fault_d;
+  fault_t fault_q;
+
+  assign fault_o = fault_q;
+
+  always_comb begin
+    fault_d        = '0;
+    fault_d.pkt_id = use_i ? use_pkt_id_i : '0;
+    if (ue_pick != PICK_NONE) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FAULT_TABLE_CORRUPT;
+      fault_d.array = (ue_pick == PICK_FEAT) ? 8'(ARR_FEATURE) : 8'(ARR_UPDATE);
+      fault_d.index = (ue_pick == PICK_FEAT) ? 16'(ue_feature) : 16'({use_type_i, ue_word});
+    end else if (ctrl_ue_new || coef_ue_new) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FAULT_TABLE_CORRUPT;
+      fault_d.array = 8'(ARR_UPDATE);
+      fault_d.index = 16'(upd_port_entry);
+    end else if (feat_ue_new) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FAULT_TABLE_CORRUPT;
+      fault_d.array = 8'(ARR_FEATURE);
+      fault_d.index = 16'(feat_port_addr);
+    end else if (ctrl_fix || coef_fix) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FAULT_ECC_CORRECTED;
+      fault_d.array = 8'(ARR_UPDATE);
+      fault_d.index = 16'(upd_port_entry);
+    end else if (feat_fix) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FAULT_ECC_CORRECTED;
+      fault_d.array = 8'(ARR_FEATURE);
+      fault_d.index = 16'(feat_port_addr);
+    end
+  end
+
+  // ===========================================================================
+  // Table writes
+  // ===========================================================================
+
+  // A write-back happens in the cycle of its read, so no other write can fall
+  // between them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < UPDATE_ENTRIES; e++) begin
+        ctrl_q[e] <= '0;
+        coef_q[e] <= '0;
+      end
+      feat_q     <= '0;
+      ctrl_bad_q <= '0;
+      coef_bad_q <= '0;
+      feat_bad_q <= '0;
+      fault_q    <= '0;
+      rsp_q      <= '0;
+    end else begin
+      fault_q <= fault_d;
+      rsp_q   <= '0;
+
+      // Uncorrectable words at use
+      if (use_i) begin
+        for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+          if (ctrl_use_ue[w]) begin
+            ctrl_bad_q[use_entry[w]] <= 1'b1;
+          end
+          if (coef_use_ue[w]) begin
+            coef_bad_q[use_entry[w]] <= 1'b1;
+          end
+        end
+        for (int unsigned j = 0; j < FEATURES; j++) begin
+          if (feat_use_ue[j]) begin
+            feat_bad_q[j] <= 1'b1;
+          end
+        end
+      end
+
+      // Uncorrectable words found by the scrub
+      if (ctrl_ue_new) begin
+        ctrl_bad_q[upd_port_entry] <= 1'b1;
+      end
+      if (coef_ue_new) begin
+        coef_bad_q[upd_port_entry] <= 1'b1;
+      end
+      if (feat_ue_new) begin
+        feat_bad_q[feat_port_addr] <= 1'b1;
+      end
+
+      // Host writes and write-backs
+      if (ctrl_write) begin
+        ctrl_q[upd_port_entry] <= ctrl_port_fix;
+      end
+      if (coef_write) begin
+        coef_q[upd_port_entry] <= coef_port_fix;
+      end
+      if (feat_write) begin
+        feat_q[feat_port_addr] <= feat_port_fix;
+      end
+      if (ctrl_host_write) begin
+        ctrl_bad_q[upd_port_entry] <= 1'b0;
+      end
+      if (coef_host_write) begin
+        coef_bad_q[upd_port_entry] <= 1'b0;
+      end
+      if (feat_host_write) begin
+        feat_bad_q[feat_port_addr] <= 1'b0;
+      end
+
+      if (host_active) begin
+        rsp_q.ready <= 1'b1;
+        if (!reg_req_i.write) begin
+          if (!host_update) begin
+            rsp_q.rdata <= 32'(feat_port_data);
+          end else if (reg_req_i.addr[2]) begin
+            rsp_q.rdata <= coef_port_data;
+          end else begin
+            rsp_q.rdata <= {24'd0, ctrl_port_data.src, 1'b0, ctrl_port_data.op};
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SGB_ASSERT(scrub_not_with_use, (upd_scrub_req || feat_scrub_req) |-> !use_i && !host_active)
+  `SGB_ASSERT(one_scrub_at_a_time, !(upd_scrub_req && feat_scrub_req))
+  `SGB_ASSERT(ready_is_one_cycle, rsp_q.ready |=> !rsp_q.ready)
+  `SGB_ASSERT(request_window, reg_req_i.valid |-> host_update
+      || (reg_req_i.addr[15:8] == REG_BASE_FEATURE[15:8]))
+  `SGB_ASSERT(no_host_during_use, !(use_i && host_active))
+  `SGB_ASSERT(one_port_write, $onehot0({ctrl_write, coef_write, feat_write}))
+  `SGB_ASSERT_KNOWN(use_known, use_i)
+  `SGB_ASSERT_KNOWN(request_known, reg_req_i.valid)
+
+endmodule
