@@ -1,0 +1,609 @@
+// =============================================================================
+// tb_tree_env.sv : tree array stimulus and checks for one lane count
+// =============================================================================
+
+module tb_tree_env #(
+  parameter int unsigned LANES = 16
+) (
+  input  logic clk_i,
+  output logic done_o,
+  output int   errors_o
+);
+
+  import sgb_pkg::*;
+
+  localparam int unsigned TPL        = TREES / LANES;
+  localparam int unsigned EVALS      = 160;
+  localparam int unsigned MAX_PUSHES = 1024;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                                        rst_n;
+  eval_item_t                                  eval_item;
+  logic                                        eval_valid;
+  logic                                        eval_ready;
+  model_state_t                                model_state;
+  thr_prefetch_t                               prefetch;
+  leaf_slot_t                                  leaf_slot;
+  logic           [ LANES-1:0][LEAF_IDX_W-1:0] leaf_idx;
+  token_t                                      token;
+  logic                                        token_valid;
+  node_bank_req_t                              node_req;
+  logic                                        node_req_ready;
+  node_bank_rsp_t                              node_rsp;
+  logic           [       1:0]                 slot_inflight;
+  logic                                        ue_event;
+  logic                                        ue_slot;
+  logic                                        busy;
+  count_inc_t                                  count_inc;
+  fault_t                                      fault;
+  scrub_cfg_t                                  scrub_cfg;
+  ecc_inject_t                                 ecc_inject;
+  logic                                        inject_done;
+  logic                                        init_done;
+  logic           [ARRAYS-1:0]                 scrub_wrap;
+
+  sgb_tree_array #(
+    .LANES(LANES)
+  ) u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .eval_i          (eval_item),
+    .eval_valid_i    (eval_valid),
+    .eval_ready_o    (eval_ready),
+    .model_state_i   (model_state),
+    .prefetch_o      (prefetch),
+    .leaf_slot_o     (leaf_slot),
+    .leaf_idx_o      (leaf_idx),
+    .token_o         (token),
+    .token_valid_o   (token_valid),
+    .node_req_i      (node_req),
+    .node_req_ready_o(node_req_ready),
+    .node_rsp_o      (node_rsp),
+    .slot_inflight_o (slot_inflight),
+    .ue_event_o      (ue_event),
+    .ue_slot_o       (ue_slot),
+    .busy_o          (busy),
+    .count_inc_o     (count_inc),
+    .fault_o         (fault),
+    .scrub_cfg_i     (scrub_cfg),
+    .ecc_inject_i    (ecc_inject),
+    .inject_done_o   (inject_done),
+    .init_done_o     (init_done),
+    .scrub_wrap_o    (scrub_wrap)
+  );
+
+  // ===========================================================================
+  // Vectors
+  // ===========================================================================
+
+  logic                            eval_slot   [EVALS];
+  logic [  FEATURES-1:0]           eval_missing[EVALS];
+  logic [  FEATURES-1:0][FP_W-1:0] eval_feature[EVALS];
+  logic [LEAF_IDX_W-1:0]           expect_leaf [EVALS] [TREES];
+  logic [LEAF_IDX_W-1:0]           expect_zero [EVALS] [TREES];
+  bit                              zero_model;
+
+  int                              errors;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $display("[%0d lanes] %0t: %s", LANES, $time, message);
+  endtask
+
+  task automatic load_vectors();
+    int fd;
+    int code;
+    fd = $fopen("evals.txt", "r");
+    if (fd == 0) $fatal(1, "evals.txt missing");
+    for (int e = 0; e < EVALS; e++) begin
+      code = $fscanf(fd, "%h %h", eval_slot[e], eval_missing[e]);
+      for (int f = 0; f < FEATURES; f++) begin
+        code = $fscanf(fd, "%h", eval_feature[e][f]);
+      end
+    end
+    $fclose(fd);
+    fd = $fopen("expect.txt", "r");
+    if (fd == 0) $fatal(1, "expect.txt missing");
+    for (int e = 0; e < EVALS; e++) begin
+      for (int t = 0; t < TREES; t++) begin
+        code = $fscanf(fd, "%h", expect_leaf[e][t]);
+      end
+    end
+    $fclose(fd);
+    fd = $fopen("expect_zero.txt", "r");
+    if (fd == 0) $fatal(1, "expect_zero.txt missing");
+    for (int e = 0; e < EVALS; e++) begin
+      for (int t = 0; t < TREES; t++) begin
+        code = $fscanf(fd, "%h", expect_zero[e][t]);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Host port
+  // ===========================================================================
+
+  logic [NODE_PAIR_W-1:0] read_data;
+  logic                   read_ue;
+
+  // Drive after the clock edge and sample before the next one
+  task automatic host_access(logic write, logic slot, int lane, int level, int addr,
+                             logic [NODE_PAIR_W-1:0] data);
+    node_req = '{
+      valid: 1'b1,
+      write: write,
+      slot: slot,
+      lane: 4'(lane),
+      level: 3'(level),
+      addr: BANK_ADDR_W'(addr),
+      wdata: data
+    };
+    do @(negedge clk_i); while (!node_req_ready);
+    @(posedge clk_i);
+    #1;
+    node_req = '0;
+    if (!write) begin
+      do @(negedge clk_i); while (!node_rsp.valid);
+      read_data = node_rsp.rdata;
+      read_ue   = node_rsp.ue;
+      @(posedge clk_i);
+      #1;
+    end
+  endtask
+
+  task automatic load_nodes();
+    int                      fd;
+    int                      code;
+    int                      slot;
+    int                      lane;
+    int                      level;
+    int                      addr;
+    logic  [NODE_PAIR_W-1:0] word;
+    int                      count;
+    string                   name;
+    name  = $sformatf("nodes_%0d.txt", LANES);
+    fd    = $fopen(name, "r");
+    count = 0;
+    if (fd == 0) $fatal(1, "%s missing", name);
+    while ($fscanf(
+      fd, "%h %h %h %h %h", slot, lane, level, addr, word
+    ) == 5) begin
+      host_access(1'b1, 1'(slot), lane, level, addr, word);
+      count++;
+      // Read back one word in seven
+      if (count % 7 == 0) begin
+        host_access(1'b0, 1'(slot), lane, level, addr, '0);
+        if (read_data !== word || read_ue) fail("node read-back mismatch");
+      end
+    end
+    $fclose(fd);
+    if (count != 2 * TREES * 32) fail($sformatf("loaded %0d node words", count));
+  endtask
+
+  // ===========================================================================
+  // Evaluation source
+  // ===========================================================================
+
+  int     pushed_evals;
+  longint cycle;
+  longint accept_cycle  [MAX_PUSHES];
+  int     first_latency;
+  int     push_eval_id  [MAX_PUSHES];
+  int     drops;
+  int     suppressed;
+
+  task automatic push_eval(int e, int id);
+    eval_item                     = '0;
+    eval_item.etag.tag.pkt_id     = pkt_id_t'(id);
+    eval_item.etag.tag.model_slot = eval_slot[e];
+    eval_item.etag.instrument     = instr_t'(id);
+    eval_item.missing             = eval_missing[e];
+    eval_item.feature             = eval_feature[e];
+    eval_valid                    = 1'b1;
+    push_eval_id[id]              = e;
+    do @(negedge clk_i); while (!eval_ready);
+    @(posedge clk_i);
+    accept_cycle[id] = cycle;
+    #1;
+    eval_valid = 1'b0;
+  endtask
+
+  // Tokens carry the number of evaluations pushed before them
+  task automatic push_token(int preceding);
+    eval_item              = '0;
+    eval_item.is_token     = 1'b1;
+    eval_item.token.pkt_id = pkt_id_t'(preceding);
+    eval_valid             = 1'b1;
+    do @(negedge clk_i); while (!eval_ready);
+    @(posedge clk_i);
+    #1;
+    eval_valid = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Leaf checker
+  // ===========================================================================
+
+  int completed;
+  int expected_slot;
+  int tokens_seen;
+  int prefetch_seen;
+  int ue_slots;
+  int ue_events;
+  int ce_faults;
+  int queue_ce_faults;
+  int queue_ue_faults;
+  int injections;
+  int scrub_passes;
+  int drop_faults;
+  int last_id;
+  bit expect_node_ue;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (token_valid) begin
+        tokens_seen++;
+        if (int'(token.pkt_id) != completed) begin
+          fail($sformatf("token after %0d evaluations, expected after %0d", completed, token.pkt_id
+               ));
+        end
+      end
+      if (prefetch.valid) prefetch_seen++;
+      if (leaf_slot.valid) begin
+        int id;
+        int e;
+        id = int'(leaf_slot.etag.tag.pkt_id);
+        e  = push_eval_id[id];
+        if (int'(leaf_slot.slot_idx) != expected_slot) begin
+          fail($sformatf("slot %0d, expected %0d", leaf_slot.slot_idx, expected_slot));
+        end
+        if (leaf_slot.model_slot != eval_slot[e]) fail("wrong model slot on leaf");
+        if (leaf_slot.node_ue) begin
+          ue_slots++;
+          if (!expect_node_ue) fail("unexpected node_ue");
+        end else begin
+          for (int l = 0; l < LANES; l++) begin
+            logic [LEAF_IDX_W-1:0] want;
+            want = zero_model ? expect_zero[e][int'(leaf_slot.slot_idx)*LANES+l]
+                              : expect_leaf[e][int'(leaf_slot.slot_idx)*LANES+l];
+            if (leaf_idx[l] !== want) begin
+              fail($sformatf(
+                   "eval %0d tree %0d: leaf %0d, expected %0d",
+                   id,
+                   int'(leaf_slot.slot_idx) * LANES + l,
+                   leaf_idx[l],
+                   want
+                   ));
+            end
+          end
+        end
+        if (leaf_slot.last_slot != (int'(leaf_slot.slot_idx) == TPL - 1)) fail("last_slot");
+        if (leaf_slot.last_slot) begin
+          if (id == 0) first_latency = int'(cycle - accept_cycle[0]);
+          if (id <= last_id) fail("evaluations out of order");
+          last_id = id;
+          completed++;
+          expected_slot = 0;
+        end else begin
+          expected_slot++;
+        end
+      end
+      if (ue_event) ue_events++;
+      if (scrub_wrap[ARR_NODE]) scrub_passes++;
+      if (count_inc[CNT_EVAL_DROPPED]) drops++;
+      if (count_inc[CNT_EVAL_SUPPRESSED_MODEL]) suppressed++;
+      if (fault.valid && fault.code == FAULT_ECC_CORRECTED) ce_faults++;
+      if (fault.valid && fault.code == FAULT_EVAL_QUEUE_FULL) drop_faults++;
+      if (fault.valid && fault.array == 8'(ARR_EVAL_QUEUE)) begin
+        if (fault.code == FAULT_ECC_CORRECTED) queue_ce_faults++;
+        if (fault.code == FAULT_ECC_UNCORRECTED) queue_ue_faults++;
+      end
+      if (inject_done) injections++;
+    end else if (leaf_slot.valid || token_valid || node_req_ready || prefetch.valid) begin
+      fail("output while in reset");
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  task automatic wait_idle();
+    do @(negedge clk_i); while (busy);
+    @(posedge clk_i);
+    #1;
+  endtask
+
+  initial begin
+    int id;
+    int start_cycle;
+    int waited;
+    errors          = 0;
+    done_o          = 1'b0;
+    rst_n           = 1'b0;
+    eval_item       = '0;
+    eval_valid      = 1'b0;
+    node_req        = '0;
+    model_state     = '{active_slot: 1'b0, usable: 2'b11};
+    scrub_cfg       = '{enable: 1'b0, interval: 16'd0};
+    ecc_inject      = '0;
+    pushed_evals    = 0;
+    cycle           = 0;
+    first_latency   = -1;
+    completed       = 0;
+    expected_slot   = 0;
+    tokens_seen     = 0;
+    prefetch_seen   = 0;
+    drops           = 0;
+    suppressed      = 0;
+    ue_slots        = 0;
+    ue_events       = 0;
+    ce_faults       = 0;
+    queue_ce_faults = 0;
+    queue_ue_faults = 0;
+    injections      = 0;
+    zero_model      = 1'b0;
+    scrub_passes    = 0;
+    drop_faults     = 0;
+    last_id         = -1;
+    expect_node_ue  = 1'b0;
+    load_vectors();
+
+    repeat (4) @(posedge clk_i);
+    #1;
+    rst_n = 1'b1;
+    do @(posedge clk_i); while (!init_done);
+
+    $display("[%0d lanes] %0t: initialized", LANES, $time);
+
+    // Model images for both slots
+    load_nodes();
+    $display("[%0d lanes] %0t: nodes loaded", LANES, $time);
+    scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+
+    // Every evaluation with spacing around the issue interval, tokens between
+    id        = 0;
+    for (int e = 0; e < EVALS; e++) begin
+      repeat ($urandom_range(TPL + 3, TPL - 2)) @(posedge clk_i);
+      #1;
+      push_eval(e, id);
+      id++;
+      if ($urandom_range(2) == 0) push_token(id);
+    end
+    push_token(id);
+    wait_idle();
+    if (completed != EVALS) fail($sformatf("%0d of %0d evaluations completed", completed, EVALS));
+    if (drops != 0) fail("evaluations dropped at line rate");
+    if (prefetch_seen != EVALS) fail("prefetch count");
+    // Queue and issue take 2 cycles, then 1 per issue slot and 8 to the leaf
+    if (first_latency != TPL + 9) fail($sformatf("latency %0d cycles", first_latency));
+    $display("[%0d lanes] acceptance to last leaf index: %0d cycles", LANES, first_latency);
+    $display("[%0d lanes] %0t: stream done", LANES, $time);
+
+    // Burst: the queue keeps four, the rest are dropped and counted
+    begin
+      int burst_start;
+      int done_before;
+      burst_start = id;
+      done_before = completed;
+      for (int e = 0; e < 10; e++) begin
+        push_eval(e, id);
+        id++;
+      end
+      repeat (2) @(posedge clk_i);
+      #1;
+      push_token(done_before + 10 - drops);
+      wait_idle();
+      if (drops + completed - done_before != 10) fail("burst accounting");
+      if (drops < 4 || drop_faults != drops) fail($sformatf("burst dropped %0d", drops));
+    end
+
+    // Slot 1 unusable: its evaluations are suppressed, slot 0 still runs
+    model_state = '{active_slot: 1'b0, usable: 2'b01};
+    begin
+      int done_before;
+      int expect_suppressed;
+      done_before       = completed;
+      expect_suppressed = 0;
+      for (int e = 20; e < 40; e++) begin
+        repeat (TPL) @(posedge clk_i);
+        #1;
+        push_eval(e, id);
+        id++;
+        if (eval_slot[e]) expect_suppressed++;
+      end
+      wait_idle();
+      if (suppressed != expect_suppressed) fail("suppressed count");
+      if (completed - done_before != 20 - expect_suppressed) fail("suppressed evaluations ran");
+    end
+    model_state = '{active_slot: 1'b0, usable: 2'b11};
+
+    // Correctable error in the root word of tree 0, slot 0: leaves stay right,
+    // the word is reported once and written back
+    begin
+      logic [NODE_PAIR_W-1:0] root;
+      int                     ce_before;
+      scrub_cfg = '{enable: 1'b0, interval: 16'd16};
+      host_access(1'b0, 1'b0, 0, 0, 0, '0);
+      root       = read_data;
+      ce_before  = ce_faults;
+      ecc_inject = '{arm: 1'b1, array: ARR_NODE, bit_a: 8'd7, bit_b: 8'd0, double_bit: 1'b0};
+      host_access(1'b1, 1'b0, 0, 0, 0, root);
+      ecc_inject = '0;
+      for (int e = 0; e < 6; e++) begin
+        repeat (TPL) @(posedge clk_i);
+        #1;
+        push_eval(e * 2, id);
+        id++;
+      end
+      wait_idle();
+      repeat (20) @(posedge clk_i);
+      #1;
+      if (ce_faults - ce_before != 1)
+        fail($sformatf("%0d corrected faults", ce_faults - ce_before));
+      host_access(1'b0, 1'b0, 0, 0, 0, '0);
+      repeat (4) @(posedge clk_i);
+      #1;
+      if (read_data !== root || ce_faults - ce_before != 1) fail("root word not written back");
+
+      // Uncorrectable: the evaluation carries node_ue and the event names slot 0
+      ecc_inject = '{arm: 1'b1, array: ARR_NODE, bit_a: 8'd3, bit_b: 8'd60, double_bit: 1'b1};
+      host_access(1'b1, 1'b0, 0, 0, 0, root);
+      ecc_inject     = '0;
+      scrub_cfg      = '{enable: 1'b0, interval: 16'd16};
+      expect_node_ue = 1'b1;
+      push_eval(0, id);
+      id++;
+      wait_idle();
+      if (ue_slots != 1) fail($sformatf("%0d slots with node_ue", ue_slots));
+      if (ue_events == 0) fail("no ue event");
+      expect_node_ue = 1'b0;
+      host_access(1'b1, 1'b0, 0, 0, 0, root);
+      scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+    end
+
+    // Scrub finds a corrected word in an idle bank and writes it back
+    begin
+      logic [NODE_PAIR_W-1:0] word;
+      int                     ce_before;
+      int                     wraps_before;
+      scrub_cfg = '{enable: 1'b0, interval: 16'd4};
+      host_access(1'b0, 1'b1, 2, 3, 1, '0);
+      word       = read_data;
+      ce_before  = ce_faults;
+      ecc_inject = '{arm: 1'b1, array: ARR_NODE, bit_a: 8'd40, bit_b: 8'd0, double_bit: 1'b0};
+      host_access(1'b1, 1'b1, 2, 3, 1, word);
+      ecc_inject   = '0;
+      wraps_before = scrub_passes;
+      scrub_cfg    = '{enable: 1'b1, interval: 16'd4};
+      repeat (2 * 32 * TPL * 4 + 64) @(posedge clk_i);
+      #1;
+      if (ce_faults - ce_before != 1) fail($sformatf("scrub reported %0d", ce_faults - ce_before));
+      if (scrub_passes == wraps_before) fail("no scrub pass");
+      scrub_cfg = '{enable: 1'b0, interval: 16'd4};
+      repeat (8) @(posedge clk_i);
+      #1;
+      host_access(1'b0, 1'b1, 2, 3, 1, '0);
+      repeat (4) @(posedge clk_i);
+      #1;
+      if (read_data !== word || ce_faults - ce_before != 1) fail("scrub write-back missing");
+      scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+    end
+
+    // Host read of the busy bank under back-to-back evaluations
+    begin
+      logic [NODE_PAIR_W-1:0] deep;
+      host_access(1'b0, 1'b0, 1, 5, 3, '0);
+      deep = read_data;
+      fork
+        begin
+          for (int e = 0; e < 5200 / TPL; e++) begin
+            push_eval(0, id);
+            id++;
+            repeat (TPL - 1) @(posedge clk_i);
+            #1;
+          end
+        end
+        begin
+          repeat (40) @(posedge clk_i);
+          start_cycle = 0;
+          #1;
+          node_req = '{
+            valid: 1'b1,
+            write: 1'b0,
+            slot: 1'b0,
+            lane: 4'd1,
+            level: 3'd5,
+            addr: BANK_ADDR_W'(3),
+            wdata: '0
+          };
+          do begin
+            @(negedge clk_i);
+            start_cycle++;
+          end while (!node_req_ready);
+          @(posedge clk_i);
+          #1;
+          node_req = '0;
+          waited   = start_cycle;
+          do @(negedge clk_i); while (!node_rsp.valid);
+          if (node_rsp.rdata !== deep) fail("read under load");
+        end
+      join
+      wait_idle();
+      if (waited < 4000 || waited > 4200) fail($sformatf("host waited %0d cycles", waited));
+      $display("[%0d lanes] host read of a busy bank waited %0d cycles", LANES, waited);
+    end
+
+    // Queue word errors: the third of three back-to-back evaluations is the
+    // first one stored, so it takes the flips
+    for (int double_bit = 0; double_bit < 2; double_bit++) begin
+      int done_before;
+      int suppressed_before;
+      int injections_before;
+      done_before = completed;
+      suppressed_before = suppressed;
+      injections_before = injections;
+      ecc_inject = '{
+        arm: 1'b1,
+        array: ARR_EVAL_QUEUE,
+        bit_a: 8'd100,
+        bit_b: 8'd201,
+        double_bit: 1'(double_bit)
+      };
+      for (int e = 0; e < 3; e++) begin
+        push_eval(4 + e, id);
+        id++;
+      end
+      push_token(done_before + 3 - double_bit);
+      wait_idle();
+      ecc_inject = '0;
+      repeat (4) @(posedge clk_i);
+      #1;
+      if (injections - injections_before != 1) fail("queue injection not applied once");
+      if (completed - done_before != 3 - double_bit) fail("queue error outcome");
+      if (suppressed - suppressed_before != double_bit) fail("queue error not suppressed");
+    end
+    if (queue_ce_faults != 1 || queue_ue_faults != 1) fail("queue error faults");
+
+    // Reset in mid-traffic, a host write presented in the first cycle after it,
+    // then evaluations against the cleared banks
+    for (int e = 0; e < 3; e++) begin
+      push_eval(e, id);
+      id++;
+    end
+    repeat (5) @(posedge clk_i);
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk_i);
+    #1;
+    expected_slot = 0;
+    rst_n         = 1'b1;
+    zero_model    = 1'b1;
+    host_access(1'b1, 1'b0, 0, 0, 0, '0);
+    if (!init_done) fail("host write completed before initialization");
+    begin
+      int done_before;
+      done_before = completed;
+      for (int e = 0; e < 8; e++) begin
+        repeat (TPL) @(posedge clk_i);
+        #1;
+        push_eval(e, id);
+        id++;
+      end
+      push_token(done_before + 8);
+      wait_idle();
+      if (completed - done_before != 8) fail("evaluations after reset");
+    end
+
+    $display("[%0d lanes] %0d evaluations, %0d tokens, %0d dropped, %0d suppressed, %0d errors",
+             LANES, completed, tokens_seen, drops, suppressed, errors);
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+endmodule

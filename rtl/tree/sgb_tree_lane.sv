@@ -1,0 +1,288 @@
+// =============================================================================
+// sgb_tree_lane.sv : six node levels of one lane
+// =============================================================================
+
+module sgb_tree_lane
+  import sgb_pkg::*;
+#(
+  parameter  int unsigned TREES_PER_LANE = 8,
+  localparam int unsigned SLOT_W         = $clog2(TREES_PER_LANE),
+  localparam int unsigned MAINT_W        = SLOT_W + DEPTH - 2,
+  localparam int unsigned CODE_W         = NODE_PAIR_W + secded_check_w(NODE_PAIR_W)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Evaluation reads, per level
+  input logic [DEPTH-1:0]             read_valid_i,
+  input logic [DEPTH-1:0]             read_slot_i,
+  input logic [DEPTH-1:0][SLOT_W-1:0] read_issue_i,
+
+  // Compares, per level
+  input logic [DEPTH-1:0]                         compare_vector_i,
+  input logic [      1:0][FEATURES-1:0][FP_W-1:0] feature_i,
+  input logic [      1:0][FEATURES-1:0]           missing_i,
+
+  // Host, scrub and initialization port
+  input  logic                   maint_req_i,
+  input  logic                   maint_we_i,
+  input  logic                   maint_init_i,
+  input  logic                   maint_writeback_i,
+  input  logic                   maint_slot_i,
+  input  logic [            2:0] maint_level_i,
+  input  logic [    MAINT_W-1:0] maint_addr_i,
+  input  logic [     CODE_W-1:0] maint_wdata_i,
+  input  logic                   writeback_load_i,
+  input  logic                   writeback_eval_i,
+  input  logic [            2:0] writeback_level_i,
+  output logic [NODE_PAIR_W-1:0] maint_rdata_o,
+  output logic                   maint_ce_o,
+  output logic                   maint_ue_o,
+
+  // Evaluation read checks, in the cycle after each read
+  output logic [DEPTH-1:0]              eval_ce_o,
+  output logic [DEPTH-1:0]              eval_ue_o,
+  output logic [DEPTH-1:0][MAINT_W-1:0] eval_addr_o,
+
+  output logic [LEAF_IDX_W-1:0] leaf_idx_o
+);
+
+  `include "sgb_assert.svh"
+
+  localparam int unsigned LEVELS = DEPTH;
+
+  function automatic int unsigned level_depth(int unsigned level);
+    return (level == 0) ? TREES_PER_LANE : (TREES_PER_LANE << (level - 1));
+  endfunction
+
+  typedef struct packed {
+    logic                 default_right;
+    logic [FEATURE_W-1:0] feature;
+    fp32_t                threshold;
+  } node_t;
+
+  // ===========================================================================
+  // Node banks
+  // ===========================================================================
+
+  logic [     LEVELS-1:0][MAINT_W-1:0]             eval_addr;
+  logic [            1:0][ LEVELS-1:0][CODE_W-1:0] bank_rdata;
+  logic [     CODE_W-1:0]                          writeback_code;
+  logic [NODE_PAIR_W-1:0]                          writeback_data_q;
+
+  sgb_secded_enc #(
+    .DATA_W(NODE_PAIR_W)
+  ) u_writeback_enc (
+    .data_i(writeback_data_q),
+    .code_o(writeback_code)
+  );
+
+  for (genvar m = 0; m < 2; m++) begin : g_slot
+    for (genvar k = 0; k < LEVELS; k++) begin : g_level
+      localparam int unsigned BANK_DEPTH = level_depth(k);
+      localparam int unsigned BANK_AW    = $clog2(BANK_DEPTH);
+
+      logic               eval_hit;
+      logic               maint_hit;
+      logic               req;
+      logic               we;
+      logic [BANK_AW-1:0] addr;
+      logic [ CODE_W-1:0] wdata;
+
+      assign eval_hit = read_valid_i[k] && (read_slot_i[k] == 1'(m));
+      assign maint_hit = maint_req_i
+                         && (maint_init_i
+                             ? (32'(maint_addr_i) < BANK_DEPTH)
+                             : ((maint_slot_i == 1'(m)) && (32'(maint_level_i) == k)));
+      assign req   = eval_hit || maint_hit;
+      assign we    = maint_hit && (maint_we_i || maint_init_i);
+      assign addr  = maint_hit ? BANK_AW'(maint_addr_i) : BANK_AW'(eval_addr[k]);
+      assign wdata = maint_init_i ? '0 : (maint_writeback_i ? writeback_code : maint_wdata_i);
+
+      sgb_ram_1rw #(
+        .WIDTH(CODE_W),
+        .DEPTH(BANK_DEPTH)
+      ) u_bank (
+        .clk_i  (clk_i),
+        .req_i  (req),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(bank_rdata[m][k])
+      );
+
+      `SGB_ASSERT(one_user_per_cycle, !(eval_hit && maint_hit))
+    end
+  end
+
+  // ===========================================================================
+  // Evaluation path
+  // ===========================================================================
+
+  logic [    LEVELS-1:0]                  read_valid_q;
+  logic [    LEVELS-1:0]                  read_slot_q;
+  logic [    LEVELS-1:0][    MAINT_W-1:0] read_addr_q;
+  logic [    LEVELS-1:0][NODE_PAIR_W-1:0] pair_q;
+  logic [    LEVELS-1:1][     LEVELS-1:0] position_q;
+  logic [    LEVELS-1:0][       LEVELS:0] next_position;
+  logic [    LEVELS-1:0]                  go_right;
+  logic [LEAF_IDX_W-1:0]                  leaf_q;
+
+  logic [    LEVELS-1:0][NODE_PAIR_W-1:0] eval_corrected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= '0;
+    end else begin
+      read_valid_q <= read_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_slot_q <= read_slot_i;
+    read_addr_q <= eval_addr;
+  end
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_path
+    logic  [NODE_PAIR_W-1:0] corrected;
+    logic                    ce;
+    logic                    ue;
+    node_t                   node;
+    logic                    half;
+    fp32_t                   value;
+    logic                    value_missing;
+    logic                    value_nan;
+    logic                    below;
+
+    // Read and correct
+    sgb_secded_dec #(
+      .DATA_W(NODE_PAIR_W)
+    ) u_dec (
+      .code_i(bank_rdata[read_slot_q[k]][k]),
+      .data_o(corrected),
+      .ce_o  (ce),
+      .ue_o  (ue)
+    );
+
+    always_ff @(posedge clk_i) begin
+      pair_q[k] <= corrected;
+    end
+
+    assign eval_corrected[k] = corrected;
+
+    assign eval_ce_o[k]   = read_valid_q[k] && ce;
+    assign eval_ue_o[k]   = read_valid_q[k] && ue;
+    assign eval_addr_o[k] = read_addr_q[k];
+
+    // Select and compare
+    if (k == 0) begin : g_root
+      assign half = 1'b0;
+    end else begin : g_inner
+      assign half = position_q[k][0];
+    end
+
+    assign node = half ? node_t'(pair_q[k][NODE_PAIR_W-1:NODE_W]) : node_t'(pair_q[k][NODE_W-1:0]);
+    assign value         = feature_i[compare_vector_i[k]][node.feature];
+    assign value_missing = missing_i[compare_vector_i[k]][node.feature];
+    assign value_nan     = (value[30:23] == 8'hFF) && (value[22:0] != '0);
+
+    sgb_fp_lt_total u_lt (
+      .a_i (value),
+      .b_i (node.threshold),
+      .lt_o(below)
+    );
+
+    assign go_right[k] = (value_missing || value_nan) ? node.default_right : !below;
+
+    if (k == 0) begin : g_root_next
+      assign next_position[k] = (LEVELS + 1)'(go_right[k]);
+    end else begin : g_inner_next
+      assign next_position[k] = (LEVELS + 1)'({position_q[k][k-1:0], go_right[k]});
+    end
+  end
+
+  // Positions move down one level per cycle
+  always_ff @(posedge clk_i) begin
+    for (int k = 1; k < LEVELS - 1; k++) begin
+      position_q[k+1] <= LEVELS'(next_position[k]);
+    end
+    position_q[1] <= LEVELS'(next_position[0]);
+    leaf_q        <= LEAF_IDX_W'(next_position[LEVELS-1]);
+  end
+
+  // Read addresses. The pair of level k+2 is the pair of the level k+1 node
+  // that the level k compare picks in this same cycle.
+  assign eval_addr[0] = MAINT_W'(read_issue_i[0]);
+  assign eval_addr[1] = MAINT_W'(read_issue_i[1]);
+
+  for (genvar k = 2; k < LEVELS; k++) begin : g_addr
+    assign eval_addr[k] = MAINT_W'({read_issue_i[k], next_position[k-2][k-2:0]});
+  end
+
+  assign leaf_idx_o = leaf_q;
+
+  // ===========================================================================
+  // Maintenance reads
+  // ===========================================================================
+
+  logic                   maint_read_q;
+  logic                   maint_slot_q;
+  logic [            2:0] maint_level_q;
+  logic [NODE_PAIR_W-1:0] maint_corrected;
+  logic                   maint_ce;
+  logic                   maint_ue;
+  logic [NODE_PAIR_W-1:0] maint_rdata_q;
+  logic                   maint_ce_q;
+  logic                   maint_ue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_read_q <= 1'b0;
+      maint_ce_q   <= 1'b0;
+      maint_ue_q   <= 1'b0;
+    end else begin
+      maint_read_q <= maint_req_i && !maint_we_i && !maint_init_i && !maint_writeback_i;
+      maint_ce_q   <= maint_read_q && maint_ce;
+      maint_ue_q   <= maint_read_q && maint_ue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (maint_req_i) begin
+      maint_slot_q  <= maint_slot_i;
+      maint_level_q <= maint_level_i;
+    end
+    if (maint_read_q) begin
+      maint_rdata_q <= maint_corrected;
+    end
+    if (writeback_load_i) begin
+      writeback_data_q <= maint_rdata_q;
+    end else if (writeback_eval_i) begin
+      writeback_data_q <= eval_corrected[writeback_level_i];
+    end
+  end
+
+  sgb_secded_dec #(
+    .DATA_W(NODE_PAIR_W)
+  ) u_maint_dec (
+    .code_i(bank_rdata[maint_slot_q][maint_level_q]),
+    .data_o(maint_corrected),
+    .ce_o  (maint_ce),
+    .ue_o  (maint_ue)
+  );
+
+  assign maint_rdata_o = maint_rdata_q;
+  assign maint_ce_o    = maint_ce_q;
+  assign maint_ue_o    = maint_ue_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SGB_ASSERT(maint_level_in_range, maint_req_i && !maint_init_i |-> maint_level_i < 3'(LEVELS))
+  `SGB_ASSERT(one_writeback_source, !(writeback_load_i && writeback_eval_i))
+  `SGB_ASSERT(writeback_level_in_range, writeback_eval_i |-> writeback_level_i < 3'(LEVELS))
+  `SGB_ASSERT_KNOWN(read_valid_known, read_valid_i)
+  `SGB_ASSERT_KNOWN(maint_req_known, maint_req_i)
+
+endmodule
