@@ -1,0 +1,455 @@
+// =============================================================================
+// sgb_error_mgr.sv : fault queue, ECC counters and scrub control
+// =============================================================================
+
+module sgb_error_mgr
+  import sgb_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  input  reg_req_t                      reg_req_i,
+  output reg_rsp_t                      reg_rsp_o,
+
+  input  fault_t [FAULT_SOURCES-1:0]    fault_i,
+  input  logic                          init_done_units_i,
+  input  logic [ARRAYS-1:0]             scrub_wrap_i,
+  input  logic                          inject_done_i,
+
+  output scrub_cfg_t                    scrub_cfg_o,
+  output ecc_inject_t                   ecc_inject_o,
+  output logic                          init_done_o,
+  output logic                          fault_pending_o,
+  output logic                          fault_overflow_o
+);
+
+  `include "sgb_assert.svh"
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int unsigned ENTRY_W    = 64;
+  localparam int unsigned CODE_W     = ENTRY_W + secded_check_w(ENTRY_W);
+  localparam int unsigned PTR_W      = $clog2(FAULT_QUEUE_DEPTH);
+  localparam int unsigned OCC_W      = $clog2(FAULT_QUEUE_DEPTH + 1);
+  localparam int unsigned SOURCE_W   = $clog2(FAULT_SOURCES);
+  localparam int unsigned EVENT_W    = $clog2(FAULT_SOURCES + 1);
+  localparam int unsigned ARRAY_W    = $clog2(ARRAYS);
+
+  localparam logic [OCC_W-1:0] OCC_FULL = OCC_W'(FAULT_QUEUE_DEPTH);
+
+  localparam logic [7:0] OFF_FAULT_COUNT    = 8'h00;
+  localparam logic [7:0] OFF_FAULT_LO       = 8'h04;
+  localparam logic [7:0] OFF_FAULT_HI       = 8'h08;
+  localparam logic [7:0] OFF_FAULT_FLAGS    = 8'h0C;
+  localparam logic [7:0] OFF_SCRUB_INTERVAL = 8'h10;
+  localparam logic [7:0] OFF_ECC_INJECT     = 8'h14;
+  localparam logic [7:0] OFF_SCRUB_ROUNDS   = 8'h20;
+  localparam logic [7:0] OFF_ECC_COUNTERS   = 8'h40;
+  localparam logic [7:0] OFF_SCRUB_PASSES   = 8'hC0;
+
+  localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd64;
+
+  localparam logic [ARRAYS-1:0] SCRUBBED = ARRAYS'((1 << ARR_FILTER) | (1 << ARR_TYPE)
+      | (1 << ARR_FIELD) | (1 << ARR_SYMBOL) | (1 << ARR_STATE) | (1 << ARR_UPDATE)
+      | (1 << ARR_FEATURE) | (1 << ARR_NODE) | (1 << ARR_LEAF) | (1 << ARR_THRESHOLD));
+
+  function automatic logic [ENTRY_W-1:0] pack_entry(pkt_id_t pkt_id, logic [15:0] index,
+                                                    logic [7:0] array, fault_code_e code);
+    return {pkt_id, index, array, code};
+  endfunction
+
+  // ===========================================================================
+  // Holding stages
+  // ===========================================================================
+
+  // One entry per source. Held faults already count against the 64 entries,
+  // so a fault is dropped when the queue and the held faults fill them, or
+  // when its source's previous fault is still held.
+  logic [FAULT_SOURCES-1:0]              hold_valid_q;
+  logic [FAULT_SOURCES-1:0][ENTRY_W-1:0] hold_q;
+  logic [SOURCE_W-1:0]                   next_source_q;
+  logic [FAULT_SOURCES-1:0]              drain;
+  logic [FAULT_SOURCES-1:0]              take;
+  logic [FAULT_SOURCES-1:0]              dropped;
+  logic [SOURCE_W-1:0]                   grant_source;
+  logic                                  grant;
+
+  logic [OCC_W-1:0]                      occupancy;
+  logic [OCC_W-1:0]                      total;
+
+  assign total = occupancy + OCC_W'($countones(hold_valid_q));
+
+  // Round robin from the source after the last one granted
+  always_comb begin
+    grant        = 1'b0;
+    grant_source = '0;
+    for (int unsigned step = 0; step < FAULT_SOURCES; step++) begin
+      int unsigned source;
+      source = 32'(next_source_q) + step;
+      if (source >= FAULT_SOURCES) begin
+        source -= FAULT_SOURCES;
+      end
+      if (!grant && hold_valid_q[source]) begin
+        grant        = 1'b1;
+        grant_source = SOURCE_W'(source);
+      end
+    end
+  end
+
+  logic [FAULT_SOURCES-1:0] fault_valid;
+
+  always_comb begin
+    logic [OCC_W-1:0] room;
+    room = OCC_FULL - total;
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      fault_valid[s] = fault_i[s].valid;
+      drain[s]       = grant && (32'(grant_source) == s);
+      take[s]        = fault_i[s].valid && (room != '0) && (!hold_valid_q[s] || drain[s]);
+      dropped[s]     = fault_i[s].valid && !take[s];
+      if (take[s]) begin
+        room = room - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q  <= '0;
+      next_source_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+        if (take[s]) begin
+          hold_valid_q[s] <= 1'b1;
+        end else if (drain[s]) begin
+          hold_valid_q[s] <= 1'b0;
+        end
+      end
+      if (grant) begin
+        next_source_q <= (32'(grant_source) == FAULT_SOURCES - 1) ? '0 : grant_source + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      if (take[s]) begin
+        hold_q[s] <= pack_entry(fault_i[s].pkt_id, fault_i[s].index, fault_i[s].array,
+                                fault_i[s].code);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queue storage
+  // ===========================================================================
+
+  logic [PTR_W-1:0]   write_ptr_q;
+  logic [PTR_W-1:0]   read_ptr_q;
+  logic [OCC_W-1:0]   stored_q;
+  logic               fetch_q;
+  logic               head_valid_q;
+  logic [ENTRY_W-1:0] head_q;
+  logic               fetch;
+  logic               pop;
+
+  logic [CODE_W-1:0]  write_code;
+  logic [CODE_W-1:0]  write_code_injected;
+  logic [CODE_W-1:0]  read_code;
+  logic [ENTRY_W-1:0] read_entry;
+  logic               read_ce;
+  logic               read_ue;
+  logic               own_inject_done;
+  ecc_inject_t        inject_q;
+
+  assign occupancy = stored_q + OCC_W'(fetch_q) + OCC_W'(head_valid_q);
+  assign fetch     = (stored_q != '0) && !fetch_q && (!head_valid_q || pop);
+
+  sgb_secded_enc #(
+    .DATA_W (ENTRY_W)
+  ) u_encode (
+    .data_i (hold_q[grant_source]),
+    .code_o (write_code)
+  );
+
+  sgb_ecc_inject #(
+    .CODE_W   (CODE_W),
+    .ARRAY    (ARR_FAULT_QUEUE)
+  ) u_inject (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .inject_i (inject_q),
+    .write_i  (grant),
+    .code_i   (write_code),
+    .code_o   (write_code_injected),
+    .done_o   (own_inject_done)
+  );
+
+  sgb_ram_1r1w #(
+    .WIDTH   (CODE_W),
+    .DEPTH   (FAULT_QUEUE_DEPTH)
+  ) u_queue (
+    .clk_i   (clk_i),
+    .we_i    (grant),
+    .waddr_i (write_ptr_q),
+    .wdata_i (write_code_injected),
+    .re_i    (fetch),
+    .raddr_i (read_ptr_q),
+    .rdata_o (read_code)
+  );
+
+  sgb_secded_dec #(
+    .DATA_W (ENTRY_W)
+  ) u_decode (
+    .code_i (read_code),
+    .data_o (read_entry),
+    .ce_o   (read_ce),
+    .ue_o   (read_ue)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q  <= '0;
+      read_ptr_q   <= '0;
+      stored_q     <= '0;
+      fetch_q      <= 1'b0;
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+    end else begin
+      if (grant) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (fetch) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      stored_q <= stored_q + OCC_W'(grant) - OCC_W'(fetch);
+      fetch_q  <= fetch;
+
+      if (pop) begin
+        head_valid_q <= 1'b0;
+      end
+      // An entry that fails its check is returned as read and only counted
+      if (fetch_q) begin
+        head_valid_q <= 1'b1;
+        head_q       <= read_entry;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Error counters
+  // ===========================================================================
+
+  logic [ARRAYS-1:0][EVENT_W-1:0] corrected_events_q;
+  logic [ARRAYS-1:0][EVENT_W-1:0] uncorrected_events_q;
+  logic [ARRAYS-1:0][31:0]        corrected_q;
+  logic [ARRAYS-1:0][31:0]        uncorrected_q;
+  logic [ARRAYS-1:0][31:0]        scrub_passes_q;
+  logic [ARRAYS-1:0]              round_seen_q;
+  logic [ARRAYS-1:0]              round_seen;
+  logic [31:0]                    rounds_q;
+  logic                           queue_ce_q;
+  logic                           queue_ue_q;
+
+  assign round_seen = round_seen_q | (scrub_wrap_i & SCRUBBED);
+
+  // A word that marks a program table bad counts as uncorrectable too
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_events_q   <= '0;
+      uncorrected_events_q <= '0;
+      queue_ce_q           <= 1'b0;
+      queue_ue_q           <= 1'b0;
+    end else begin
+      for (int unsigned a = 0; a < ARRAYS; a++) begin
+        logic [EVENT_W-1:0] corrected;
+        logic [EVENT_W-1:0] uncorrected;
+        corrected   = '0;
+        uncorrected = '0;
+        for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+          if (fault_i[s].valid && (32'(fault_i[s].array) == a)) begin
+            if (fault_i[s].code == FAULT_ECC_CORRECTED) begin
+              corrected = corrected + 1'b1;
+            end
+            if ((fault_i[s].code == FAULT_ECC_UNCORRECTED)
+                || (fault_i[s].code == FAULT_TABLE_CORRUPT)) begin
+              uncorrected = uncorrected + 1'b1;
+            end
+          end
+        end
+        corrected_events_q[a]   <= corrected;
+        uncorrected_events_q[a] <= uncorrected;
+      end
+      queue_ce_q       <= fetch_q && read_ce;
+      queue_ue_q       <= fetch_q && read_ue;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corrected_q     <= '0;
+      uncorrected_q   <= '0;
+      scrub_passes_q  <= '0;
+      round_seen_q    <= '0;
+      rounds_q        <= '0;
+    end else begin
+      for (int unsigned a = 0; a < ARRAYS; a++) begin
+        logic own_ce;
+        logic own_ue;
+        own_ce = (a == 32'(ARR_FAULT_QUEUE)) && queue_ce_q;
+        own_ue = (a == 32'(ARR_FAULT_QUEUE)) && queue_ue_q;
+        corrected_q[a]   <= corrected_q[a] + 32'(corrected_events_q[a]) + 32'(own_ce);
+        uncorrected_q[a] <= uncorrected_q[a] + 32'(uncorrected_events_q[a]) + 32'(own_ue);
+        if (scrub_wrap_i[a]) begin
+          scrub_passes_q[a] <= scrub_passes_q[a] + 32'd1;
+        end
+      end
+
+      // A round ends when every scrubbed array has wrapped since the last one
+      if (round_seen == SCRUBBED) begin
+        round_seen_q <= '0;
+        rounds_q     <= rounds_q + 32'd1;
+      end else begin
+        round_seen_q <= round_seen;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status outputs
+  // ===========================================================================
+
+  logic        init_done_q;
+  logic        overflow_q;
+  logic        overflow_pulse_q;
+  logic [15:0] scrub_interval_q;
+
+  assign init_done_o          = init_done_q;
+  assign fault_pending_o      = total != '0;
+  assign fault_overflow_o     = overflow_pulse_q;
+  assign scrub_cfg_o.enable   = init_done_q && (scrub_interval_q != '0);
+  assign scrub_cfg_o.interval = scrub_interval_q;
+  assign ecc_inject_o         = inject_q;
+
+  // ===========================================================================
+  // Register window
+  // ===========================================================================
+
+  reg_rsp_t          rsp_q;
+  logic              access;
+  logic              access_wait;
+  logic [7:0]        offset;
+  logic              counter_offset;
+  logic              passes_offset;
+  logic [ARRAY_W-1:0] counter_array;
+  logic [ARRAY_W-1:0] passes_array;
+  logic [31:0]       read_data;
+  logic              write_error;
+  logic              write_flags;
+  logic              write_interval;
+  logic              write_inject;
+
+  assign reg_rsp_o = rsp_q;
+  assign offset    = reg_req_i.addr[7:0];
+
+  // The head entry may still be held or on its way from the RAM
+  assign access_wait = !reg_req_i.write && (offset == OFF_FAULT_LO || offset == OFF_FAULT_HI)
+                    && !head_valid_q && (total != '0);
+  assign access      = reg_req_i.valid && !rsp_q.ready && !access_wait;
+
+  assign counter_offset = (offset >= OFF_ECC_COUNTERS)
+                       && (32'(offset[7:3] - OFF_ECC_COUNTERS[7:3]) < ARRAYS);
+  assign counter_array  = ARRAY_W'(offset[7:3] - OFF_ECC_COUNTERS[7:3]);
+  assign passes_offset  = (offset >= OFF_SCRUB_PASSES)
+                       && (32'(offset[7:2] - OFF_SCRUB_PASSES[7:2]) < ARRAYS);
+  assign passes_array   = ARRAY_W'(offset[7:2] - OFF_SCRUB_PASSES[7:2]);
+
+  assign pop = access && !reg_req_i.write && (offset == OFF_FAULT_HI) && head_valid_q;
+
+  always_comb begin
+    read_data = '0;
+    if (counter_offset) begin
+      read_data = offset[2] ? uncorrected_q[counter_array] : corrected_q[counter_array];
+    end else if (passes_offset) begin
+      read_data = scrub_passes_q[passes_array];
+    end else begin
+      unique case (offset)
+        OFF_FAULT_COUNT:    read_data = 32'(total);
+        OFF_FAULT_LO:       read_data = head_valid_q ? head_q[31:0] : '0;
+        OFF_FAULT_HI:       read_data = head_valid_q ? head_q[63:32] : '0;
+        OFF_FAULT_FLAGS:    read_data = {31'd0, overflow_q};
+        OFF_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_q};
+        OFF_ECC_INJECT:     read_data = {9'd0, inject_q.double_bit, inject_q.bit_b,
+                                         inject_q.bit_a, inject_q.array, inject_q.arm};
+        OFF_SCRUB_ROUNDS:   read_data = rounds_q;
+        default:            read_data = '0;
+      endcase
+    end
+  end
+
+  assign write_flags    = access && reg_req_i.write && (offset == OFF_FAULT_FLAGS);
+  assign write_interval = access && reg_req_i.write && (offset == OFF_SCRUB_INTERVAL);
+  assign write_inject   = access && reg_req_i.write && (offset == OFF_ECC_INJECT);
+  assign write_error    = !(write_flags || write_interval || write_inject);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q            <= '0;
+      init_done_q      <= 1'b0;
+      overflow_q       <= 1'b0;
+      overflow_pulse_q <= 1'b0;
+      scrub_interval_q <= SCRUB_INTERVAL_RESET;
+      inject_q         <= '0;
+    end else begin
+      rsp_q <= '0;
+      if (access) begin
+        rsp_q.ready <= 1'b1;
+        rsp_q.error <= reg_req_i.write && write_error;
+        rsp_q.rdata <= reg_req_i.write ? '0 : read_data;
+      end
+
+      init_done_q      <= init_done_units_i;
+      overflow_pulse_q <= |dropped;
+
+      // A drop in the same cycle as the clear keeps the flag set
+      if (write_flags && reg_req_i.wdata[0]) begin
+        overflow_q <= 1'b0;
+      end
+      if (|dropped) begin
+        overflow_q <= 1'b1;
+      end
+
+      if (write_interval) begin
+        scrub_interval_q <= reg_req_i.wdata[15:0];
+      end
+
+      if (inject_done_i || own_inject_done) begin
+        inject_q.arm <= 1'b0;
+      end
+      if (write_inject) begin
+        inject_q.arm        <= reg_req_i.wdata[0];
+        inject_q.array      <= array_e'(reg_req_i.wdata[5:1]);
+        inject_q.bit_a      <= reg_req_i.wdata[13:6];
+        inject_q.bit_b      <= reg_req_i.wdata[21:14];
+        inject_q.double_bit <= reg_req_i.wdata[22];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SGB_ASSERT(total_in_range, total <= OCC_FULL)
+  `SGB_ASSERT(no_write_when_full, grant |-> (occupancy != OCC_FULL))
+  `SGB_ASSERT(no_fetch_when_empty, fetch |-> (stored_q != '0))
+  `SGB_ASSERT(pop_only_valid_head, pop |-> head_valid_q)
+  `SGB_ASSERT(ready_is_one_cycle, rsp_q.ready |=> !rsp_q.ready)
+  `SGB_ASSERT(ready_only_for_request, rsp_q.ready |-> reg_req_i.valid)
+  `SGB_ASSERT(request_window, reg_req_i.valid |-> (reg_req_i.addr[15:8] == REG_BASE_ERROR[15:8]))
+  `SGB_ASSERT(fetch_lands_in_head, fetch_q |-> !head_valid_q)
+  `SGB_ASSERT_KNOWN(fault_valid_known, fault_valid)
+  `SGB_ASSERT_KNOWN(request_valid_known, reg_req_i.valid)
+
+endmodule
