@@ -1,0 +1,421 @@
+.. =============================================================================
+.. testplan.rst : top-level test plan and cover points
+.. =============================================================================
+
+==========================
+Sutherlin-GBDT Test Plan
+==========================
+
+1. Verification Design
+======================
+
+1.1 Reference model
+-------------------
+
+The top level is checked against one transaction-level reference model in Python (package
+sgb_model under dv/model). It was written from the Sutherlin-GBDT Interface Specification
+alone, without the RTL. The model takes frames in arrival order and host accesses in issue
+order and computes everything that is visible at the ports: the records bit for bit, the
+register read values, the counters, the sequence state and the committed instrument state.
+Every FP32 result and flag comes from Berkeley SoftFloat through softfloatpy, which uses the
+RISC-V specialization that the specification requires. Frames are built with scapy, the
+corrupt ones included.
+
+Each test is a scenario in dv/model/sgb_model/tests.py. A scenario drives the model and, in
+step with it, writes the host program and the frames that the testbench replays, so an
+expected value is always the model's value at the point in the host program where the
+testbench reads it. The model follows the output FIFO only where the test fixes the sink
+timing: with the sink ready or randomly stalled the tests keep the FIFO far from full, and
+the one test that drops records holds the sink stalled for the whole burst.
+
+1.2 Testbench
+-------------
+
+The testbench (tb_top in dv/tb) is module based. It instantiates sgb_top with the LANES and
+INSTRUMENTS parameters and the three bus-functional models in the following table.
+
++---------------+----------------------------------------------------------------------------------+
+| Model         | Behaviour                                                                        |
++===============+==================================================================================+
+| tb_mac_source | Sends frames at 10GbE line rate from a credit of 3.90625 bytes per cycle, with   |
+|               | 24 byte times of FCS, preamble and inter-frame gap per frame. A frame can        |
+|               | instead be sent as a burst of one beat per cycle, and the credit it borrows is   |
+|               | paid back before the next frame. tuser is set on the last beat.                  |
++---------------+----------------------------------------------------------------------------------+
+| tb_sink       | Holds m_axis_tready_i at 1, at 0, or at a random level with a set percentage     |
+|               | from a seeded xorshift generator.                                                |
++---------------+----------------------------------------------------------------------------------+
+| tb_axil_host  | Performs AXI4-Lite writes (AW and W together) and reads, and returns the         |
+|               | response. The host program adds expected data, masks and polls on status bits.   |
++---------------+----------------------------------------------------------------------------------+
+
+Inputs change at the falling edge of the clock and outputs are sampled one time unit later, so
+every handshake is decided before the rising edge that performs it.
+
+The scoreboard compares every record with the expected list, in order and bit for bit. It
+also checks, independently of the model, that tkeep is 0xFF, that tlast marks exactly the
+second beat, that no signal follows its packet's confirm or retract, that every packet with
+a signal gets exactly one confirm or retract, and that the count in it equals the number of
+signals seen. While rst_ni is low and for the two cycles after its release, s_axis_tready_o,
+the AXI4-Lite ready outputs, m_axis_tvalid_o and irq_o must be 0.
+
+At the end of each test the host clears CTRL.ENABLE, waits for STATUS.IDLE, issues
+STATS_SNAPSHOT and reads all 37 counters, the sequence state of the partitions in use, and
+the committed state of every instrument of the test through HOST_READ (valid bits, epoch and
+all 16 words). The state memory access counts are checked through STATE_READS and
+STATE_WRITES. A test passes when the simulation ends with exit code 0 and prints TEST PASSED.
+A cycle watchdog, set from the test's own length, ends a hung run with $fatal.
+
+1.3 Latency measurement
+-----------------------
+
+For every signal record the testbench takes the edge at which the input beat carrying byte
+H - 1 of the message was taken, and the edge that first presented beat 0 of the record. The
+difference is the latency of the Interface Specification, section 17.1. Records are grouped
+by the frame that carried their message, and the testbench reports the maximum and mean of
+each group. A group with a limit fails when its maximum exceeds the limit or when it measured
+no signal.
+
+1.4 Files of a test
+-------------------
+
+The command ``python3 dv/model/gen_test.py --test NAME --out RUNDIR --lanes L --instruments I``
+writes the files in the following table. The testbench runs with RUNDIR as its working
+directory.
+
++--------------+-----------------------------------------------------------------------------------+
+| File         | Content                                                                           |
++==============+===================================================================================+
+| frames.txt   | frames as beats (data, tkeep, tlast, tuser), their batch, pacing mode, idle       |
+|              | cycles before them, and the beats whose time the latency needs                    |
++--------------+-----------------------------------------------------------------------------------+
+| host.txt     | host program: writes with expected response, reads with expected value and mask,  |
+|              | polls, idle cycles, batch release and wait, sink mode, waits for the expected     |
+|              | records, resets and the end                                                       |
++--------------+-----------------------------------------------------------------------------------+
+| records.txt  | expected records per reset phase, with the beat that carried the handover byte    |
+|              | and the latency group                                                             |
++--------------+-----------------------------------------------------------------------------------+
+| limits.txt   | watchdog, number of reset phases and latency limits                               |
++--------------+-----------------------------------------------------------------------------------+
+| cover.txt    | cover points that the model saw in this test, with hit counts                     |
++--------------+-----------------------------------------------------------------------------------+
+| expected.log | every evaluation with its score and outcome, the records and the counters, for    |
+|              | reading a failure                                                                 |
++--------------+-----------------------------------------------------------------------------------+
+
+Counters, sequence state and committed state are expected reads in host.txt, labelled with
+the register they check. The simulation takes two plusargs for reading a failure: +trace prints
+every host command as it starts, and +max_errors=N raises the number of errors printed (20
+by default).
+
+2. Tests
+========
+
+2.1 Test list
+-------------
+
+dv/tests/top_tests.txt lists every top-level test with its configuration. The full
+configuration (16 lanes, 1,024 instruments) runs every test, and the reduced configuration
+(4 lanes, 256 instruments) runs test_basic, test_gap_snapshot, test_sink_stall_failing_packet
+and test_random_4. Each test checks the records, counters, sequence state and committed state
+as in section 1.2, and in addition the points in the following table.
+
++--------------------------------------+-----------------------------------------------------------+
+| Test                                 | Stimulus and specific checks                              |
++======================================+===========================================================+
+| test_basic                           | One packet with one signal and its confirm. DECERR,       |
+|                                      | SLVERR for an unaligned address and a partial strobe, and |
+|                                      | no write then.                                            |
++--------------------------------------+-----------------------------------------------------------+
+| test_vlan_untagged                   | Tagged and untagged frames with VLAN IDs 0, 100 and 4095. |
+|                                      | A tagged frame with a non-IPv4 EtherType and an 802.1ad   |
+|                                      | frame are dropped. Evaluating messages start in every     |
+|                                      | byte lane.                                                |
++--------------------------------------+-----------------------------------------------------------+
+| test_drop_reasons                    | Every frame drop reason, a DF-only frame that is          |
+|                                      | accepted, the tuser abort, a frame ending before its IPv4 |
+|                                      | total length, each payload format error, and messages     |
+|                                      | skipped for type, symbol, partition and layout.           |
++--------------------------------------+-----------------------------------------------------------+
+| test_long_frame_drop                 | The largest packet (IPv4 total length 1,500), the same    |
+|                                      | with 600 and with 7,486 bytes of padding, and total       |
+|                                      | lengths 1,501 and 1,580, which are dropped.               |
++--------------------------------------+-----------------------------------------------------------+
+| test_marker_last_beat_tuser          | The handover byte in the last beat of a good frame and of |
+|                                      | a tuser frame, full and partial last beats, then good     |
+|                                      | packets for the same and another instrument.              |
++--------------------------------------+-----------------------------------------------------------+
+| test_two_msgs_failing_frame          | Two messages of one instrument in a tuser frame, in a     |
+|                                      | frame with a format error and with a snapshot inside. The |
+|                                      | committed state is read between the packets.              |
++--------------------------------------+-----------------------------------------------------------+
+| test_aba_min_spacing                 | A, B, A in 16-byte messages, at line rate and in bursts,  |
+|                                      | with every fifth packet failing.                          |
++--------------------------------------+-----------------------------------------------------------+
+| test_abca_min_spacing                | The same with A, B, C, A.                                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_signal_last_in_packet_x100      | 100 packets whose only signaling message is the last one, |
+|                                      | every tenth failing. A leaked reservation would stop      |
+|                                      | signals after about 31 packets.                           |
++--------------------------------------+-----------------------------------------------------------+
+| test_back_to_back_packets_abort      | 40 short packets back to back for two instruments,        |
+|                                      | alternating commits with tuser and message count aborts.  |
++--------------------------------------+-----------------------------------------------------------+
+| test_alternating_16b_line_rate       | 20 full frames of 91 16-byte updating messages for two    |
+|                                      | alternating instruments at line rate. No overrun, every   |
+|                                      | packet commits, and the EWMA chain ends bit exact.        |
++--------------------------------------+-----------------------------------------------------------+
+| test_single_instrument_16b_line_rate | The same for one instrument.                              |
++--------------------------------------+-----------------------------------------------------------+
+| test_sink_stall_failing_packet       | With the sink stalled, five packets fill 30 entries, a    |
+|                                      | failing packet gets one signal and its retract, a good    |
+|                                      | packet loses its only signal, and the next records carry  |
+|                                      | DROPPED. Then random backpressure with a failing packet.  |
++--------------------------------------+-----------------------------------------------------------+
+| test_thresholds_special_values       | Features of +0, -0, infinities, quiet and signalling NaNs |
+|                                      | of both signs, subnormals and the largest number against  |
+|                                      | node thresholds of the same values, default directions,   |
+|                                      | infinite, overflowing and NaN scores, and NaN, infinite,  |
+|                                      | signed-zero and subnormal decision thresholds.            |
++--------------------------------------+-----------------------------------------------------------+
+| test_gap_snapshot                    | A gap with a snapshot inside the gapped packet, staleness |
+|                                      | in later packets, a failed gapped packet, the RESET flag, |
+|                                      | a gapped heartbeat, and IRQ_STATUS.GAP set and cleared.   |
++--------------------------------------+-----------------------------------------------------------+
+| test_gap_host_clear                  | A gap, then a host clear of the stale instrument, and a   |
+|                                      | clear placed among packets of another instrument at line  |
+|                                      | rate.                                                     |
++--------------------------------------+-----------------------------------------------------------+
+| test_duplicates                      | Whole, partial, heartbeat, failed and far-behind          |
+|                                      | duplicates, and sequence numbers that wrap past 2^64.     |
++--------------------------------------+-----------------------------------------------------------+
+| test_model_swap_mid_packet           | ACTIVATE in the middle of a 40-message packet (the packet |
+|                                      | keeps its slot), a write to the active slot (SLVERR), and |
+|                                      | REVERT.                                                   |
++--------------------------------------+-----------------------------------------------------------+
+| test_model_write_during_verify       | A model write during VERIFY fails it, ACTIVATE is         |
+|                                      | refused, evaluations are suppressed, a wrong CRC fails,   |
+|                                      | and the right one passes.                                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_node_double_error               | A single-bit error written into the root of tree 0        |
+|                                      | becomes a double-bit error through the write-back of the  |
+|                                      | verify walk (scrub stopped). The first evaluation retires |
+|                                      | the slot, later ones are suppressed, and a new slot       |
+|                                      | restores service.                                         |
++--------------------------------------+-----------------------------------------------------------+
+| test_program_table_double_error      | A double-bit error in a feature program word: packets     |
+|                                      | abort while the sequence advances, evaluations are        |
+|                                      | suppressed, and a rewrite of the word restores service.   |
++--------------------------------------+-----------------------------------------------------------+
+| test_table_write_while_running       | Writes to the four table windows and the sequence window  |
+|                                      | get SLVERR while enabled. Symbol and threshold writes are |
+|                                      | taken. A type disabled while idle makes its messages      |
+|                                      | unknown.                                                  |
++--------------------------------------+-----------------------------------------------------------+
+| test_reset_mid_traffic               | Reset during a frame header with records in flight, an    |
+|                                      | access in the first cycle after the internal reset ends,  |
+|                                      | then a second reset with the access held from the release |
+|                                      | of rst_ni. The records before each reset must be a prefix |
+|                                      | of the expected ones.                                     |
++--------------------------------------+-----------------------------------------------------------+
+| test_latency_32b                     | Group 1 (limit 56 cycles): six full frames of 32-byte     |
+|                                      | messages with handover points at message bytes 16, 20, 32 |
+|                                      | and 16 at line rate, tagged and untagged, and twelve      |
+|                                      | isolated messages. Groups 2 and 3 report 16-byte and      |
+|                                      | 24-byte evaluating streams.                               |
++--------------------------------------+-----------------------------------------------------------+
+| test_throughput_20000                | 20,000 back-to-back 32-byte evaluating messages in 445    |
+|                                      | frames at line rate over three partitions. EVALUATIONS is |
+|                                      | 20,000 and EVAL_DROPPED is 0.                             |
++--------------------------------------+-----------------------------------------------------------+
+| test_random_1 to test_random_4       | Six batches of random packets on fixed seeds: all message |
+|                                      | types, snapshots, unknown types and symbols, partition    |
+|                                      | mismatches, tuser, format errors, partial duplicates,     |
+|                                      | gaps, checksum and filter drops, VLAN tags, bursts, host  |
+|                                      | clears and reads between batches, and random              |
+|                                      | backpressure.                                             |
++--------------------------------------+-----------------------------------------------------------+
+
+2.2 Requirement checks
+----------------------
+
+The checks that the requirements name are covered as in the following table.
+
++------------------------------------------+-------------------------------------------------------+
+| Check                                    | Where                                                 |
++==========================================+=======================================================+
+| Scores, flags and state access counts    | every record compared bit for bit, STATE_READS and    |
+| match the model bit for bit              | STATE_WRITES in every test                            |
++------------------------------------------+-------------------------------------------------------+
+| Every signal gets exactly one confirm or | scoreboard protocol check in every test, and          |
+| retract                                  | test_signal_last_in_packet_x100                       |
++------------------------------------------+-------------------------------------------------------+
+| Committed state changes only at a good   | HOST_READ after failing packets in                    |
+| frame end and a failed frame restores it | test_two_msgs_failing_frame,                          |
+|                                          | test_marker_last_beat_tuser and the random tests      |
++------------------------------------------+-------------------------------------------------------+
+| No signal after a gap uses a stale       | test_gap_snapshot and test_gap_host_clear: the        |
+| instrument before its snapshot or a host | expected features of a stale instrument have every    |
+| clear                                    | state word missing, so stale use changes the score    |
++------------------------------------------+-------------------------------------------------------+
+| Latency of 56 cycles                     | test_latency_32b, group 1                             |
++------------------------------------------+-------------------------------------------------------+
+| 20,000 messages evaluated, none dropped  | test_throughput_20000                                 |
++------------------------------------------+-------------------------------------------------------+
+| Reset in mid-traffic and an access in    | test_reset_mid_traffic                                |
+| the first cycle after it                 |                                                       |
++------------------------------------------+-------------------------------------------------------+
+
+3. Cover Points
+===============
+
+3.1 Model cover points
+----------------------
+
+The reference model counts the events in the following table and writes them to cover.txt.
+Each cover point must be hit by at least one test of the list.
+
++--------------------------------------+------------------------------------------+----------------------------------+
+| Cover point                          | Event                                    | Tests                            |
++======================================+==========================================+==================================+
+| frame_drop_<reason>                  | a frame dropped for each of the nine     | test_drop_reasons                |
+|                                      | reasons                                  |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| frame_vlan_packet                    | an accepted frame with an 802.1Q tag     | test_vlan_untagged, random       |
++--------------------------------------+------------------------------------------+----------------------------------+
+| frame_burst                          | a packet sent at one beat per cycle      | test_aba_min_spacing, random     |
++--------------------------------------+------------------------------------------+----------------------------------+
+| frame_padding_after_total_length     | bytes after the IPv4 total length        | test_long_frame_drop             |
++--------------------------------------+------------------------------------------+----------------------------------+
+| packet_heartbeat                     | a packet with no message                 | test_duplicates                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| sequence_gap, sequence_reset_flag    | a gap, a restart                         | test_gap_snapshot                |
++--------------------------------------+------------------------------------------+----------------------------------+
+| sequence_duplicate,                  | whole and partial duplicates             | test_duplicates, random          |
+| sequence_partial_duplicate           |                                          |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| sequence_wrap                        | S + N passes 2^64                        | test_duplicates                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| abort_tuser, abort_format_error,     | each abort cause                         | test_drop_reasons,               |
+| abort_length_error,                  |                                          | test_program_table_double_error  |
+| abort_corrupt_table                  |                                          |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| abort_discards_updates               | an aborting packet had modified an       | test_two_msgs_failing_frame      |
+|                                      | instrument                               |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| handover_in_last_beat,               | the handover byte in the frame's last    | test_marker_last_beat_tuser      |
+| handover_in_last_beat_with_tuser     | beat, with and without tuser             |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| message_start_lane_0 to _7           | a message starting in each byte lane     | test_vlan_untagged, random       |
++--------------------------------------+------------------------------------------+----------------------------------+
+| message_unknown_type,                | each skip reason                         | test_drop_reasons, random        |
+| message_unknown_symbol,              |                                          |                                  |
+| message_partition_mismatch,          |                                          |                                  |
+| message_handover_beyond_length       |                                          |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| instrument_back_to_back,             | A, A and A, B, A and A, B, C, A inside   | test_aba_min_spacing,            |
+| instrument_return_after_1,           | one packet                               | test_abca_min_spacing            |
+| instrument_return_after_2_or_more    |                                          |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| message_stale_instrument             | a message of a stale instrument          | test_gap_snapshot                |
++--------------------------------------+------------------------------------------+----------------------------------+
+| message_snapshot,                    | a snapshot in an ordinary and in a       | test_gap_snapshot                |
+| message_snapshot_in_gapped_packet    | gapped packet                            |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| update_op_1 to _4,                   | each update operation, and one from a    | every test                       |
+| update_from_missing                  | missing word                             |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| feature_imbalance_missing            | an imbalance whose sum is zero,          | test_thresholds_special_values   |
+|                                      | subnormal, infinite or NaN               |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| score_flag_inexact, _overflow,       | each score flag that an addition can     | test_thresholds_special_values   |
+| _invalid, score_infinite, score_nan  | raise                                    |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| threshold_nan                        | a NaN decision threshold                 | test_thresholds_special_values   |
++--------------------------------------+------------------------------------------+----------------------------------+
+| signal_high, signal_low              | a signal on each side                    | every test with signals          |
++--------------------------------------+------------------------------------------+----------------------------------+
+| signal_dropped_first,                | a first and a later signal of a packet   | test_sink_stall_failing_packet   |
+| signal_dropped_later,                | dropped, and the DROPPED bit on the next |                                  |
+| record_dropped_flag                  | record                                   |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| record_confirm, record_retract       | each closing record                      | every test with signals          |
++--------------------------------------+------------------------------------------+----------------------------------+
+| evaluation_suppressed_slot,          | an evaluation suppressed for an unusable | test_model_write_during_verify,  |
+| evaluation_suppressed_table          | slot and for a corrupt table             | test_program_table_double_error  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| model_swap, model_activate_refused,  | slot changes and refusals, a write       | model store tests                |
+| model_write_during_verify,           | during a verify, a retired slot          |                                  |
+| model_slot_retired                   |                                          |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| host_clear, host_read,               | host state operations, a clear of a      | test_gap_host_clear, every test  |
+| host_clear_of_stale_instrument       | stale instrument                         |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| sink_stalled_traffic                 | traffic with the sink held off           | test_sink_stall_failing_packet   |
++--------------------------------------+------------------------------------------+----------------------------------+
+| reset_mid_traffic, reset_probe_held  | each reset variant                       | test_reset_mid_traffic           |
++--------------------------------------+------------------------------------------+----------------------------------+
+
+The score flags underflow and infinite cannot be raised by an addition of FP32 values, so
+they have no cover point.
+
+3.2 Port cover points
+---------------------
+
+tb_top carries the SystemVerilog cover properties in the following table, which the
+coverage run reads from the coverage data file.
+
++----------------------------+---------------------------------------------------------------------+
+| Cover property             | Event                                                               |
++============================+=====================================================================+
+| cp_tuser_last_beat         | tuser on a last beat                                                |
++----------------------------+---------------------------------------------------------------------+
+| cp_partial_last_beat       | a last beat with fewer than 8 bytes                                 |
++----------------------------+---------------------------------------------------------------------+
+| cp_input_burst             | 8 input beats in consecutive cycles                                 |
++----------------------------+---------------------------------------------------------------------+
+| cp_record_stalled          | a record beat held by backpressure                                  |
++----------------------------+---------------------------------------------------------------------+
+| cp_record_dropped_flag     | a record sent with DROPPED set                                      |
++----------------------------+---------------------------------------------------------------------+
+| cp_record_retract          | a retract record sent                                               |
++----------------------------+---------------------------------------------------------------------+
+| cp_records_back_to_back    | a record starting in the cycle after the previous one ended         |
++----------------------------+---------------------------------------------------------------------+
+| cp_interrupt               | irq_o asserted                                                      |
++----------------------------+---------------------------------------------------------------------+
+| cp_write_and_read_together | an AXI4-Lite write and read presented in the same cycle             |
++----------------------------+---------------------------------------------------------------------+
+
+4. Limits
+=========
+
+The top-level tests leave the cases in the following table to unit tests or to a later
+landing, because their outcome depends on internal timing that the specification leaves
+free.
+
++------------------------------------------+-------------------------------------------------------+
+| Case                                     | Reason                                                |
++==========================================+=======================================================+
+| Ingress buffer overrun and uncorrectable | no rate within the specification fills the buffer,    |
+| ingress buffer, evaluation queue and     | and the injection point of these arrays depends on    |
+| state words                              | when the block writes them                            |
++------------------------------------------+-------------------------------------------------------+
+| Evaluation queue full                    | whether the queue is full depends on issue timing, so |
+|                                          | every test keeps evaluating messages 32 bytes apart   |
+|                                          | at line rate (128 bytes in the reduced                |
+|                                          | configuration), delays a frame until the tree issue   |
+|                                          | has caught up with the frames before it, and expects  |
+|                                          | EVAL_DROPPED = 0                                      |
++------------------------------------------+-------------------------------------------------------+
+| A host clear while a committed entry of  | the specification orders a host operation only        |
+| the same instrument is still draining    | against packets framed 1,000 cycles before the        |
+|                                          | command, so the top-level clear is placed among       |
+|                                          | packets of another instrument, and the draining case  |
+|                                          | is left to the context manager's own tests and the    |
+|                                          | Murphi models                                         |
++------------------------------------------+-------------------------------------------------------+
+| Fault queue entries, ECC counters and    | they depend on scrub timing, and only IRQ_STATUS bits |
+| scrub passes                             | with a fixed outcome are read                         |
++------------------------------------------+-------------------------------------------------------+

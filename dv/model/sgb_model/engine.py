@@ -1,0 +1,1123 @@
+# =============================================================================
+# engine.py : transaction-level reference model of one instance
+# =============================================================================
+
+import collections
+import struct
+import zlib
+
+from . import fp
+from . import regs
+
+TREES = 128
+NODES = 63
+LEAVES = 64
+STATE_WORDS = 16
+FEATURES = 64
+PARTITIONS = 16
+SYMBOLS = 16384
+OUT_FIFO_RECORDS = 32
+
+KIND_UNSIGNED = 0
+KIND_SIGNED = 1
+KIND_FP32 = 2
+KIND_SYMBOL = 3
+
+UOP_NONE, UOP_STORE, UOP_MIN, UOP_MAX, UOP_EWMA = range(5)
+FOP_OFF, FOP_COPY, FOP_DELTA, FOP_MIN, FOP_MAX, FOP_IMBALANCE = range(6)
+
+REC_SIGNAL = 0x01
+REC_CONFIRM = 0x02
+REC_RETRACT = 0x03
+
+# -----------------------------------------------------------------------------
+# Model image of one slot
+# -----------------------------------------------------------------------------
+
+
+class ModelImage:
+    def __init__(self):
+        self.threshold = [[0] * NODES for _ in range(TREES)]
+        self.ctrl = [[0] * NODES for _ in range(TREES)]
+        self.leaf = [[0] * LEAVES for _ in range(TREES)]
+        self._dirty = True
+
+    def copy(self):
+        other = ModelImage()
+        other.threshold = [row[:] for row in self.threshold]
+        other.ctrl = [row[:] for row in self.ctrl]
+        other.leaf = [row[:] for row in self.leaf]
+        return other
+
+    def crc(self):
+        data = bytearray()
+        for tree in range(TREES):
+            for node in range(NODES):
+                data += struct.pack("<II", self.threshold[tree][node], self.ctrl[tree][node])
+            for leaf in range(LEAVES):
+                data += struct.pack("<I", self.leaf[tree][leaf])
+        return zlib.crc32(bytes(data)) & 0xFFFFFFFF
+
+    def path_words(self, features, missing):
+        words = set()
+        for tree in range(TREES):
+            node = 0
+            for level in range(6):
+                position = node - (2**level - 1)
+                words.add(("node", tree, level, position >> 1))
+                ctrl = self.ctrl[tree][node]
+                index = ctrl & 0x3F
+                value = features[index]
+                if missing[index] or fp.is_nan(value):
+                    right = (ctrl >> 8) & 1
+                else:
+                    right = 0 if fp.lt_total(value, self.threshold[tree][node]) else 1
+                node = 2 * node + 1 + right
+            words.add(("leaf", tree, (node - NODES) >> 1))
+        return words
+
+    def _compiled(self):
+        """Per tree: threshold keys, feature indices and default directions."""
+        if self._dirty:
+            self._cache = [([fp.total_key(t) for t in self.threshold[tree]],
+                            [c & 0x3F for c in self.ctrl[tree]],
+                            [(c >> 8) & 1 for c in self.ctrl[tree]]) for tree in range(TREES)]
+            self._dirty = False
+        return self._cache
+
+    def touch(self):
+        self._dirty = True
+
+    def score(self, features, missing):
+        # a missing or NaN feature takes the default direction
+        keys = [None if missing[j] or fp.is_nan(features[j]) else fp.total_key(features[j])
+                for j in range(len(features))]
+        leaves = []
+        for tree, (thresholds, indices, defaults) in enumerate(self._compiled()):
+            node = 0
+            for _ in range(6):
+                key = keys[indices[node]]
+                if key is None:
+                    right = defaults[node]
+                else:
+                    right = 0 if key < thresholds[node] else 1
+                node = 2 * node + 1 + right
+            leaves.append(self.leaf[tree][node - NODES])
+        flags = 0
+        level = leaves
+        while len(level) > 1:
+            summed = []
+            for i in range(0, len(level), 2):
+                value, raised = fp.add(level[i], level[i + 1])
+                flags |= raised
+                summed.append(value)
+            level = summed
+        return level[0], flags
+
+
+class Slot:
+    def __init__(self):
+        self.image = ModelImage()
+        self.verified = False
+        self.retired = False
+        # (tree, level, pair) words holding an uncorrectable error
+        self.bad_words = set()
+        # words written with a single-bit error, corrected when first read
+        self.corrected_words = set()
+
+
+# -----------------------------------------------------------------------------
+# Instrument state
+# -----------------------------------------------------------------------------
+
+
+class InstrumentState:
+    def __init__(self):
+        self.valid = [False] * STATE_WORDS
+        self.word = [0] * STATE_WORDS
+        self.epoch = 0
+
+    def copy(self):
+        other = InstrumentState()
+        other.valid = self.valid[:]
+        other.word = self.word[:]
+        other.epoch = self.epoch
+        return other
+
+
+class Record:
+    def __init__(self, beat0, beat1, mark=None, group=0, note=""):
+        self.beat0 = beat0
+        self.beat1 = beat1
+        self.mark = mark
+        self.group = group
+        self.note = note
+
+
+class Evaluation:
+    """Expected evaluation outcome, kept for the test log."""
+
+    def __init__(self, pkt_id, msg_index, instrument, score, flags, outcome):
+        self.pkt_id = pkt_id
+        self.msg_index = msg_index
+        self.instrument = instrument
+        self.score = score
+        self.flags = flags
+        self.outcome = outcome
+
+
+# -----------------------------------------------------------------------------
+# Engine
+# -----------------------------------------------------------------------------
+
+
+class Engine:
+    def __init__(self, instruments):
+        self.instruments = instruments
+        self.reset()
+
+    # -------------------------------------------------------------------------
+    # Reset state
+    # -------------------------------------------------------------------------
+
+    def reset(self):
+        if not hasattr(self, "cover"):
+            self.cover = collections.Counter()
+        self.enable = False
+        self.counters = [0] * len(regs.COUNTER_NAMES)
+        self.shadow = [0] * len(regs.COUNTER_NAMES)
+        self.irq_enable = 0
+        self.command_arg = 0
+        self.next_pkt_id = 0
+
+        self.filter_addr = [0] * 16
+        self.filter_port = [0] * 16
+        self.type_reg = [0] * 16
+        self.field_reg = [[0] * 16 for _ in range(16)]
+        self.update_reg = [[(0, 0) for _ in range(16)] for _ in range(16)]
+        self.feature_reg = [0] * FEATURES
+        self.symbol_index = 0
+        self.symbols = {}
+        self.thr_upper_shadow = fp.POS_INF
+        self.thr_lower_shadow = fp.NEG_INF
+        self.thresholds = {}
+
+        self.expected = [0] * PARTITIONS
+        self.synced = [False] * PARTITIONS
+        self.epoch = [0] * PARTITIONS
+
+        self.state = {}
+        self.host_result = None
+
+        self.slots = [Slot(), Slot()]
+        self.active_slot = 0
+        self.previous_slot = None
+        self.pending = None
+        self.model_addr = 0
+        self.model_data0 = 0
+        self.model_data1 = 0
+        self.model_crc = 0
+        self.verify_done = False
+        self.verify_pass = False
+        self.activate_refused = False
+        self.crc_result = 0
+
+        self.scrub_interval = 64
+        self.inject = None
+        self.bad_tables = set()
+
+        self.fifo_stalled = False
+        self.fifo_occupancy = 0
+        self.fifo_reserved = 0
+        self.drop_pending = False
+
+        self.records = []
+        self.evaluations = []
+        self.irq_gap = False
+        self.irq_retired = False
+        self.irq_verify_done = False
+        self.verify_running = None
+        self.verify_result = False
+
+    def table_corrupt(self):
+        return any(array in (regs.ARR_TYPE, regs.ARR_FIELD, regs.ARR_UPDATE, regs.ARR_FEATURE)
+                   for array, _ in self.bad_tables)
+
+    def hit(self, name):
+        self.cover[name] += 1
+
+    def count(self, name, amount=1):
+        index = regs.COUNTER_ID[name]
+        self.counters[index] = (self.counters[index] + amount) & 0xFFFFFFFF
+
+    def instrument_state(self, slot):
+        if slot not in self.state:
+            self.state[slot] = InstrumentState()
+        return self.state[slot]
+
+    # -------------------------------------------------------------------------
+    # Register writes: returns the expected response
+    # -------------------------------------------------------------------------
+
+    @staticmethod
+    def window(addr):
+        windows = [
+            (0x0000, 0x100), (0x0100, 0x100), (0x0200, 0x100), (0x0300, 0x100),
+            (0x0400, 0x100), (0x0800, 0x400), (0x0C00, 0x100), (0x1000, 0x800),
+            (0x1800, 0x100), (0x2000, 0x100), (0x2100, 0x100), (0x2200, 0x100),
+        ]
+        for base, size in windows:
+            if base <= addr < base + size:
+                return base
+        return None
+
+    def idle(self):
+        return not self.enable
+
+    def write(self, addr, data, strb=0xF):
+        base = self.window(addr)
+        if base is None:
+            return regs.DECERR
+        if addr & 3 or strb != 0xF:
+            return regs.SLVERR
+        table = base in (regs.TYPE_BASE, regs.FIELD_BASE, regs.UPDATE_BASE, regs.FEATURE_BASE)
+        if table and not self.idle():
+            return regs.SLVERR
+        handler = {
+            0x0000: self._write_global, 0x0200: self._write_filter,
+            0x0400: self._write_type, 0x0800: self._write_field,
+            0x0C00: self._write_context, 0x1000: self._write_update,
+            0x1800: self._write_feature, 0x2000: self._write_model,
+            0x2100: self._write_decision, 0x2200: self._write_error,
+        }.get(base)
+        if handler is None:
+            return regs.SLVERR
+        return handler(addr, data)
+
+    def _write_global(self, addr, data):
+        if addr == regs.CTRL:
+            self.enable = bool(data & 1)
+        elif addr == regs.IRQ_ENABLE:
+            self.irq_enable = data & 0x3F
+        elif addr == regs.IRQ_STATUS:
+            if data & regs.IRQ_GAP:
+                self.irq_gap = False
+            if data & regs.IRQ_RETIRED:
+                self.irq_retired = False
+            if data & regs.IRQ_VERIFY_DONE:
+                self.irq_verify_done = False
+        elif addr == regs.COMMAND_ARG:
+            self.command_arg = data
+        elif addr == regs.COMMAND:
+            code = data & 0xFF
+            if code == regs.CMD_STATS_SNAPSHOT:
+                self.shadow = self.counters[:]
+            elif code == regs.CMD_HOST_CLEAR:
+                self.host_clear(self.command_arg)
+            elif code == regs.CMD_HOST_READ:
+                self.host_read(self.command_arg)
+            else:
+                return regs.SLVERR
+        else:
+            return regs.SLVERR
+        return regs.OKAY
+
+    def _write_filter(self, addr, data):
+        offset = addr - regs.FILTER_BASE
+        if offset >= 0x80:
+            return regs.SLVERR
+        self._table_write(regs.ARR_FILTER, (offset // 8, offset & 4))
+        if offset & 4:
+            self.filter_port[offset // 8] = data
+        else:
+            self.filter_addr[offset // 8] = data
+        return regs.OKAY
+
+    def _write_type(self, addr, data):
+        offset = addr - regs.TYPE_BASE
+        if offset >= 0x40:
+            return regs.SLVERR
+        self._table_write(regs.ARR_TYPE, offset // 4)
+        self.type_reg[offset // 4] = data
+        return regs.OKAY
+
+    def _write_field(self, addr, data):
+        offset = addr - regs.FIELD_BASE
+        self._table_write(regs.ARR_FIELD, offset // 4)
+        self.field_reg[offset // 64][(offset % 64) // 4] = data
+        return regs.OKAY
+
+    def _write_update(self, addr, data):
+        offset = addr - regs.UPDATE_BASE
+        msg_type, rest = offset // 128, offset % 128
+        word, half = rest // 8, (rest % 8) // 4
+        self._table_write(regs.ARR_UPDATE, (msg_type, word, half))
+        entry = list(self.update_reg[msg_type][word])
+        entry[half] = data
+        self.update_reg[msg_type][word] = tuple(entry)
+        return regs.OKAY
+
+    def _write_feature(self, addr, data):
+        offset = addr - regs.FEATURE_BASE
+        self._table_write(regs.ARR_FEATURE, offset // 4)
+        self.feature_reg[offset // 4] = data
+        return regs.OKAY
+
+    def _table_write(self, array, key):
+        """A table write either repairs a bad word or takes an armed double-bit error."""
+        self.bad_tables.discard((array, key))
+        if self.inject and self.inject["array"] == array:
+            if self.inject["double"]:
+                self.bad_tables.add((array, key))
+            self.inject = None
+
+    def _write_context(self, addr, data):
+        if addr == regs.SYMBOL_INDEX:
+            self.symbol_index = data & (SYMBOLS - 1)
+        elif addr == regs.SYMBOL_ENTRY:
+            entry = (bool(data >> 31 & 1), data & 0x3FF, (data >> 10) & 0xF)
+            if entry[0] and entry[1] >= self.instruments:
+                return regs.SLVERR
+            self.symbols[self.symbol_index] = entry
+        else:
+            return regs.SLVERR
+        return regs.OKAY
+
+    def _write_decision(self, addr, data):
+        if addr == regs.THR_UPPER:
+            self.thr_upper_shadow = data
+        elif addr == regs.THR_LOWER:
+            self.thr_lower_shadow = data
+        elif addr == regs.THR_INSTR:
+            if (data & 0x3FF) >= self.instruments:
+                return regs.SLVERR
+            if not data >> 31 & 1:
+                self.thresholds[data & 0x3FF] = (self.thr_upper_shadow, self.thr_lower_shadow)
+        else:
+            return regs.SLVERR
+        return regs.OKAY
+
+    def _write_error(self, addr, data):
+        if addr == regs.SCRUB_INTERVAL:
+            self.scrub_interval = data & 0xFFFF
+        elif addr == regs.ECC_INJECT:
+            if data & 1:
+                self.inject = dict(array=(data >> 1) & 0x1F, double=bool(data >> 22 & 1))
+            else:
+                self.inject = None
+        elif addr == regs.FAULT_FLAGS:
+            pass
+        else:
+            return regs.SLVERR
+        return regs.OKAY
+
+    def _write_model(self, addr, data):
+        if addr == regs.MODEL_ADDR:
+            self.model_addr = data
+        elif addr == regs.MODEL_DATA0:
+            self.model_data0 = data
+        elif addr == regs.MODEL_DATA1:
+            self.model_data1 = data
+        elif addr == regs.MODEL_CRC:
+            self.model_crc = data
+        elif addr == regs.MODEL_CMD:
+            return self._model_command(data & 0xFF)
+        else:
+            return regs.SLVERR
+        return regs.OKAY
+
+    def _model_command(self, code):
+        inactive = 1 - self.active_slot
+        if code == regs.MCMD_WRITE:
+            slot_index = (self.model_addr >> 14) & 1
+            if slot_index == self.active_slot:
+                return regs.SLVERR
+            slot = self.slots[slot_index]
+            tree = (self.model_addr >> 6) & 0x7F
+            index = self.model_addr & 0x3F
+            if self.model_addr >> 13 & 1:
+                slot.image.leaf[tree][index] = self.model_data0
+                word = ("leaf", tree, index >> 1)
+                array = regs.ARR_LEAF
+            else:
+                if index >= NODES:
+                    return regs.SLVERR
+                slot.image.threshold[tree][index] = self.model_data0
+                slot.image.ctrl[tree][index] = self.model_data1 & 0x13F
+                slot.image.touch()
+                level = (index + 1).bit_length() - 1
+                word = ("node", tree, level, (index - (2**level - 1)) >> 1)
+                array = regs.ARR_NODE
+            slot.verified = False
+            slot.retired = False
+            if self.verify_running == slot_index:
+                self.hit("model_write_during_verify")
+                self.verify_result = False
+                self.crc_result = 0
+            slot.bad_words.discard(word)
+            slot.corrected_words.discard(word)
+            if self.inject and self.inject["array"] == array:
+                if self.inject["double"]:
+                    slot.bad_words.add(word)
+                else:
+                    slot.corrected_words.add(word)
+                self.inject = None
+            if self.pending is not None and self.pending[1] == slot_index:
+                self.pending = None
+                self.activate_refused = True
+        elif code == regs.MCMD_VERIFY:
+            if self.verify_running is not None or self.pending is not None:
+                return regs.SLVERR
+            slot = self.slots[inactive]
+            slot.verified = False
+            self.crc_result = slot.image.crc()
+            passed = self.crc_result == self.model_crc and not slot.bad_words
+            if slot.bad_words:
+                self.crc_result = 0
+            # the walk writes corrected words back, taking an armed error
+            if slot.corrected_words and self.inject and self.inject["array"] == regs.ARR_NODE:
+                word = sorted(slot.corrected_words)[0]
+                if word[0] == "node":
+                    slot.corrected_words.discard(word)
+                    if self.inject["double"]:
+                        slot.bad_words.add(word)
+                    self.inject = None
+            slot.corrected_words.clear()
+            self.verify_running = inactive
+            self.verify_result = passed
+            self.verify_done = False
+            self.verify_pass = False
+        elif code in (regs.MCMD_ACTIVATE, regs.MCMD_REVERT):
+            if self.pending is not None:
+                return regs.OKAY
+            slot = self.slots[inactive]
+            if slot.verified and not slot.retired:
+                self.pending = ("activate", inactive)
+                self.activate_refused = False
+            else:
+                self.hit("model_activate_refused")
+                self.activate_refused = True
+        elif code == regs.MCMD_READ:
+            pass
+        else:
+            return regs.SLVERR
+        return regs.OKAY
+
+    def finish_verify(self):
+        """The host saw VERIFY_DONE: the walk's outcome becomes visible."""
+        if self.verify_running is None:
+            return
+        self.slots[self.verify_running].verified = self.verify_result
+        self.verify_done = True
+        self.verify_pass = self.verify_result
+        self.irq_verify_done = True
+        self.verify_running = None
+
+    def model_status(self):
+        value = self.active_slot
+        value |= int(self.slots[0].verified) << 1
+        value |= int(self.slots[1].verified) << 2
+        value |= int(self.slots[self.active_slot].retired) << 3
+        value |= int(self.verify_done) << 5
+        value |= int(self.verify_pass) << 6
+        value |= int(self.pending is not None) << 7
+        value |= int(self.activate_refused) << 8
+        return value
+
+    # -------------------------------------------------------------------------
+    # Host state operations
+    # -------------------------------------------------------------------------
+
+    def _resolve_symbol(self, symbol):
+        if symbol >= SYMBOLS:
+            return None
+        valid, slot, partition = self.symbols.get(symbol, (False, 0, 0))
+        if not valid:
+            return None
+        return slot, partition
+
+    def host_clear(self, symbol):
+        self.hit("host_clear")
+        self.count("HOST_OPS")
+        resolved = self._resolve_symbol(symbol)
+        if resolved is None:
+            return
+        slot, partition = resolved
+        if self.instrument_state(slot).epoch != self.epoch[partition]:
+            self.hit("host_clear_of_stale_instrument")
+        state = InstrumentState()
+        state.epoch = self.epoch[partition]
+        self.state[slot] = state
+        self.count("STATE_WRITES")
+
+    def host_read(self, symbol):
+        self.hit("host_read")
+        self.count("HOST_OPS")
+        resolved = self._resolve_symbol(symbol)
+        if resolved is None:
+            self.host_result = None
+            return
+        self.count("STATE_READS")
+        self.host_result = self.instrument_state(resolved[0]).copy()
+
+    # -------------------------------------------------------------------------
+    # Register reads: expected value for the checks the tests make
+    # -------------------------------------------------------------------------
+
+    def read(self, addr):
+        if regs.COUNTER_BASE <= addr < regs.COUNTER_BASE + 0x100:
+            index = (addr - regs.COUNTER_BASE) // 4
+            return self.shadow[index] if index < len(self.shadow) else 0
+        if regs.SEQUENCE_BASE <= addr < regs.SEQUENCE_BASE + 0x100:
+            partition, offset = (addr - regs.SEQUENCE_BASE) // 16, addr % 16
+            return [self.expected[partition] & 0xFFFFFFFF, self.expected[partition] >> 32,
+                    self.epoch[partition], int(self.synced[partition])][offset // 4]
+        if addr == regs.ID:
+            return regs.ID_VALUE
+        if addr == regs.VERSION:
+            return regs.VERSION_VALUE
+        if addr == regs.CTRL:
+            return int(self.enable)
+        if addr == regs.STATUS:
+            # read only while no packet is in flight
+            return regs.STATUS_INIT_DONE | (regs.STATUS_RUNNING if self.enable else regs.STATUS_IDLE)
+        if addr == regs.THR_UPPER:
+            return self.thr_upper_shadow
+        if addr == regs.THR_LOWER:
+            return self.thr_lower_shadow
+        if addr == regs.COMMAND_STATUS:
+            return 0
+        if addr == regs.COMMAND_ARG:
+            return self.command_arg
+        if addr == regs.IRQ_ENABLE:
+            return self.irq_enable
+        if addr == regs.IRQ_STATUS:
+            return (int(self.irq_gap) << 2 | int(self.irq_retired) << 3
+                    | int(self.irq_verify_done) << 4)
+        if addr == regs.MODEL_STATUS:
+            return self.model_status()
+        if addr == regs.MODEL_CRC_RESULT:
+            return self.crc_result
+        if addr == regs.STATE_VALID:
+            if self.host_result is None:
+                return 0
+            bits = sum(1 << w for w in range(STATE_WORDS) if self.host_result.valid[w])
+            return bits | 1 << 31
+        if addr == regs.STATE_EPOCH:
+            return self.host_result.epoch
+        if regs.STATE_WORD <= addr < regs.STATE_WORD + 64:
+            word = (addr - regs.STATE_WORD) // 4
+            return self.host_result.word[word] if self.host_result.valid[word] else 0
+        if addr == regs.SYMBOL_ENTRY:
+            valid, slot, partition = self.symbols.get(self.symbol_index, (False, 0, 0))
+            return regs.encode_symbol(valid, slot, partition) if valid else 0
+        if addr == regs.SCRUB_INTERVAL:
+            return self.scrub_interval
+        raise ValueError(f"no expected value for register 0x{addr:04x}")
+
+    # -------------------------------------------------------------------------
+    # Output FIFO and records
+    # -------------------------------------------------------------------------
+
+    def set_sink_stalled(self, stalled):
+        self.fifo_stalled = stalled
+        if not stalled:
+            self.fifo_occupancy = 0
+
+    def _queue(self, record):
+        if self.drop_pending:
+            self.hit("record_dropped_flag")
+            record.beat0 |= 1 << 8
+            self.drop_pending = False
+        if self.fifo_stalled:
+            self.fifo_occupancy += 1
+        assert self.fifo_occupancy + self.fifo_reserved <= OUT_FIFO_RECORDS
+        self.records.append(record)
+
+    def _admit_signal(self, first):
+        free = OUT_FIFO_RECORDS - self.fifo_occupancy
+        need = 2 if first else 1
+        return free - self.fifo_reserved >= need
+
+    # -------------------------------------------------------------------------
+    # Frames
+    # -------------------------------------------------------------------------
+
+    def frame_start(self):
+        if self.pending is not None:
+            kind, target = self.pending
+            self.pending = None
+            if self.slots[target].verified:
+                self.hit("model_swap")
+                self.previous_slot = self.active_slot
+                self.active_slot = target
+                self.slots[target].retired = False
+            else:
+                self.activate_refused = True
+
+    def process_frame(self, frame):
+        self.frame_start()
+        self.count("FRAMES")
+        data = frame.data
+        reason = self._acceptance(data)
+        if reason is not None:
+            self.count(reason)
+            self.hit(f"frame_{reason.lower()}")
+            return
+        self.count("PACKETS")
+        if frame.payload_offset == 46:
+            self.hit("frame_vlan_packet")
+        if frame.mode:
+            self.hit("frame_burst")
+        total_length = struct.unpack(">H", data[frame.payload_offset - 26:
+                                                frame.payload_offset - 24])[0]
+        if len(data) > frame.payload_offset - 28 + total_length:
+            self.hit("frame_padding_after_total_length")
+        pkt_id = self.next_pkt_id
+        self.next_pkt_id = (self.next_pkt_id + 1) & 0xFFFFFFFF
+        l2 = frame.payload_offset - 28
+        total = struct.unpack(">H", data[l2 + 2:l2 + 4])[0]
+        end = l2 + total
+        length_error = len(data) < end
+        payload = data[frame.payload_offset:min(end, len(data))]
+        declared = total - 28
+        self._packet(frame, pkt_id, payload, declared, length_error, frame.tuser)
+
+    def _acceptance(self, data):
+        if not self.enable:
+            return "DROP_NOT_READY"
+        l2 = 14
+        if len(data) >= 14 and data[12:14] == b"\x81\x00":
+            l2 = 18
+        if len(data) < l2 + 28:
+            return "DROP_RUNT"
+        if data[l2 - 2:l2] != b"\x08\x00":
+            return "DROP_ETHERTYPE"
+        ip = data[l2:l2 + 20]
+        if ip[0] != 0x45:
+            return "DROP_IP_HEADER"
+        total = 0
+        for i in range(0, 20, 2):
+            total += (ip[i] << 8) | ip[i + 1]
+        while total >> 16:
+            total = (total & 0xFFFF) + (total >> 16)
+        if total != 0xFFFF:
+            return "DROP_IP_CHECKSUM"
+        flags_frag = struct.unpack(">H", ip[6:8])[0]
+        if flags_frag & 0x2000 or flags_frag & 0x1FFF:
+            return "DROP_FRAGMENT"
+        if ip[9] != 17:
+            return "DROP_PROTOCOL"
+        total_length = struct.unpack(">H", ip[2:4])[0]
+        udp_length = struct.unpack(">H", data[l2 + 24:l2 + 26])[0]
+        if total_length < 44 or total_length > 1500 or udp_length != total_length - 20:
+            return "DROP_LENGTH"
+        dst = struct.unpack(">I", ip[16:20])[0]
+        port = struct.unpack(">H", data[l2 + 22:l2 + 24])[0]
+        for i in range(16):
+            entry = self.filter_port[i]
+            if (entry >> 31 & 1 and self.filter_addr[i] == dst and (entry & 0xFFFF) == port
+                    and (regs.ARR_FILTER, (i, 0)) not in self.bad_tables
+                    and (regs.ARR_FILTER, (i, 4)) not in self.bad_tables):
+                return None
+        return "DROP_FILTER"
+
+    # -------------------------------------------------------------------------
+    # Packets: framing, sequence and speculation
+    # -------------------------------------------------------------------------
+
+    def _packet(self, frame, pkt_id, payload, declared, length_error, tuser):
+        slot = self.active_slot
+        packet = dict(id=pkt_id, slot=slot, signals=0, read=set(),
+                      spec={}, modified=set(), frame=frame)
+        format_error = False
+        gapped = False
+        partition = payload[0] if payload else 0
+
+        if len(payload) < 16:
+            self._end_packet(packet, partition, False, None, False, tuser, length_error)
+            return
+        flags = payload[1]
+        count = struct.unpack("<H", payload[2:4])[0]
+        sequence = struct.unpack("<Q", payload[8:16])[0]
+
+        if partition >= PARTITIONS:
+            self._end_packet(packet, partition, False, None, True, tuser, length_error)
+            return
+
+        skip = 0
+        if count == 0:
+            self.hit("packet_heartbeat")
+        if flags & 1:
+            gapped = True
+            self.hit("sequence_reset_flag")
+        elif not self.synced[partition]:
+            gapped = False
+        else:
+            distance = (sequence - self.expected[partition]) & (2**64 - 1)
+            if distance >= 2**63:
+                distance -= 2**64
+            if distance > 0:
+                gapped = True
+                self.hit("sequence_gap")
+            elif distance < 0:
+                if distance + count <= 0:
+                    self.count("PKT_DUPLICATE")
+                    self.hit("sequence_duplicate")
+                    return
+                skip = -distance
+                self.count("PKT_PARTIAL_DUPLICATE")
+                self.hit("sequence_partial_duplicate")
+        if sequence + count >= 2**64:
+            self.hit("sequence_wrap")
+        packet["partition"] = partition
+        packet["gapped"] = gapped
+        packet["epoch_eff"] = (self.epoch[partition] + int(gapped)) & 0xFFFFFFFF
+
+        position = 16
+        index = 0
+        while index < count:
+            if position >= declared:
+                format_error = True
+                break
+            if position + 4 > len(payload):
+                break
+            length = struct.unpack("<H", payload[position:position + 2])[0]
+            if length < 16 or length > 64 or position + length > declared:
+                format_error = True
+                break
+            if index < skip:
+                self.count("MSG_DUPLICATE")
+            else:
+                self.count("MESSAGES")
+                message = payload[position:position + length]
+                self._message(packet, index, message, length, frame.payload_offset + position)
+            position += length
+            index += 1
+            if position > len(payload):
+                break
+        else:
+            if position < declared and not length_error:
+                format_error = True
+        self._end_packet(packet, partition, gapped, (sequence + count) & (2**64 - 1),
+                         format_error, tuser, length_error)
+
+    def _end_packet(self, packet, partition, gapped, next_expected, format_error, tuser,
+                    length_error):
+        table_bad = self.table_corrupt()
+        sequence_commit = not (tuser or length_error or format_error)
+        commit = sequence_commit and not table_bad
+        if format_error or length_error:
+            self.count("PKT_FORMAT_ERROR")
+            self.hit("abort_length_error" if length_error else "abort_format_error")
+        if tuser:
+            self.count("PKT_TUSER_ERROR")
+            self.hit("abort_tuser")
+            if packet.get("handover_last_beat"):
+                self.hit("handover_in_last_beat_with_tuser")
+        if table_bad:
+            self.hit("abort_corrupt_table")
+        if not commit and packet["modified"]:
+            self.hit("abort_discards_updates")
+        if commit:
+            self.count("PKT_COMMITTED")
+            for instrument, state in packet["spec"].items():
+                self.state[instrument] = state
+            self.count("STATE_WRITES", len(packet["modified"]))
+        else:
+            self.count("PKT_ABORTED")
+        # a corrupt table aborts the state but the sequence rules still commit
+        if sequence_commit:
+            self.expected[partition] = next_expected
+            self.synced[partition] = True
+            if gapped:
+                self.epoch[partition] = (self.epoch[partition] + 1) & 0xFFFFFFFF
+                self.count("GAPS")
+                self.irq_gap = True
+        if packet["signals"]:
+            self.hit("record_confirm" if commit else "record_retract")
+            kind = REC_CONFIRM if commit else REC_RETRACT
+            self.count("CONFIRMS" if commit else "RETRACTS")
+            beat0 = kind | packet["id"] << 32
+            self.fifo_reserved -= 1
+            self._queue(Record(beat0, packet["signals"] & 0xFF,
+                               note=f"{'confirm' if commit else 'retract'} packet {packet['id']}"))
+
+    # -------------------------------------------------------------------------
+    # Messages: extraction, context, update and features
+    # -------------------------------------------------------------------------
+
+    def _field_value(self, message, reg):
+        offset = (reg >> 1) & 0x3F
+        size = 8 if reg >> 7 & 1 else 4
+        kind = (reg >> 8) & 3
+        big_endian = reg >> 10 & 1
+        frac = (reg >> 11) & 0x3F
+        raw = int.from_bytes(message[offset:offset + size], "big" if big_endian else "little")
+        if kind == KIND_FP32:
+            return raw
+        if kind == KIND_SYMBOL:
+            return fp.from_fixed(raw, False, False, frac)
+        return fp.from_fixed(raw, kind == KIND_SIGNED, size == 8, frac)
+
+    @staticmethod
+    def _usable(reg):
+        kind = (reg >> 8) & 3
+        return (reg & 1 and ((reg >> 1) & 0x3F) >= 4
+                and not (kind in (KIND_FP32, KIND_SYMBOL) and reg >> 7 & 1))
+
+    def _message(self, packet, index, message, length, frame_offset):
+        msg_type = message[2]
+        type_reg = self.type_reg[msg_type] if msg_type < 16 else 0
+        self.hit(f"message_start_lane_{frame_offset % 8}")
+        if not type_reg & 1:
+            self.count("MSG_UNKNOWN_TYPE")
+            self.hit("message_unknown_type")
+            return
+        evaluate = bool(type_reg >> 1 & 1)
+        snapshot = bool(type_reg >> 2 & 1)
+        symbol_field = (type_reg >> 4) & 0xF
+        marker_field = (type_reg >> 8) & 0xF
+        fields = self.field_reg[msg_type]
+
+        def end_of(reg):
+            return ((reg >> 1) & 0x3F) + (8 if reg >> 7 & 1 else 4)
+
+        symbol_reg = fields[symbol_field]
+        marker_reg = fields[marker_field]
+        if (not self._usable(symbol_reg) or not self._usable(marker_reg)
+                or (symbol_reg >> 8) & 3 != KIND_SYMBOL):
+            self.count("MSG_FORMAT")
+            return
+        handover = max(end_of(symbol_reg), end_of(marker_reg))
+        if handover > length:
+            self.count("MSG_FORMAT")
+            self.hit("message_handover_beyond_length")
+            return
+        if handover > len(message):
+            # the frame ended before the handover point: never handed to the model
+            return
+
+        present = [False] * 16
+        value = [0] * 16
+        for f in range(16):
+            reg = fields[f]
+            if not self._usable(reg) or end_of(reg) > handover:
+                continue
+            present[f] = True
+            value[f] = self._field_value(message, reg)
+        symbol_offset = (symbol_reg >> 1) & 0x3F
+        order = "big" if symbol_reg >> 10 & 1 else "little"
+        symbol = int.from_bytes(message[symbol_offset:symbol_offset + 4], order)
+        value[symbol_field] = fp.from_fixed(symbol, False, False, (symbol_reg >> 11) & 0x3F)
+
+        if symbol >= SYMBOLS or not self.symbols.get(symbol, (False,))[0]:
+            self.count("MSG_UNKNOWN_SYMBOL")
+            self.hit("message_unknown_symbol")
+            return
+        _, instrument, partition = self.symbols[symbol]
+        if partition != packet["partition"]:
+            self.count("MSG_PARTITION_MISMATCH")
+            self.hit("message_partition_mismatch")
+            return
+        last_byte = frame_offset + handover - 1
+        if last_byte // 8 == (len(packet["frame"].data) - 1) // 8:
+            packet["handover_last_beat"] = True
+            self.hit("handover_in_last_beat")
+        history = packet.setdefault("history", [])
+        if history and history[-1] == instrument:
+            self.hit("instrument_back_to_back")
+        elif instrument in history:
+            previous = len(history) - 1 - history[::-1].index(instrument)
+            between = len(set(history[previous + 1:]))
+            self.hit("instrument_return_after_1" if between == 1
+                     else "instrument_return_after_2_or_more")
+        history.append(instrument)
+
+        if instrument not in packet["read"]:
+            packet["read"].add(instrument)
+            self.count("STATE_READS")
+        if instrument in packet["spec"]:
+            state = packet["spec"][instrument]
+        else:
+            state = self.instrument_state(instrument).copy()
+        stale = state.epoch != packet["epoch_eff"]
+        if stale:
+            self.hit("message_stale_instrument")
+        if snapshot:
+            self.hit("message_snapshot_in_gapped_packet" if packet["gapped"]
+                     else "message_snapshot")
+
+        before_valid = [False] * 16 if (stale or snapshot) else state.valid[:]
+        before_word = state.word[:]
+        modified = False
+        if snapshot:
+            state = InstrumentState()
+            state.epoch = packet["epoch_eff"]
+            modified = True
+        if snapshot or not stale:
+            modified |= self._update(msg_type, state, present, value, before_valid, before_word)
+            packet["spec"][instrument] = state
+            after_valid = state.valid[:]
+        else:
+            after_valid = [False] * 16
+        if modified:
+            packet["modified"].add(instrument)
+
+        features, missing = self._features(present, value, before_valid, before_word,
+                                           after_valid, state.word)
+        if evaluate:
+            self._evaluate(packet, index, instrument, symbol, features, missing,
+                           frame_offset + handover - 1)
+
+    def _update(self, msg_type, state, present, value, before_valid, before_word):
+        modified = False
+        for w in range(STATE_WORDS):
+            word0, word1 = self.update_reg[msg_type][w]
+            op = word0 & 7
+            source = (word0 >> 4) & 0xF
+            if op == UOP_NONE or op > UOP_EWMA or not present[source]:
+                continue
+            x = value[source]
+            s = before_word[w]
+            self.hit(f"update_op_{op}")
+            if not before_valid[w]:
+                self.hit("update_from_missing")
+                result = x
+            elif op == UOP_STORE:
+                result = x
+            elif op == UOP_MIN:
+                result = x if fp.lt_total(x, s) else s
+            elif op == UOP_MAX:
+                result = x if fp.lt_total(s, x) else s
+            else:
+                alpha = fp.bf16_to_f32(word1 & 0xFFFF)
+                beta = fp.bf16_to_f32(word1 >> 16)
+                product, _ = fp.mul(alpha, x)
+                result, _ = fp.mul_add(beta, s, product)
+            state.word[w] = result
+            state.valid[w] = True
+            modified = True
+        return modified
+
+    def _features(self, present, value, before_valid, before_word, after_valid, after_word):
+        def operand(code):
+            if code < 16:
+                return present[code], value[code]
+            if code < 32:
+                return before_valid[code - 16], before_word[code - 16]
+            if code < 48:
+                return after_valid[code - 32], after_word[code - 32]
+            return False, 0
+
+        features = [0] * FEATURES
+        missing = [True] * FEATURES
+        for j in range(FEATURES):
+            reg = self.feature_reg[j]
+            op = reg & 7
+            a_code = (reg >> 3) & 0x3F
+            b_code = (reg >> 9) & 0x1F
+            if op == FOP_OFF or op > FOP_IMBALANCE:
+                continue
+            a_ok, a = operand(a_code)
+            if op == FOP_COPY:
+                if a_ok:
+                    features[j], missing[j] = a, False
+                continue
+            if a_code >= 32:
+                continue
+            b_ok, b = operand(b_code)
+            if not (a_ok and b_ok):
+                continue
+            if op == FOP_DELTA:
+                result, _ = fp.sub(a, b)
+            elif op == FOP_MIN:
+                result = a if fp.lt_total(a, b) else b
+            elif op == FOP_MAX:
+                result = a if fp.lt_total(b, a) else b
+            else:
+                difference, _ = fp.sub(a, b)
+                total, _ = fp.add(a, b)
+                e = fp.exponent(total)
+                if e == 0 or e == 255:
+                    self.hit("feature_imbalance_missing")
+                    continue
+                power = (254 - e) << 23 if e <= 253 else 0x00400000
+                result, _ = fp.mul(difference, power)
+            features[j], missing[j] = result, False
+        return features, missing
+
+    # -------------------------------------------------------------------------
+    # Evaluation and decision
+    # -------------------------------------------------------------------------
+
+    def _evaluate(self, packet, index, instrument, symbol, features, missing, handover_byte):
+        frame = packet["frame"]
+        if self.table_corrupt():
+            self.hit("evaluation_suppressed_table")
+            self.count("EVAL_SUPPRESSED")
+            self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
+                                               "suppressed, corrupt table"))
+            return
+        self.count("EVALUATIONS")
+        slot = self.slots[packet["slot"]]
+        if not slot.verified or slot.retired:
+            self.hit("evaluation_suppressed_slot")
+            self.count("EVAL_SUPPRESSED")
+            self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
+                                               "suppressed"))
+            return
+        if slot.bad_words and slot.bad_words & slot.image.path_words(features, missing):
+            self.hit("model_slot_retired")
+            slot.retired = True
+            slot.verified = False
+            self.irq_retired = True
+            self.count("EVAL_SUPPRESSED")
+            self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
+                                               "suppressed, slot retired"))
+            return
+        score, flags = slot.image.score(features, missing)
+        for bit, name in enumerate(["inexact", "underflow", "overflow", "infinite", "invalid"]):
+            if flags >> bit & 1:
+                self.hit(f"score_flag_{name}")
+        if (score & 0x7FFFFFFF) == 0x7F800000:
+            self.hit("score_infinite")
+        upper, lower = self.thresholds.get(instrument, (fp.POS_INF, fp.NEG_INF))
+        if fp.is_nan(upper) or fp.is_nan(lower):
+            self.hit("threshold_nan")
+        if fp.is_nan(score):
+            self.count("NAN_SCORES")
+            self.hit("score_nan")
+            self.evaluations.append(Evaluation(packet["id"], index, instrument, score, flags,
+                                               "nan"))
+            return
+        if fp.lt_quiet(upper, score):
+            side = 0
+            self.hit("signal_high")
+        elif fp.lt_quiet(score, lower):
+            side = 1
+            self.hit("signal_low")
+        else:
+            self.evaluations.append(Evaluation(packet["id"], index, instrument, score, flags,
+                                               "no signal"))
+            return
+        first = packet["signals"] == 0
+        if not self._admit_signal(first):
+            self.hit("signal_dropped_first" if first else "signal_dropped_later")
+            self.count("RECORDS_DROPPED")
+            self.drop_pending = True
+            self.evaluations.append(Evaluation(packet["id"], index, instrument, score, flags,
+                                               "signal dropped"))
+            return
+        if first:
+            self.fifo_reserved += 1
+        packet["signals"] += 1
+        self.count("SIGNALS")
+        beat0 = (REC_SIGNAL | side << 9 | packet["slot"] << 10 | flags << 11
+                 | (index & 0xFF) << 16 | packet["id"] << 32)
+        beat1 = score | (symbol & 0x3FFF) << 32 | (instrument & 0x3FF) << 48
+        mark = (frame.index, handover_byte // 8)
+        self._queue(Record(beat0, beat1, mark=mark, group=frame.group,
+                           note=f"signal packet {packet['id']} message {index}"))
+        self.evaluations.append(Evaluation(packet["id"], index, instrument, score, flags,
+                                           f"signal side {side}"))

@@ -1,0 +1,198 @@
+# =============================================================================
+# regs.py : register map, counter ids and field encodings
+# =============================================================================
+
+OKAY = 0
+SLVERR = 2
+DECERR = 3
+
+# -----------------------------------------------------------------------------
+# Global registers
+# -----------------------------------------------------------------------------
+
+ID = 0x0000
+VERSION = 0x0004
+CTRL = 0x0008
+STATUS = 0x000C
+IRQ_STATUS = 0x0010
+IRQ_ENABLE = 0x0014
+COMMAND = 0x0018
+COMMAND_ARG = 0x001C
+COMMAND_STATUS = 0x0020
+
+ID_VALUE = 0x53474244
+VERSION_VALUE = 0x00010000
+
+STATUS_INIT_DONE = 1 << 0
+STATUS_IDLE = 1 << 1
+STATUS_RUNNING = 1 << 2
+
+IRQ_FAULT = 1 << 0
+IRQ_OVERFLOW = 1 << 1
+IRQ_GAP = 1 << 2
+IRQ_RETIRED = 1 << 3
+IRQ_VERIFY_DONE = 1 << 4
+IRQ_INIT_DONE = 1 << 5
+
+CMD_STATS_SNAPSHOT = 1
+CMD_HOST_CLEAR = 2
+CMD_HOST_READ = 3
+
+# -----------------------------------------------------------------------------
+# Windows
+# -----------------------------------------------------------------------------
+
+COUNTER_BASE = 0x0100
+FILTER_BASE = 0x0200
+SEQUENCE_BASE = 0x0300
+TYPE_BASE = 0x0400
+FIELD_BASE = 0x0800
+CONTEXT_BASE = 0x0C00
+UPDATE_BASE = 0x1000
+FEATURE_BASE = 0x1800
+MODEL_BASE = 0x2000
+DECISION_BASE = 0x2100
+ERROR_BASE = 0x2200
+
+SYMBOL_INDEX = CONTEXT_BASE + 0x00
+SYMBOL_ENTRY = CONTEXT_BASE + 0x04
+STATE_VALID = CONTEXT_BASE + 0x10
+STATE_EPOCH = CONTEXT_BASE + 0x14
+STATE_WORD = CONTEXT_BASE + 0x40
+
+MODEL_ADDR = MODEL_BASE + 0x00
+MODEL_DATA0 = MODEL_BASE + 0x04
+MODEL_DATA1 = MODEL_BASE + 0x08
+MODEL_CMD = MODEL_BASE + 0x0C
+MODEL_STATUS = MODEL_BASE + 0x10
+MODEL_CRC = MODEL_BASE + 0x14
+MODEL_CRC_RESULT = MODEL_BASE + 0x18
+
+MCMD_WRITE = 1
+MCMD_READ = 2
+MCMD_VERIFY = 3
+MCMD_ACTIVATE = 4
+MCMD_REVERT = 5
+
+MST_ACTIVE_SLOT = 1 << 0
+MST_VERIFIED0 = 1 << 1
+MST_VERIFIED1 = 1 << 2
+MST_RETIRED = 1 << 3
+MST_BUSY = 1 << 4
+MST_VERIFY_DONE = 1 << 5
+MST_VERIFY_PASS = 1 << 6
+MST_ACTIVATE_PENDING = 1 << 7
+MST_ACTIVATE_REFUSED = 1 << 8
+MST_READ_UE = 1 << 9
+
+THR_UPPER = DECISION_BASE + 0x00
+THR_LOWER = DECISION_BASE + 0x04
+THR_INSTR = DECISION_BASE + 0x08
+OUT_STATUS = DECISION_BASE + 0x0C
+
+FAULT_COUNT = ERROR_BASE + 0x00
+FAULT_LO = ERROR_BASE + 0x04
+FAULT_HI = ERROR_BASE + 0x08
+FAULT_FLAGS = ERROR_BASE + 0x0C
+SCRUB_INTERVAL = ERROR_BASE + 0x10
+ECC_INJECT = ERROR_BASE + 0x14
+SCRUB_PASSES = ERROR_BASE + 0x20
+
+# Arrays (array_e)
+ARR_FILTER = 0
+ARR_TYPE = 2
+ARR_FIELD = 3
+ARR_SYMBOL = 4
+ARR_STATE = 5
+ARR_UPDATE = 7
+ARR_FEATURE = 8
+ARR_NODE = 10
+ARR_LEAF = 11
+ARR_THRESHOLD = 12
+
+# -----------------------------------------------------------------------------
+# Counters (counter_e)
+# -----------------------------------------------------------------------------
+
+COUNTER_NAMES = [
+    "FRAMES", "PACKETS", "DROP_NOT_READY", "DROP_RUNT", "DROP_ETHERTYPE",
+    "DROP_IP_HEADER", "DROP_IP_CHECKSUM", "DROP_FRAGMENT", "DROP_PROTOCOL",
+    "DROP_LENGTH", "DROP_FILTER", "PKT_COMMITTED", "PKT_ABORTED",
+    "PKT_TUSER_ERROR", "PKT_FORMAT_ERROR", "PKT_OVERRUN", "PKT_DUPLICATE",
+    "PKT_PARTIAL_DUPLICATE", "MSG_DUPLICATE", "GAPS", "MESSAGES",
+    "MSG_UNKNOWN_TYPE", "MSG_UNKNOWN_SYMBOL", "MSG_PARTITION_MISMATCH",
+    "MSG_FORMAT", "EVALUATIONS", "EVAL_DROPPED", "EVAL_SUPPRESSED", "SIGNALS",
+    "CONFIRMS", "RETRACTS", "RECORDS_DROPPED", "NAN_SCORES", "STATE_READS",
+    "STATE_WRITES", "PKT_BUFFER_ECC", "HOST_OPS",
+]
+COUNTER_ID = {name: index for index, name in enumerate(COUNTER_NAMES)}
+
+
+def counter_addr(name):
+    return COUNTER_BASE + 4 * COUNTER_ID[name]
+
+
+# -----------------------------------------------------------------------------
+# Table entry encodings
+# -----------------------------------------------------------------------------
+
+def filter_addr(index):
+    return FILTER_BASE + 8 * index
+
+
+def filter_port(index):
+    return FILTER_BASE + 8 * index + 4
+
+
+def type_addr(msg_type):
+    return TYPE_BASE + 4 * msg_type
+
+
+def field_addr(msg_type, field):
+    return FIELD_BASE + 64 * msg_type + 4 * field
+
+
+def update_addr(msg_type, word):
+    return UPDATE_BASE + 128 * msg_type + 8 * word
+
+
+def feature_addr(index):
+    return FEATURE_BASE + 4 * index
+
+
+def sequence_addr(partition, offset):
+    return SEQUENCE_BASE + 16 * partition + offset
+
+
+def encode_type(enable, evaluate, snapshot, symbol_field, marker_field):
+    return (int(enable) | int(evaluate) << 1 | int(snapshot) << 2
+            | (symbol_field & 0xF) << 4 | (marker_field & 0xF) << 8)
+
+
+def encode_field(valid, offset, size8, kind, big_endian, frac):
+    return (int(valid) | (offset & 0x3F) << 1 | int(size8) << 7 | (kind & 3) << 8
+            | int(big_endian) << 10 | (frac & 0x3F) << 11)
+
+
+def encode_update0(op, src):
+    return (op & 7) | (src & 0xF) << 4
+
+
+def encode_update1(alpha, beta):
+    return (alpha & 0xFFFF) | (beta & 0xFFFF) << 16
+
+
+def encode_feature(op, a, b):
+    return (op & 7) | (a & 0x3F) << 3 | (b & 0x1F) << 9
+
+
+def encode_symbol(valid, slot, partition):
+    return (slot & 0x3FF) | (partition & 0xF) << 10 | int(valid) << 31
+
+
+def encode_model_addr(slot, tree, index, leaf):
+    return (index & 0x3F) | (tree & 0x7F) << 6 | int(leaf) << 13 | (slot & 1) << 14
+
+
+def encode_inject(array, bit_a, bit_b, double):
+    return 1 | (array & 0x1F) << 1 | (bit_a & 0xFF) << 6 | (bit_b & 0xFF) << 14 | int(double) << 22

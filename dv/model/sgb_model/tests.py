@@ -1,0 +1,940 @@
+# =============================================================================
+# tests.py : top-level test scenarios
+# =============================================================================
+
+import random
+from pathlib import Path
+
+from . import fp
+from . import profile as pf
+from . import regs
+from .engine import ModelImage
+from .frames import MODE_BURST, MODE_LINE, Message, build_frame
+from .scenario import SINK_RANDOM, SINK_READY, SINK_STALLED, Scenario
+
+ALWAYS_HIGH = (0xFF7FFFFF, fp.NEG_INF)  # every finite score is above UPPER
+NEVER = (fp.POS_INF, fp.NEG_INF)
+
+TESTS = {}
+
+
+def test(function):
+    TESTS[function.__name__] = function
+    return function
+
+
+# -----------------------------------------------------------------------------
+# Shared steps
+# -----------------------------------------------------------------------------
+
+
+def thresholds(sc, item, pair):
+    pf.set_thresholds(sc, item.slot, pair[0], pair[1])
+
+
+def close(sc, items, partitions=(0, 1, 2)):
+    """Drain, disable, then compare counters, sequence state and committed state."""
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.check_sequence(partitions)
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
+
+
+def same_partition(sc, count, partition=0):
+    items = pf.instruments(3 * count, sc.instruments)
+    return [item for item in items if item.partition == partition][:count]
+
+
+# -----------------------------------------------------------------------------
+# Basic operation
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_basic(sc):
+    rng = random.Random(1)
+    items = pf.instruments(4, sc.instruments)
+    feed = pf.Feed()
+    sc.wait_init()
+    sc.comment("register bus responses")
+    sc.read(regs.ID, "ID")
+    sc.read(0x0500, "hole between windows", mask=0, resp=regs.DECERR)
+    sc.write(0x0500, 1, expect=regs.DECERR)
+    sc.write(regs.COMMAND_ARG + 2, 1, expect=regs.SLVERR)
+    sc.read(regs.COMMAND_ARG + 2, "unaligned", mask=0, resp=regs.SLVERR)
+    sc.write(regs.COMMAND_ARG, 0xA5A5_0001)
+    sc.write(regs.COMMAND_ARG, 0x1234_5678, strb=0x3, expect=regs.SLVERR)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG after a partial strobe")
+    sc.write(regs.ID, 0, expect=regs.SLVERR)
+    sc.write(regs.COMMAND, 0x77, expect=regs.SLVERR)
+    sc.write(regs.counter_addr("FRAMES"), 0, expect=regs.SLVERR)
+    sc.comment("reset values")
+    for addr, name in [(regs.CTRL, "CTRL"), (regs.STATUS, "STATUS"), (regs.IRQ_ENABLE,
+                       "IRQ_ENABLE"), (regs.COMMAND_STATUS, "COMMAND_STATUS"),
+                       (regs.MODEL_STATUS, "MODEL_STATUS"), (regs.THR_UPPER, "THR_UPPER"),
+                       (regs.THR_LOWER, "THR_LOWER"), (regs.SCRUB_INTERVAL, "SCRUB_INTERVAL")]:
+        sc.read(addr, f"{name} after reset")
+    pf.bring_up(sc, items)
+    sc.read(regs.STATUS, "STATUS while enabled")
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    sc.comment("one packet, one signal, confirm")
+    sc.send([feed.frame(0, [pf.quote(items[0], rng)])])
+    close(sc, items)
+
+
+@test
+def test_vlan_untagged(sc):
+    rng = random.Random(2)
+    items = pf.instruments(6, sc.instruments)
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    frames = []
+    for k in range(12):
+        vlan = [None, 100, 4095, 0][k % 4]
+        item = items[k % 6]
+        messages = [pf.evaluating(item, rng), pf.quote(items[0], rng)] if item.partition == 0 \
+            else [pf.evaluating(item, rng)]
+        frames.append(feed.frame(item.partition, messages, vlan=vlan))
+    sc.send(frames)
+    sc.comment("tagged frame with a non-IPv4 inner EtherType, and a QinQ outer tag")
+    sc.send([feed.frame(0, [pf.quote(items[0], rng)], advance=False, vlan=7, ethertype=0x86DD),
+             feed.frame(0, [pf.quote(items[0], rng)], advance=False, ethertype=0x88A8)])
+    sc.send([feed.frame(0, [pf.quote(items[0], rng)], vlan=12)])
+    sc.comment("evaluating messages starting in every byte lane")
+    a = items[0]
+    frames = []
+    for shift in range(1, 8):
+        messages = [pf.status(a, rng, length=16 + shift), pf.quote(a, rng),
+                    pf.tick(a, rng, length=32), pf.trade(a, rng, length=40),
+                    pf.wide(a, rng)]
+        frames.append(feed.frame(0, messages, vlan=(9 if shift % 2 else None)))
+    sc.send(frames)
+    close(sc, items)
+
+
+@test
+def test_drop_reasons(sc):
+    rng = random.Random(3)
+    items = pf.instruments(6, sc.instruments)
+    a = items[0]
+    feed = pf.Feed()
+    pf.bring_up(sc, items, enable=False)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("frame while disabled")
+    sc.send([feed.frame(0, [pf.quote(a, rng)], advance=False)])
+    sc.set_enable(True)
+
+    def good(**args):
+        return feed.frame(0, [pf.quote(a, rng)], advance=False, **args)
+
+    sc.comment("every frame drop reason")
+    bad = [
+        good(truncate=40),
+        good(ethertype=0x86DD),
+        good(ip_version=6),
+        good(ihl=6),
+        good(chksum=0x0000),
+        good(flags=1),
+        good(frag=10),
+        good(flags=2),
+        good(proto=6),
+        feed.frame(0, [Message(pf.T_STATUS, 16)] * 92, advance=False),
+        build_frame(bytes(15)),
+        good(udp_length=8 + 16 + 32 + 2),
+        good(dst="10.1.2.4"),
+        good(dport=5001),
+        good(dst="239.1.1.1"),
+    ]
+    # flags=2 is DF alone, so that frame is accepted and takes one sequence number
+    sc.send(bad)
+    feed.next[0] += 1
+
+    sc.comment("packet errors after acceptance, none of which moves the sequence")
+    frames = []
+
+    def failing(messages, **args):
+        frames.append(feed.frame(0, messages, advance=False, **args))
+
+    failing([pf.quote(a, rng), pf.quote(a, rng)], tuser=True)
+    failing([pf.quote(a, rng), pf.quote(a, rng), pf.quote(a, rng)])
+    frames[-1].data = frames[-1].data[:frames[-1].payload_offset + 16 + 32 + 10]
+    failing([pf.quote(a, rng)])
+    frames[-1].data = bytes([16]).join([frames[-1].data[:frames[-1].payload_offset],
+                                        frames[-1].data[frames[-1].payload_offset + 1:]])
+    failing([pf.quote(a, rng), pf.quote(a, rng).set_length_field(15), pf.quote(a, rng)])
+    failing([pf.quote(a, rng), pf.quote(a, rng).set_length_field(65), pf.quote(a, rng)])
+    failing([pf.quote(a, rng)], count=2, trailer=bytes(pf.quote(a, rng))[:20])
+    failing([pf.quote(a, rng)], trailer=bytes(8))
+    failing([pf.quote(a, rng), pf.quote(a, rng)], count=3)
+    frames.append(feed.frame(0, [pf.quote(a, rng)]))
+    sc.send(frames)
+
+    sc.comment("messages skipped by type, symbol, partition and layout")
+    other = [item for item in items if item.partition == 1][0]
+    unknown_symbol = pf.Instrument(555, 0, 0)
+    huge_symbol = pf.Instrument(20000, 0, 0)
+    skipped = [
+        Message(12, 16), Message(200, 20), pf.quote(unknown_symbol, rng),
+        pf.quote(huge_symbol, rng), pf.quote(other, rng),
+        Message(pf.T_NO_SYMBOL, 16), Message(pf.T_LONG, 32).put(4, 4, a.symbol),
+        pf.quote(a, rng),
+    ]
+    sc.send([feed.frame(0, skipped), feed.frame(0, [])])
+    close(sc, items)
+
+
+@test
+def test_long_frame_drop(sc):
+    rng = random.Random(4)
+    items = pf.instruments(3, sc.instruments)
+    a = items[0]
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+
+    def full(**args):
+        messages = [pf.quote(a, rng) for _ in range(45)] + [pf.status(a, rng)]
+        return feed.frame(0, messages, **args)
+
+    sc.comment("largest accepted packet, then padding after the IPv4 total length")
+    sc.send([full()])
+    padded = full()
+    padded.data += bytes(rng.randint(0, 255) for _ in range(600))
+    sc.send([padded])
+    jumbo = full()
+    jumbo.data += bytes(9000 - len(jumbo.data))
+    sc.send([jumbo])
+    sc.comment("IPv4 total length above 1500")
+    long_one = feed.frame(0, [pf.quote(a, rng) for _ in range(45)] + [Message(pf.T_STATUS, 17)],
+                          advance=False)
+    longer = feed.frame(0, [pf.quote(a, rng) for _ in range(48)], advance=False)
+    sc.send([long_one, longer, feed.frame(0, [pf.quote(a, rng)])])
+    close(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Speculation, commit and abort
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_marker_last_beat_tuser(sc):
+    rng = random.Random(5)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("marker in the final beat, good frame, then the same with tuser")
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)], tuser=True, advance=False)])
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.send([feed.frame(0, [pf.trade(a, rng)])])
+    sc.comment("full last beat with tuser, then a good frame")
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)], vlan=5, tuser=True,
+                        advance=False),
+             feed.frame(0, [pf.quote(a, rng)], vlan=5)])
+    sc.send([feed.frame(0, [pf.tick(a, rng), pf.quote(a, rng)], tuser=True, advance=False,
+                        mode=MODE_BURST),
+             feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)], mode=MODE_BURST)])
+    close(sc, items)
+
+
+@test
+def test_two_msgs_failing_frame(sc):
+    rng = random.Random(6)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.comment("two messages for one instrument in a failing frame")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.trade(a, rng)], tuser=True, advance=False)])
+    sc.wait_records()
+    sc.check_state(a.symbol, "state after the failed frame")
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.comment("the same with a format error and with a snapshot inside")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)], trailer=bytes(4),
+                        advance=False)])
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng), pf.quote(b, rng)],
+                        tuser=True, advance=False)])
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    close(sc, items)
+
+
+def interleaved(sc, pattern, seed):
+    rng = random.Random(seed)
+    items = same_partition(sc, len(set(pattern)))
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    frames = []
+    for k in range(24):
+        mode = MODE_BURST if k % 2 else MODE_LINE
+        messages = []
+        evaluations = 0
+        for position, letter in enumerate(pattern * 2):
+            item = items[ord(letter) - ord("A")]
+            if evaluations < 3 and (position + k) % 2 == 0:
+                messages.append(pf.tick(item, rng))
+                evaluations += 1
+            else:
+                messages.append(pf.status(item, rng))
+        tuser = k % 5 == 3
+        frames.append(feed.frame(0, messages, tuser=tuser, advance=not tuser, mode=mode))
+    sc.send(frames)
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_aba_min_spacing(sc):
+    sc.comment("A, B, A at 16-byte spacing, line rate and bursts")
+    interleaved(sc, "ABA", 7)
+
+
+@test
+def test_abca_min_spacing(sc):
+    sc.comment("A, B, C, A at 16-byte spacing, line rate and bursts")
+    interleaved(sc, "ABCA", 8)
+
+
+@test
+def test_signal_last_in_packet_x100(sc):
+    rng = random.Random(9)
+    items = same_partition(sc, 4)
+    signaling = items[0]
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, signaling, ALWAYS_HIGH)
+    for item in items[1:]:
+        thresholds(sc, item, NEVER)
+    frames = []
+    for k in range(100):
+        messages = [pf.evaluating(rng.choice(items[1:]), rng, rng.choice([pf.T_QUOTE, pf.T_TRADE]))
+                    for _ in range(rng.randint(0, 4))]
+        messages.append(pf.quote(signaling, rng))
+        tuser = k % 10 == 9
+        frames.append(feed.frame(0, messages, tuser=tuser, advance=not tuser))
+    sc.send(frames)
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_back_to_back_packets_abort(sc):
+    rng = random.Random(10)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    frames = []
+    for k in range(40):
+        messages = [pf.quote(a, rng), pf.trade(b, rng), pf.quote(a, rng)]
+        mode = MODE_BURST if k % 3 == 0 else MODE_LINE
+        if k % 4 == 1:
+            frames.append(feed.frame(0, messages, tuser=True, advance=False, mode=mode))
+        elif k % 4 == 3:
+            frames.append(feed.frame(0, messages, count=4, advance=False, mode=mode))
+        else:
+            frames.append(feed.frame(0, messages, mode=mode))
+    sc.send(frames)
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_alternating_16b_line_rate(sc):
+    rng = random.Random(11)
+    items = same_partition(sc, 2)
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    frames = [feed.frame(0, [pf.status(items[i % 2], rng) for i in range(91)]) for _ in range(20)]
+    sc.send(frames)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng)])])
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_single_instrument_16b_line_rate(sc):
+    rng = random.Random(12)
+    items = same_partition(sc, 1)
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    frames = [feed.frame(0, [pf.status(items[0], rng) for i in range(91)]) for _ in range(20)]
+    sc.send(frames)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng)])])
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_sink_stall_failing_packet(sc):
+    rng = random.Random(13)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.sink(SINK_STALLED)
+    sc.comment("five packets of five signals fill 30 entries of the stalled FIFO")
+    for _ in range(5):
+        sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(5)])])
+    sc.comment("a failing packet signals three times, then a good one once")
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(3)], tuser=True, advance=False)])
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.idle(3000)
+    sc.sink(SINK_READY)
+    sc.wait_records()
+    sc.idle(200)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.comment("random backpressure")
+    sc.sink(SINK_RANDOM, 60, 77)
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(4)], tuser=(k == 2),
+                        advance=(k != 2)) for k in range(6)])
+    sc.wait_records()
+    sc.sink(SINK_READY)
+    close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Thresholds and special values
+# -----------------------------------------------------------------------------
+
+SPECIALS = [fp.POS_ZERO, fp.NEG_ZERO, fp.POS_INF, fp.NEG_INF, fp.QNAN, 0xFFC00000, 0x7F800001,
+            0x00000001, 0x80000001, fp.MAX_NORMAL, fp.from_float(1.0), fp.from_float(-1.0)]
+
+
+def special_image():
+    """Roots on raw field 1 against special thresholds, lower nodes all left (feature 0
+    is switched off), so the score's bits record every root decision."""
+    image = ModelImage()
+    for tree in range(24):
+        image.threshold[tree][0] = SPECIALS[tree % len(SPECIALS)]
+        image.ctrl[tree][0] = 1 | (tree // len(SPECIALS)) << 8
+        sign = -1.0 if tree % 3 == 1 else 1.0
+        image.leaf[tree][32] = fp.from_float(sign * 2.0 ** -(tree + 1))
+    for tree, (threshold, left, right, default_right) in enumerate([
+            (1.0, 0, fp.POS_INF, 0), (2.0, 0, fp.NEG_INF, 1),
+            (-3.0, fp.MAX_NORMAL, 0, 0), (-3.0, fp.MAX_NORMAL, 0, 0)], start=24):
+        image.threshold[tree][0] = fp.from_float(threshold)
+        image.ctrl[tree][0] = 2 | default_right << 8
+        image.leaf[tree][0] = left
+        image.leaf[tree][32] = right
+    image.threshold[28][0] = fp.NEG_ZERO
+    image.ctrl[28][0] = 2 | 1 << 8
+    image.leaf[28][0] = fp.from_float(0.0078125)
+    image.threshold[29][0] = fp.from_float(-1e30)
+    image.ctrl[29][0] = 1
+    image.leaf[29][0] = fp.NEG_INF
+    return image
+
+
+@test
+def test_thresholds_special_values(sc):
+    rng = random.Random(14)
+    items = pf.instruments(6, sc.instruments)
+    feed = pf.Feed()
+
+    def feature_zero_off(scenario):
+        scenario.write(regs.feature_addr(0), 0)
+
+    pf.bring_up(sc, items, image=special_image(), tables=feature_zero_off)
+    pairs = [(fp.NEG_ZERO, fp.POS_ZERO), (fp.QNAN, 0xFFC00001), (fp.POS_INF, fp.NEG_INF),
+             (fp.NEG_INF, fp.POS_INF), (0x00000001, 0x80000001),
+             (fp.from_float(0.5), fp.from_float(-0.5))]
+    for item, pair in zip(items, pairs):
+        thresholds(sc, item, pair)
+    second = [fp.POS_ZERO, fp.NEG_ZERO, fp.from_float(1.5), fp.from_float(2.5),
+              fp.from_float(-4.0), fp.QNAN, 0x7F800001, fp.NEG_INF]
+    frames = []
+    for k, a_bits in enumerate(SPECIALS):
+        for item in items:
+            messages = [pf.special(item, rng, a_bits, second[(k + j) % len(second)])
+                        for j in range(3)]
+            frames.append(feed.frame(item.partition, messages))
+    sc.send(frames)
+    close(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Sequence gaps, snapshots and duplicates
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_gap_snapshot(sc):
+    rng = random.Random(15)
+    items = pf.instruments(6, sc.instruments)
+    a, b = [item for item in items if item.partition == 0][:2]
+    c = [item for item in items if item.partition == 1][0]
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.write(regs.IRQ_ENABLE, regs.IRQ_GAP)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)]),
+             feed.frame(1, [pf.quote(c, rng)])])
+    sc.comment("gap: stale until the snapshot inside the gapped packet")
+    feed.next[0] += 5
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.snapshot(a, rng), pf.quote(a, rng),
+                            pf.quote(b, rng)])])
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.comment("failed gapped packet leaves the epoch and the staleness alone")
+    gap_sequence = feed.next[0] + 3
+    sc.send([feed.frame(0, [pf.snapshot(b, rng), pf.quote(b, rng)], sequence=gap_sequence,
+                        tuser=True, advance=False)])
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.comment("RESET flag, gapped heartbeat, then snapshots")
+    sc.send([feed.frame(0, [pf.quote(a, rng)], reset=True)])
+    feed.next[0] += 7
+    sc.send([feed.frame(0, [])])
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng), pf.quote(b, rng),
+                            pf.snapshot(b, rng), pf.quote(b, rng)]),
+             feed.frame(1, [pf.quote(c, rng)])])
+    sc.wait_records()
+    sc.read(regs.IRQ_STATUS, "IRQ_STATUS.GAP", mask=regs.IRQ_GAP)
+    sc.write(regs.IRQ_STATUS, regs.IRQ_GAP)
+    sc.read(regs.IRQ_STATUS, "IRQ_STATUS.GAP after clear", mask=regs.IRQ_GAP)
+    close(sc, items)
+
+
+@test
+def test_gap_host_clear(sc):
+    rng = random.Random(16)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng), pf.quote(b, rng)])])
+    feed.next[0] += 3
+    sc.comment("gap, then a host clear of the stale instrument")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.trade(a, rng)])])
+    sc.host_clear(a.symbol)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.comment("host clear among packets of another instrument")
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(3)])])
+    others = [feed.frame(0, [pf.quote(b, rng) for _ in range(45)]) for _ in range(5)]
+    sc.send(others[:3])
+    batch = sc.send(others[3:], wait=False)
+    sc.wait_beat(others[4], 40)
+    sc.host_clear(a.symbol, settle=0)
+    sc.wait_sent(batch)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.trade(a, rng)])])
+    sc.wait_records()
+    sc.check_state(a.symbol, "state after clears")
+    sc.send([feed.frame(0, [pf.snapshot(b, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_duplicates(sc):
+    rng = random.Random(17)
+    items = pf.instruments(6, sc.instruments)
+    a = items[0]
+    c = [item for item in items if item.partition == 2][0]
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, c, ALWAYS_HIGH)
+    start = feed.next[0]
+    first = [pf.quote(a, rng) for _ in range(3)]
+    sc.send([feed.frame(0, first)])
+    sc.comment("whole, partial, heartbeat and failed duplicates")
+    frames = [
+        feed.frame(0, first, sequence=start, advance=False),
+        feed.frame(0, [pf.quote(a, rng) for _ in range(4)], sequence=start + 1, advance=False),
+        feed.frame(0, [], sequence=start + 2, advance=False),
+        feed.frame(0, [], sequence=start + 5, advance=False),
+        feed.frame(0, [pf.quote(a, rng)], sequence=start + 3, tuser=True, advance=False),
+        feed.frame(0, [pf.quote(a, rng)], sequence=start - 1000, advance=False),
+        feed.frame(0, [pf.quote(a, rng)], sequence=start + 5, advance=False),
+    ]
+    sc.send(frames)
+    sc.comment("sequence numbers that wrap")
+    top = 2**64 - 2
+    sc.send([feed.frame(2, [pf.quote(c, rng) for _ in range(4)], sequence=top, advance=False),
+             feed.frame(2, [pf.quote(c, rng)], sequence=2, advance=False),
+             feed.frame(2, [pf.quote(c, rng) for _ in range(5)], sequence=2**64 - 1,
+                        advance=False)])
+    close(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Model store
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_model_swap_mid_packet(sc):
+    rng = random.Random(18)
+    items = same_partition(sc, 3)
+    feed = pf.Feed()
+    pf.bring_up(sc, items, seed=21)
+    for item in items:
+        thresholds(sc, item, (fp.from_float(0.05), fp.from_float(-0.05)))
+    sc.send([feed.frame(0, [pf.quote(items[0], rng)])])
+    sc.wait_records()
+    sc.idle(500)
+    sc.comment("second image into slot 0, which is now inactive")
+    sc.load_model(0, pf.model_image(22))
+    sc.verify(True)
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(1, 3, 0, False))
+    sc.write(regs.MODEL_DATA0, 0)
+    sc.write(regs.MODEL_DATA1, 0)
+    sc.write(regs.MODEL_CMD, regs.MCMD_WRITE, expect=regs.SLVERR)
+    sc.comment("activate in the middle of a long packet")
+    long_packet = feed.frame(0, [pf.quote(rng.choice(items), rng) for _ in range(40)])
+    batch = sc.send([long_packet], wait=False)
+    sc.wait_beat(long_packet, 80)
+    sc.activate()
+    sc.wait_sent(batch)
+    sc.send([feed.frame(0, [pf.quote(rng.choice(items), rng) for _ in range(10)])
+             for _ in range(2)])
+    sc.wait_records()
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the swap",
+            mask=regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1)
+    sc.comment("revert to slot 1 between packets")
+    sc.model_command(regs.MCMD_REVERT)
+    sc.send([feed.frame(0, [pf.quote(rng.choice(items), rng) for _ in range(10)])])
+    sc.wait_records()
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the revert",
+            mask=regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1)
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_model_write_during_verify(sc):
+    rng = random.Random(19)
+    items = same_partition(sc, 2)
+    feed = pf.Feed()
+    sc.wait_init()
+    pf.configure(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    image = pf.model_image(23)
+    sc.load_model(1, image)
+    sc.comment("a write into the slot under verification fails the verify")
+    sc.verify(wait=False)
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(1, 100, 5, True))
+    sc.write(regs.MODEL_DATA0, fp.from_float(0.25))
+    sc.model_command(regs.MCMD_WRITE)
+    sc.verify_wait(False)
+    sc.activate()
+    sc.set_enable(True)
+    sc.comment("no verified slot: evaluations are suppressed")
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng)])])
+    sc.set_enable(False)
+    sc.comment("wrong CRC, then the right one")
+    sc.verify(False, crc=0x12345678)
+    sc.verify(True)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng)])])
+    close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Errors
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_node_double_error(sc):
+    rng = random.Random(20)
+    items = same_partition(sc, 2)
+    feed = pf.Feed()
+    sc.wait_init()
+    sc.comment("scrub stopped so that only the verify walk writes the word back")
+    sc.write(regs.SCRUB_INTERVAL, 0)
+    pf.configure(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    sc.comment("single-bit error in the root of tree 0, made double by the verify write-back")
+    image = pf.model_image(24)
+    single = regs.encode_inject(regs.ARR_NODE, 5, 0, False)
+    sc.load_model(1, image, inject={(0, 0, False): single})
+    sc.write(regs.ECC_INJECT, regs.encode_inject(regs.ARR_NODE, 9, 30, True))
+    sc.verify(True)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng),
+                            pf.quote(items[0], rng)])])
+    sc.send([feed.frame(0, [pf.quote(items[0], rng)])])
+    sc.wait_records()
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the error",
+            mask=regs.MST_RETIRED | regs.MST_VERIFIED1 | regs.MST_ACTIVE_SLOT)
+    sc.read(regs.IRQ_STATUS, "IRQ_STATUS.RETIRED", mask=regs.IRQ_RETIRED)
+    sc.comment("a fresh image in slot 0 resumes evaluation")
+    sc.load_model(0, pf.model_image(25))
+    sc.verify(True)
+    sc.activate()
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng)])])
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_program_table_double_error(sc):
+    rng = random.Random(21)
+    items = same_partition(sc, 2)
+    feed = pf.Feed()
+    pf.bring_up(sc, items, enable=False)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    program = pf.feature_program()
+    entry = regs.encode_feature(*program[1])
+    sc.comment("double-bit error written into feature program entry 1")
+    sc.write(regs.ECC_INJECT, regs.encode_inject(regs.ARR_FEATURE, 2, 11, True))
+    sc.write(regs.feature_addr(1), entry)
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng)]),
+             feed.frame(0, [pf.quote(items[0], rng)])])
+    sc.idle(2000)
+    sc.set_enable(False)
+    sc.comment("rewriting the word restores service")
+    sc.write(regs.feature_addr(1), entry)
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng)])])
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_table_write_while_running(sc):
+    rng = random.Random(22)
+    items = same_partition(sc, 3)
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.tick(items[1], rng)])])
+    sc.comment("table windows refuse writes while enabled")
+    sc.write(regs.type_addr(pf.T_TICK), 0, expect=regs.SLVERR)
+    sc.write(regs.field_addr(pf.T_QUOTE, 1), 0, expect=regs.SLVERR)
+    sc.write(regs.update_addr(pf.T_QUOTE, 0), 0, expect=regs.SLVERR)
+    sc.write(regs.feature_addr(1), 0, expect=regs.SLVERR)
+    sc.write(regs.sequence_addr(0, 0), 0, expect=regs.SLVERR)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.tick(items[1], rng)])])
+    sc.wait_records()
+    sc.comment("symbol and threshold writes are taken while running")
+    pf.map_symbol(sc, 4242, items[2].slot, 0)
+    thresholds(sc, items[1], ALWAYS_HIGH)
+    alias = pf.Instrument(4242, items[2].slot, 0)
+    sc.send([feed.frame(0, [pf.quote(alias, rng), pf.tick(items[1], rng)])])
+    sc.set_enable(False)
+    sc.write(regs.type_addr(pf.T_TICK), 0)
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.tick(items[1], rng), pf.quote(items[0], rng)])])
+    close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_reset_mid_traffic(sc):
+    rng = random.Random(23)
+    items = same_partition(sc, 2)
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng) for _ in range(3)]) for _ in range(3)],
+            wait=False)
+    sc.send([feed.frame(0, [pf.quote(items[1], rng) for _ in range(5)])], wait=False,
+            process=False)
+    cut = sc.frames[-1]
+    sc.wait_beat(cut, 2)
+    sc.comment("reset in the header of a frame, first access two cycles after release")
+    sc.reset(300, 0)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG written by the first access")
+    feed = pf.Feed(start=50)
+    pf.bring_up(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.quote(items[1], rng)])
+             for _ in range(3)])
+    sc.wait_records()
+    sc.comment("reset with the first access held from the release of rst_ni")
+    sc.send([feed.frame(0, [pf.quote(items[0], rng) for _ in range(4)])], wait=False,
+            process=False)
+    sc.wait_beat(sc.frames[-1], 3)
+    sc.reset(300, 1)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG written by the held access")
+    pf.bring_up(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(items[0], rng)])])
+    close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+
+
+def mixed_32(item, rng, k):
+    kind = k % 4
+    if kind == 0:
+        return pf.quote(item, rng)
+    if kind == 1:
+        return pf.trade(item, rng, length=32)
+    if kind == 2:
+        return pf.tick(item, rng, length=32)
+    return pf.special(item, rng, fp.from_float(item.price), fp.from_float(0.5))
+
+
+@test
+def test_latency_32b(sc):
+    rng = random.Random(24)
+    items = same_partition(sc, 3)
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    for item in items:
+        thresholds(sc, item, ALWAYS_HIGH)
+    sc.limits[1] = 56
+    sc.comment("group 1: 32-byte messages at line rate with mixed marker positions")
+    frames = []
+    for k in range(6):
+        messages = [mixed_32(items[(k + i) % 3], rng, i + k) for i in range(45)]
+        frames.append(feed.frame(0, messages, vlan=(3 if k % 2 else None), group=1))
+    sc.send(frames)
+    sc.comment("group 1: isolated messages")
+    sc.send([feed.frame(0, [mixed_32(items[k % 3], rng, k)], idle=300, group=1)
+             for k in range(12)])
+    sc.wait_records()
+    sc.comment("group 2: 16-byte and group 3: 24-byte evaluating streams, reported only")
+    sc.send([feed.frame(0, [pf.tick(items[i % 3], rng) for i in range(4)], group=2)
+             for _ in range(10)])
+    sc.send([feed.frame(0, [pf.trade(items[i % 3], rng) for i in range(6)], group=3)
+             for _ in range(10)])
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_throughput_20000(sc):
+    rng = random.Random(25)
+    items = pf.instruments(16, sc.instruments)
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    for item in items:
+        thresholds(sc, item, NEVER)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    sc.comment("20,000 back-to-back 32-byte evaluating messages at line rate")
+    remaining = 20000
+    frames = []
+    k = 0
+    while remaining:
+        count = min(45, remaining)
+        partition = k % 3
+        group = [item for item in items if item.partition == partition]
+        messages = [mixed_32(group[(i * 7 + k) % len(group)], rng, i) for i in range(count)]
+        frames.append(feed.frame(partition, messages))
+        remaining -= count
+        k += 1
+    sc.send(frames)
+    close(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Random
+# -----------------------------------------------------------------------------
+
+
+def random_test(sc, seed):
+    rng = random.Random(seed)
+    items = pf.instruments(10, sc.instruments, seed=seed)
+    feed = pf.Feed(start=rng.randint(0, 2**40))
+    pf.bring_up(sc, items, seed=seed + 100)
+    sc.sink(SINK_RANDOM, rng.choice([50, 70, 90]), seed)
+    by_partition = {p: [item for item in items if item.partition == p] for p in range(3)}
+    spacing = 32 * 16 // sc.lanes
+    for batch in range(6):
+        frames = []
+        for _ in range(rng.randint(6, 14)):
+            partition = rng.randint(0, 2)
+            group = by_partition[partition]
+            burst = rng.random() < 0.15
+            messages = []
+            since_eval = spacing
+            evaluations = 0
+            for _ in range(rng.randint(0, 10)):
+                item = rng.choice(group)
+                roll = rng.random()
+                if roll < 0.08:
+                    messages.append(pf.snapshot(item, rng))
+                elif roll < 0.16:
+                    messages.append(pf.status(item, rng))
+                elif roll < 0.19:
+                    messages.append(Message(rng.choice([0, 11, 15, 99]), rng.randint(16, 64)))
+                elif roll < 0.21:
+                    messages.append(pf.quote(pf.Instrument(rng.randint(0, 70000), 0, 0), rng))
+                elif roll < 0.22:
+                    other = rng.choice(by_partition[(partition + 1) % 3])
+                    messages.append(pf.quote(other, rng))
+                else:
+                    kind = rng.choice([pf.T_QUOTE, pf.T_QUOTE, pf.T_TRADE, pf.T_TICK, pf.T_WIDE])
+                    if burst and evaluations >= 3:
+                        messages.append(pf.status(item, rng))
+                        continue
+                    # evaluating messages start 32 bytes apart or more, so no
+                    # evaluation can find the queue full at line rate
+                    if since_eval < spacing:
+                        messages.append(pf.status(item, rng))
+                        since_eval += 16
+                        continue
+                    messages.append(pf.evaluating(item, rng, kind))
+                    since_eval = pf.LENGTH[kind]
+                    evaluations += 1
+                    continue
+                since_eval += len(bytes(messages[-1]))
+            args = dict(mode=MODE_BURST if burst else MODE_LINE,
+                        vlan=rng.choice([None, None, None, 10]), idle=rng.choice([0, 0, 0, 40]))
+            roll = rng.random()
+            if roll < 0.08:
+                frames.append(feed.frame(partition, messages, tuser=True, advance=False, **args))
+            elif roll < 0.12:
+                frames.append(feed.frame(partition, messages, trailer=bytes(4), advance=False,
+                                         **args))
+            elif roll < 0.16:
+                start = feed.next[partition] - 1
+                frames.append(feed.frame(partition, messages, advance=False, sequence=start,
+                                         **args))
+                feed.next[partition] = max(feed.next[partition], start + len(messages))
+            elif roll < 0.20:
+                feed.next[partition] += rng.randint(1, 4)
+                frames.append(feed.frame(partition, messages, **args))
+            elif roll < 0.23:
+                frames.append(feed.frame(partition, messages, advance=False, chksum=0x1111,
+                                         **args))
+            elif roll < 0.26:
+                frames.append(feed.frame(partition, messages, advance=False, dport=9, **args))
+            else:
+                frames.append(feed.frame(partition, messages, **args))
+        sc.send(frames)
+        if rng.random() < 0.5:
+            sc.host_clear(rng.choice(items).symbol)
+        if rng.random() < 0.5:
+            sc.wait_records()
+            sc.check_state(rng.choice(items).symbol, "state between batches")
+    sc.wait_records()
+    sc.sink(SINK_READY)
+    close(sc, items)
+
+
+SEEDS = Path(__file__).resolve().parents[2] / "tests" / "cases" / "random_seeds.txt"
+
+
+def _random_seeds():
+    for line in SEEDS.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            yield int(line)
+
+
+for _seed in _random_seeds():
+    TESTS[f"test_random_{_seed}"] = (lambda seed: lambda sc: random_test(sc, seed))(_seed)
+
+
+def build(name, lanes, instruments):
+    if name not in TESTS:
+        raise KeyError(f"unknown test {name}")
+    scenario = Scenario(name, lanes, instruments)
+    TESTS[name](scenario)
+    return scenario

@@ -1,0 +1,641 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of sgb_top
+// =============================================================================
+
+module tb_top #(
+  parameter int unsigned LANES       = 16,
+  parameter int unsigned INSTRUMENTS = 1024
+);
+
+  import sgb_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  localparam int MAX_GROUPS = 8;
+
+  logic                  clk;
+  logic                  rst_n;
+
+  logic [DATA_W-1:0]     s_axis_tdata;
+  logic [KEEP_W-1:0]     s_axis_tkeep;
+  logic                  s_axis_tvalid;
+  logic                  s_axis_tlast;
+  logic                  s_axis_tuser;
+  logic                  s_axis_tready;
+  logic [DATA_W-1:0]     m_axis_tdata;
+  logic [KEEP_W-1:0]     m_axis_tkeep;
+  logic                  m_axis_tvalid;
+  logic                  m_axis_tlast;
+  logic                  m_axis_tready;
+  logic [REG_ADDR_W-1:0] awaddr;
+  logic [2:0]            awprot;
+  logic                  awvalid;
+  logic                  awready;
+  logic [REG_DATA_W-1:0] wdata;
+  logic [3:0]            wstrb;
+  logic                  wvalid;
+  logic                  wready;
+  logic [1:0]            bresp;
+  logic                  bvalid;
+  logic                  bready;
+  logic [REG_ADDR_W-1:0] araddr;
+  logic [2:0]            arprot;
+  logic                  arvalid;
+  logic                  arready;
+  logic [REG_DATA_W-1:0] rdata;
+  logic [1:0]            rresp;
+  logic                  rvalid;
+  logic                  rready;
+  logic                  irq;
+
+  initial clk = 1'b0;
+  // Period of 4 time units: inputs change at the falling edge and outputs are
+  // sampled one unit later, before the next rising edge.
+  always #2 clk = ~clk;
+
+  sgb_top #(
+    .LANES      (LANES),
+    .INSTRUMENTS(INSTRUMENTS)
+  ) dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .s_axis_tdata_i  (s_axis_tdata),
+    .s_axis_tkeep_i  (s_axis_tkeep),
+    .s_axis_tvalid_i (s_axis_tvalid),
+    .s_axis_tlast_i  (s_axis_tlast),
+    .s_axis_tuser_i  (s_axis_tuser),
+    .s_axis_tready_o (s_axis_tready),
+    .m_axis_tdata_o  (m_axis_tdata),
+    .m_axis_tkeep_o  (m_axis_tkeep),
+    .m_axis_tvalid_o (m_axis_tvalid),
+    .m_axis_tlast_o  (m_axis_tlast),
+    .m_axis_tready_i (m_axis_tready),
+    .s_axil_awaddr_i (awaddr),
+    .s_axil_awprot_i (awprot),
+    .s_axil_awvalid_i(awvalid),
+    .s_axil_awready_o(awready),
+    .s_axil_wdata_i  (wdata),
+    .s_axil_wstrb_i  (wstrb),
+    .s_axil_wvalid_i (wvalid),
+    .s_axil_wready_o (wready),
+    .s_axil_bresp_o  (bresp),
+    .s_axil_bvalid_o (bvalid),
+    .s_axil_bready_i (bready),
+    .s_axil_araddr_i (araddr),
+    .s_axil_arprot_i (arprot),
+    .s_axil_arvalid_i(arvalid),
+    .s_axil_arready_o(arready),
+    .s_axil_rdata_o  (rdata),
+    .s_axil_rresp_o  (rresp),
+    .s_axil_rvalid_o (rvalid),
+    .s_axil_rready_i (rready),
+    .irq_o           (irq)
+  );
+
+  tb_mac_source mac (
+    .clk_i   (clk),
+    .tdata_o (s_axis_tdata),
+    .tkeep_o (s_axis_tkeep),
+    .tvalid_o(s_axis_tvalid),
+    .tlast_o (s_axis_tlast),
+    .tuser_o (s_axis_tuser)
+  );
+
+  tb_sink sink (
+    .clk_i   (clk),
+    .tready_o(m_axis_tready)
+  );
+
+  tb_axil_host host (
+    .clk_i    (clk),
+    .awaddr_o (awaddr),
+    .awprot_o (awprot),
+    .awvalid_o(awvalid),
+    .awready_i(awready),
+    .wdata_o  (wdata),
+    .wstrb_o  (wstrb),
+    .wvalid_o (wvalid),
+    .wready_i (wready),
+    .bresp_i  (bresp),
+    .bvalid_i (bvalid),
+    .bready_o (bready),
+    .araddr_o (araddr),
+    .arprot_o (arprot),
+    .arvalid_o(arvalid),
+    .arready_i(arready),
+    .rdata_i  (rdata),
+    .rresp_i  (rresp),
+    .rvalid_i (rvalid),
+    .rready_o (rready)
+  );
+
+  // ===========================================================================
+  // Errors
+  // ===========================================================================
+
+  int errors;
+  int host_line;
+  int max_errors;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= max_errors) begin
+      $display("ERROR cycle %0d: %s", mac.cycle, text);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Limits and expected records
+  // ===========================================================================
+
+  longint      watchdog = 64'd10_000_000;
+  int          phase_count = 1;
+  int          latency_limit[int];
+  int          rec_phase[$];
+  logic [63:0] rec_beat0[$];
+  logic [63:0] rec_beat1[$];
+  int          rec_mark[$];
+  int          rec_group[$];
+  int          phase_first[int];
+  int          phase_size[int];
+
+  task automatic load_limits();
+    int    fd;
+    string line;
+    string key;
+    int    a;
+    int    b;
+    longint value;
+    fd = $fopen("limits.txt", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open limits.txt");
+    end
+    while ($fgets(line, fd) > 0) begin
+      void'($sscanf(line, "%s", key));
+      if (key == "watchdog") begin
+        void'($sscanf(line, "watchdog %d", value));
+        watchdog = value;
+      end else if (key == "phases") begin
+        void'($sscanf(line, "phases %d", a));
+        phase_count = a;
+      end else if (key == "latency_limit") begin
+        void'($sscanf(line, "latency_limit %d %d", a, b));
+        latency_limit[a] = b;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_records();
+    int          fd;
+    string       line;
+    int          phase;
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+    int          mark;
+    int          group;
+    for (int p = 0; p < phase_count; p++) begin
+      phase_first[p] = -1;
+      phase_size[p]  = 0;
+    end
+    fd = $fopen("records.txt", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open records.txt");
+    end
+    while ($fgets(line, fd) > 0) begin
+      if ($sscanf(line, "%d %h %h %d %d", phase, beat0, beat1, mark, group) == 5) begin
+        if (phase_first[phase] < 0) begin
+          phase_first[phase] = rec_phase.size();
+        end
+        phase_size[phase]++;
+        rec_phase.push_back(phase);
+        rec_beat0.push_back(beat0);
+        rec_beat1.push_back(beat1);
+        rec_mark.push_back(mark);
+        rec_group.push_back(group);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Output monitor and scoreboard
+  // ===========================================================================
+
+  int          phase;
+  int          received;
+  int          beat_index;
+  logic [63:0] got_beat0;
+  bit          waiting_first;
+  longint      first_cycle;
+  longint      latency_max[MAX_GROUPS];
+  longint      latency_sum[MAX_GROUPS];
+  int          latency_count[MAX_GROUPS];
+  int          open_signals[longint];
+  bit          closed[longint];
+
+  function automatic string describe(input logic [63:0] beat0, input logic [63:0] beat1);
+    return $sformatf("kind %0d dropped %0d side %0d slot %0d flags %02h msg %0d packet %0d | %016h",
+                     beat0[7:0], beat0[8], beat0[9], beat0[10], beat0[15:11], beat0[23:16],
+                     beat0[63:32], beat1);
+  endfunction
+
+  function automatic void check_protocol(input logic [63:0] beat0, input logic [63:0] beat1);
+    longint packet;
+    packet = longint'(beat0[63:32]);
+    if (beat0[7:0] == 8'h01) begin
+      if (closed.exists(packet)) begin
+        fail($sformatf("signal for packet %0d after its confirm or retract", packet));
+      end
+      open_signals[packet] = open_signals.exists(packet) ? open_signals[packet] + 1 : 1;
+    end else if (beat0[7:0] == 8'h02 || beat0[7:0] == 8'h03) begin
+      if (!open_signals.exists(packet)) begin
+        fail($sformatf("confirm or retract for packet %0d with no signal", packet));
+      end else if (closed.exists(packet)) begin
+        fail($sformatf("second confirm or retract for packet %0d", packet));
+      end else if (beat1[7:0] != 8'(open_signals[packet])) begin
+        fail($sformatf("packet %0d closes with count %0d after %0d signals", packet,
+                       beat1[7:0], open_signals[packet]));
+      end
+      closed[packet] = 1'b1;
+    end else begin
+      fail($sformatf("record kind %02h", beat0[7:0]));
+    end
+  endfunction
+
+  function automatic void compare(input logic [63:0] beat0, input logic [63:0] beat1);
+    int index;
+    int mark;
+    int group;
+    longint latency;
+    check_protocol(beat0, beat1);
+    if (received >= phase_size[phase]) begin
+      fail($sformatf("unexpected record %0d of phase %0d: %s", received, phase,
+                     describe(beat0, beat1)));
+      received++;
+      return;
+    end
+    index = phase_first[phase] + received;
+    if (beat0 !== rec_beat0[index] || beat1 !== rec_beat1[index]) begin
+      fail($sformatf("record %0d of phase %0d\n  expected %s\n  observed %s", received, phase,
+                     describe(rec_beat0[index], rec_beat1[index]), describe(beat0, beat1)));
+    end
+    mark  = rec_mark[index];
+    group = rec_group[index];
+    if (mark >= 0) begin
+      if (!mac.mark_cycle.exists(mark)) begin
+        fail($sformatf("record %0d: its handover beat was never sent", received));
+      end else begin
+        latency = first_cycle - mac.mark_cycle[mark];
+        if (latency > latency_max[group]) begin
+          latency_max[group] = latency;
+        end
+        latency_sum[group] += latency;
+        latency_count[group]++;
+      end
+    end
+    received++;
+  endfunction
+
+  // Outputs are sampled a moment after the falling edge, so a beat seen valid
+  // and ready there is transferred at the next rising edge.
+  localparam int SETTLE = 1;
+
+  always begin
+    @(negedge clk);
+    #(SETTLE);
+    if (!rst_n) begin
+      beat_index    = 0;
+      waiting_first = 1'b1;
+    end else begin
+      if (m_axis_tvalid && beat_index == 0 && waiting_first) begin
+        first_cycle   = mac.cycle;
+        waiting_first = 1'b0;
+      end
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (m_axis_tkeep !== 8'hFF) begin
+          fail($sformatf("m_axis_tkeep %02h", m_axis_tkeep));
+        end
+        if (beat_index == 0) begin
+          if (m_axis_tlast) begin
+            fail("tlast on the first beat of a record");
+          end
+          got_beat0  = m_axis_tdata;
+          beat_index = 1;
+        end else begin
+          if (!m_axis_tlast) begin
+            fail("no tlast on the second beat of a record");
+          end
+          compare(got_beat0, m_axis_tdata);
+          beat_index    = 0;
+          waiting_first = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reset behaviour at the ports
+  // ===========================================================================
+
+  int since_release;
+
+  always begin
+    @(negedge clk);
+    #(SETTLE);
+    if (!rst_n) begin
+      since_release = 0;
+    end else if (since_release < 1000) begin
+      since_release++;
+    end
+    if ((!rst_n || since_release <= 2) && mac.cycle > 1) begin
+      if (s_axis_tready !== 1'b0 || awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0
+          || m_axis_tvalid !== 1'b0 || irq !== 1'b0) begin
+        fail($sformatf("port active in reset: tready %b awready %b wready %b arready %b tvalid %b irq %b",
+                       s_axis_tready, awready, wready, arready, m_axis_tvalid, irq));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mac.cycle > watchdog) begin
+      $fatal(1, "watchdog: %0d cycles, host at line %0d", mac.cycle, host_line);
+    end
+  end
+
+  // ===========================================================================
+  // Port cover points
+  // ===========================================================================
+
+  cp_tuser_last_beat : cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && s_axis_tlast && s_axis_tuser);
+  cp_partial_last_beat : cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && s_axis_tlast && s_axis_tkeep != 8'hFF);
+  cp_input_burst : cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid [* 8]);
+  cp_record_stalled : cover property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready);
+  cp_record_dropped_flag : cover property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && !m_axis_tlast && m_axis_tdata[8]);
+  cp_record_retract : cover property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && !m_axis_tlast && m_axis_tdata[7:0] == 8'h03);
+  cp_records_back_to_back : cover property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && m_axis_tlast ##1 m_axis_tvalid);
+  cp_interrupt : cover property (@(posedge clk) disable iff (!rst_n) irq);
+  cp_write_and_read_together : cover property (@(posedge clk) disable iff (!rst_n)
+    awvalid && arvalid);
+
+  // ===========================================================================
+  // Host program
+  // ===========================================================================
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input int expected);
+    logic [1:0] resp;
+    host.write(addr, data, strb, resp);
+    if (resp !== 2'(expected)) begin
+      fail($sformatf("write %04h = %08h: response %0d, expected %0d", addr, data, resp, expected));
+    end
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, input logic [31:0] expected,
+                          input logic [31:0] mask, input int expected_resp, input string label);
+    logic [31:0] data;
+    logic [1:0]  resp;
+    host.read(addr, data, resp);
+    if (resp !== 2'(expected_resp)) begin
+      fail($sformatf("read %04h (%s): response %0d, expected %0d", addr, label, resp,
+                     expected_resp));
+    end else if ((data & mask) !== (expected & mask)) begin
+      fail($sformatf("read %04h (%s): %08h, expected %08h under mask %08h", addr, label, data,
+                     expected, mask));
+    end
+  endtask
+
+  task automatic reg_poll(input logic [15:0] addr, input logic [31:0] mask,
+                          input logic [31:0] value, input longint timeout, input string label);
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint      start;
+    start = mac.cycle;
+    forever begin
+      host.read(addr, data, resp);
+      if (resp === 2'd0 && (data & mask) === value) begin
+        break;
+      end
+      if (mac.cycle - start > timeout) begin
+        $fatal(1, "poll %04h (%s) timed out: last %08h resp %0d, waiting for %08h under %08h",
+               addr, label, data, resp, value, mask);
+      end
+      repeat (4) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_records(input longint timeout);
+    longint start;
+    start = mac.cycle;
+    while (received < phase_size[phase]) begin
+      if (mac.cycle - start > timeout) begin
+        $display("next expected record: %s",
+                 describe(rec_beat0[phase_first[phase] + received],
+                          rec_beat1[phase_first[phase] + received]));
+        $fatal(1, "%0d of %0d records of phase %0d after %0d cycles, %0d errors before",
+               received, phase_size[phase], phase, timeout, errors);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // A reset in mid-traffic; the first access is a read of ID and a write of
+  // COMMAND_ARG, presented at the release of rst_ni or two cycles later.
+  task automatic reset_probe(input int low_cycles, input int hold_from_release);
+    logic [31:0] data;
+    logic [1:0]  read_resp;
+    logic [1:0]  write_resp;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (low_cycles) @(negedge clk);
+    if (received > phase_size[phase]) begin
+      fail($sformatf("phase %0d ended with %0d records, expected at most %0d", phase, received,
+                     phase_size[phase]));
+    end
+    $display("reset at cycle %0d: %0d of %0d records of phase %0d were sent", mac.cycle,
+             received, phase_size[phase], phase);
+    phase++;
+    received = 0;
+    open_signals.delete();
+    closed.delete();
+    // The release is at a falling edge; the internal reset ends at the second
+    // rising edge after it, and the probe is sampled at the third or held from
+    // the first.
+    if (hold_from_release != 0) begin
+      @(posedge clk);
+      fork
+        begin
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+        host.read(REG_BASE_GLOBAL + 16'h00, data, read_resp);
+        host.write(REG_BASE_GLOBAL + 16'h1C, 32'h00C0FFEE, 4'hF, write_resp);
+      join
+    end else begin
+      @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(negedge clk);
+      @(posedge clk);
+      fork
+        host.read(REG_BASE_GLOBAL + 16'h00, data, read_resp);
+        host.write(REG_BASE_GLOBAL + 16'h1C, 32'h00C0FFEE, 4'hF, write_resp);
+      join
+    end
+    if (read_resp !== 2'd0 || data !== 32'h5347_4244) begin
+      fail($sformatf("first read after reset: %08h response %0d", data, read_resp));
+    end
+    if (write_resp !== 2'd0) begin
+      fail($sformatf("first write after reset: response %0d", write_resp));
+    end
+    $display("first access after reset: read accepted after %0d cycles, write after %0d",
+             host.read_accept_cycles, host.write_accept_cycles);
+  endtask
+
+  task automatic finish_test();
+    if (received != phase_size[phase]) begin
+      fail($sformatf("%0d of %0d records of the last phase", received, phase_size[phase]));
+    end
+    foreach (open_signals[packet]) begin
+      if (!closed.exists(packet)) begin
+        fail($sformatf("packet %0d signaled and got no confirm or retract", packet));
+      end
+    end
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      if (latency_count[g] > 0) begin
+        $display("latency group %0d: %0d signals, max %0d cycles, mean %0d", g,
+                 latency_count[g], latency_max[g], latency_sum[g] / longint'(latency_count[g]));
+        if (latency_limit.exists(g) && latency_max[g] > longint'(latency_limit[g])) begin
+          fail($sformatf("latency group %0d: max %0d above the limit of %0d", g, latency_max[g],
+                         latency_limit[g]));
+        end
+      end else if (latency_limit.exists(g)) begin
+        fail($sformatf("latency group %0d has a limit and no measured signal", g));
+      end
+    end
+    $display("cycles %0d, records %0d, errors %0d", mac.cycle, received, errors);
+    if (errors != 0) begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  task automatic run_host();
+    int          fd;
+    string       line;
+    string       command;
+    string       label;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    int          strb;
+    int          resp;
+    longint      timeout;
+    int          a;
+    int          b;
+    int          c;
+    fd = $fopen("host.txt", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open host.txt");
+    end
+    while ($fgets(line, fd) > 0) begin
+      host_line++;
+      void'($sscanf(line, "%s", command));
+      if ($test$plusargs("trace")) $display("cycle %0d host %0d: %s", mac.cycle, host_line, line);
+      case (command)
+        "W": begin
+          void'($sscanf(line, "W %h %h %h %d", addr, data, strb, resp));
+          reg_write(addr[15:0], data, strb[3:0], resp);
+        end
+        "R": begin
+          void'($sscanf(line, "R %h %h %h %d %s", addr, data, mask, resp, label));
+          reg_read(addr[15:0], data, mask, resp, label);
+        end
+        "P": begin
+          void'($sscanf(line, "P %h %h %h %d %s", addr, mask, data, timeout, label));
+          reg_poll(addr[15:0], mask, data, timeout, label);
+        end
+        "I": begin
+          void'($sscanf(line, "I %d", a));
+          repeat (a) @(posedge clk);
+        end
+        "S": begin
+          void'($sscanf(line, "S %d", a));
+          mac.released_batch = a;
+        end
+        "T": begin
+          void'($sscanf(line, "T %d", a));
+          while (mac.finished_batch < a) begin
+            @(posedge clk);
+          end
+        end
+        "M": begin
+          void'($sscanf(line, "M %d %d", a, b));
+          while (mac.current_frame < a || (mac.current_frame == a && mac.current_beat < b)) begin
+            @(posedge clk);
+          end
+        end
+        "K": begin
+          void'($sscanf(line, "K %d %d %d", a, b, c));
+          sink.configure(a, b, c);
+        end
+        "Q": begin
+          void'($sscanf(line, "Q %d", timeout));
+          wait_records(timeout);
+        end
+        "X": begin
+          void'($sscanf(line, "X %d %d", a, b));
+          reset_probe(a, b);
+        end
+        "C": begin
+          $display("cycle %0d: %s", mac.cycle, line.substr(2, line.len() - 2));
+        end
+        "E": begin
+          finish_test();
+          $fclose(fd);
+          return;
+        end
+        default: begin
+          $fatal(1, "host.txt line %0d: unknown command %s", host_line, command);
+        end
+      endcase
+    end
+    $fatal(1, "host.txt ended without E");
+  endtask
+
+  initial begin
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      latency_max[g]   = 0;
+      latency_sum[g]   = 0;
+      latency_count[g] = 0;
+    end
+    rst_n         = 1'b0;
+    errors        = 0;
+    host_line     = 0;
+    if (!$value$plusargs("max_errors=%d", max_errors)) begin
+      max_errors = 20;
+    end
+    phase         = 0;
+    received      = 0;
+    beat_index    = 0;
+    waiting_first = 1'b1;
+    since_release = 0;
+    load_limits();
+    load_records();
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    run_host();
+  end
+
+endmodule
