@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : apply each planted fault to a copy and run its test
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import csv
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+CI_UNITS = Path(__file__).resolve().parent / "ci_units.txt"
+WORK = ROOT / "build" / "mutants"
+
+
+def apply(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv", "doc"):
+        shutil.copytree(ROOT / folder, copy / folder)
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    # The line is found by its text, nearest to the recorded number, so edits
+    # elsewhere in the file do not lose it
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return copy, "line gone"
+    index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return copy, None
+
+
+def run(row, jobs):
+    copy, problem = apply(row)
+    if problem:
+        return row, problem
+    kind, name = row["test"].split(":", 1)
+    option = "--unit" if kind == "unit" else "--top"
+    proc = subprocess.run([sys.executable, "dv/run_tests.py", "--jobs", str(jobs), option, name],
+                          cwd=copy, capture_output=True, text=True, timeout=3600)
+    output = proc.stdout + proc.stderr
+    (copy / "result.log").write_text(output)
+    logs = list((copy / "build").rglob("test.log")) + list((copy / "build").rglob("build.log"))
+    text = "".join(p.read_text(errors="replace") for p in logs)
+    if not any((copy / "build").rglob("obj/sim")):
+        return row, "build error"
+    if "wall-clock time-out" in text:
+        return row, "time-out"
+    if "FAIL " in output:
+        return row, "killed"
+    if "PASS " in output:
+        return row, "survived"
+    return row, "no result"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                      delimiter="\t"))
+    if args.ci:
+        units = set(CI_UNITS.read_text().split())
+        rows = [r for r in rows if r["unit"] in units]
+    if not rows:
+        print("mutants: no mutant selected")
+        return 1
+
+    per_job = 2
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // per_job)) as pool:
+        for row, verdict in pool.map(lambda r: run(r, per_job), rows):
+            results.append((row, verdict))
+            print(f"{row['id']}  {row['unit']:<10} {verdict:<11} {row['file']}:{row['line']}")
+
+    killed = sum(1 for _, v in results if v == "killed")
+    failed = len(results) - killed
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
