@@ -1,0 +1,70 @@
+# Sutherlin-GBDT
+
+Sutherlin-GBDT is a decision-tree signal engine for one 10GbE market-data feed, written in
+SystemVerilog for one 320 MHz clock on ASAP7. It parses Ethernet, IPv4, UDP and the project's
+own binary message format from 64-bit AXI4-Stream beats, keeps 16 FP32 state words and 64
+features for each of 1,024 instruments, scores a 128-tree depth-6 gradient-boosted ensemble in
+IEEE 754 single precision, and sends signal, confirm and retract records on a 64-bit
+AXI4-Stream. A packet is speculative until its last beat, and a signal whose frame fails its
+check is retracted. The host configures the block over 32-bit AXI4-Lite.
+
+## Block diagram
+
+```
+ s_axis ─► ingress ─► ingress ─► message ─► field ──────► feature ─► eval  ─► tree  ─► leaf and  ─► decision ─► m_axis
+ (MAC)     parser     buffer     framer     extractor     unit       queue    array    reduction    unit
+                                   │            │           ▲  │                ▲         ▲            ▲
+                                   │            └─► context manager             └── model store ───────┘
+                                   │                (symbol table, state RAM,
+                                   │                 speculative context buffer)
+                                   └── packet-end token ───────────────────────────────────────────────► confirm / retract
+ s_axil ─► register file ── configuration, commands, counters ──► every unit     error manager ─► irq_o
+```
+
+## Features
+
+- Ethernet II with an optional 802.1Q tag, IPv4 (header checksum, no fragments, total length
+  up to 1,500 bytes), UDP, and a 16-entry destination address and port filter.
+- Messages of 16 to 64 bytes at any byte offset, sequence tracking for 16 partitions with
+  duplicate, partial duplicate and gap handling.
+- 16 message types of 16 fields, 32- and 64-bit fixed point converted to FP32 with round to
+  nearest even, raw FP32 fields, per-field byte order, and a marker field that starts the
+  update and the evaluation early.
+- 16,384-entry symbol table and 16 FP32 state words per instrument in SECDED-protected RAM,
+  with speculative updates committed at a good frame end and discarded at a failed one.
+- 64 programmable features (copy, delta, minimum, maximum, imbalance, EWMA by FMA with BF16
+  coefficients), and missing-value propagation for stale instruments.
+- 128 trees of depth 6 on 16 lanes (4 in the reduced configuration), FP32 thresholds in IEEE
+  754 total order, default directions for missing and NaN features, and a fixed-order FP32
+  reduction that keeps the IEEE flags.
+- Per-instrument thresholds, a 32-record output FIFO with reservations for confirm and retract.
+- Two model slots with CRC-32 verification, activation between packets and revert.
+- SECDED on every array, background scrub, error injection, a 64-entry fault queue and an
+  interrupt.
+
+## Repository
+
+| Folder | Content |
+|---|---|
+| rtl/ | RTL, one folder per unit, `sgb.f` file list |
+| dv/ | unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), test list (dv/tests), mutants (dv/mutants) |
+| doc/ | interface specification, design review, test plan, known issues |
+| model/ | Murphi models of the context protocol |
+| syn/ | elaboration checks, flow configuration and constraints |
+| sw/include/ | C register header |
+
+## Build and test
+
+The test command is:
+
+```
+make lint test elab
+```
+
+It needs Verilator 5.052, slang, Yosys with read_slang, and Python 3.11 with softfloatpy and
+scapy (`.ci/run` installs the Python packages). `make model` runs the Murphi models (Debian
+package rumur), outside CI.
+
+## Status and measured results
+
+See doc/known_issues.rst for everything that does not work yet.
