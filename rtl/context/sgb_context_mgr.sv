@@ -853,6 +853,8 @@ module sgb_context_mgr
       count_inc_o[CNT_STATE_WRITES]           <= drain_done;
       count_inc_o[CNT_MSG_UNKNOWN_SYMBOL]     <= count_unknown;
       count_inc_o[CNT_MSG_PARTITION_MISMATCH] <= count_mismatch;
+      count_inc_o[CNT_PKT_COMMITTED]          <= token_valid_i && token_ready_o && token_i.commit;
+      count_inc_o[CNT_PKT_ABORTED]            <= token_valid_i && token_ready_o && !token_i.commit;
     end
   end
 

@@ -681,8 +681,6 @@ module sgb_msg_framer
       gap_q   <= 1'b0;
     end else begin
       count_q                            <= '0;
-      count_q[CNT_PKT_COMMITTED]         <= token_out && commit;
-      count_q[CNT_PKT_ABORTED]           <= token_out && !commit;
       count_q[CNT_PKT_TUSER_ERROR]       <= token_out && stage_status_q.tuser_error;
       count_q[CNT_PKT_FORMAT_ERROR]      <= format_set;
       count_q[CNT_PKT_DUPLICATE]         <= classify_now && !classified_q && class_dup;

@@ -11,9 +11,10 @@ SEED = 20261220
 PARTITIONS = 16
 MASK64 = (1 << 64) - 1
 
-# Counter ids (counter_e)
+# Counter ids (counter_e). PKT_COMMITTED and PKT_ABORTED are counted where the
+# packet-end token reaches the context manager, so the framer never raises them.
 CNT = {
-    "PKT_COMMITTED": 11, "PKT_ABORTED": 12, "PKT_TUSER_ERROR": 13, "PKT_FORMAT_ERROR": 14,
+    "PKT_TUSER_ERROR": 13, "PKT_FORMAT_ERROR": 14,
     "PKT_DUPLICATE": 16, "PKT_PARTIAL_DUPLICATE": 17, "MSG_DUPLICATE": 18, "GAPS": 19,
     "MESSAGES": 20,
 }
@@ -128,7 +129,7 @@ class SequenceModel:
         token_part = part_byte if usable >= 1 else 0
         items.append(dict(kind=ITEM_TOKEN, **tag(0, token_part, gapped if classified else 0),
                           data=[], keep=0, beat=0, first=0, last=0, commit=commit, host_op=0))
-        self.counts["PKT_COMMITTED" if commit else "PKT_ABORTED"] += 1
+        # PKT_COMMITTED and PKT_ABORTED are not framer counters
         if pkt["tuser"]:
             self.counts["PKT_TUSER_ERROR"] += 1
         if commit:
@@ -349,6 +350,7 @@ def main():
     with open(out / "final.txt", "w") as f:
         for name, idx in CNT.items():
             f.write("C %d %d\n" % (idx, model.counts[name]))
+        f.write("C 11 0\nC 12 0\n")
         for p in range(PARTITIONS):
             f.write("S %d %016x %d %08x\n" % (p, model.expected[p], model.synced[p],
                                                model.epoch[p]))

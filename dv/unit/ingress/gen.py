@@ -140,6 +140,7 @@ def main():
             f.write("C %d %d\n" % (idx, frames_model.counts[name]))
         for name, idx in framer.CNT.items():
             f.write("C %d %d\n" % (idx, seq_model.counts[name]))
+        f.write("C 11 0\nC 12 0\n")
         f.write("C %d 0\nC %d 0\n" % (buffer_counters["PKT_OVERRUN"],
                                       buffer_counters["PKT_BUFFER_ECC"]))
     print("items %d, frames %s, sequence %s" % (len(expect), frames_model.counts,
