@@ -146,7 +146,28 @@ module sgb_field_extractor
   );
 
   // ===========================================================================
-  // Message plan, formed at the first beat
+  // Lookup results of the current message
+  // ===========================================================================
+
+  // The decoded entries are registered at the first beat and the plan is
+  // formed from them a cycle later, to keep the wide table select apart
+  // from the field arithmetic.
+  logic [            7:0]                   type_byte_q;
+  logic [           15:0]                   msg_length_q;
+  logic [TYPE_DATA_W-1:0]                   type_data_q;
+  logic [     FIELDS-1:0][FIELD_DATA_W-1:0] field_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (first_beat) begin
+      type_byte_q  <= type_byte;
+      msg_length_q <= item_i.data[15:0];
+      type_data_q  <= type_data;
+      field_data_q <= field_data;
+    end
+  end
+
+  // ===========================================================================
+  // Message plan
   // ===========================================================================
 
   type_entry_t                          type_entry;
@@ -155,7 +176,6 @@ module sgb_field_extractor
   logic         [ END_W-1:0]            symbol_end;
   logic         [ END_W-1:0]            marker_end;
   logic         [ END_W-1:0]            handover;
-  logic         [      15:0]            msg_length;
   msg_plan_t                            plan;
 
   // Beat that holds the byte before a field end
@@ -163,12 +183,11 @@ module sgb_field_extractor
     return BEAT_W'((field_end_byte - END_W'(1)) >> 3);
   endfunction
 
-  assign type_entry = type_entry_t'(type_data);
-  assign msg_length = item_i.data[15:0];
+  assign type_entry = type_entry_t'(type_data_q);
 
   always_comb begin
     for (int unsigned f = 0; f < FIELDS; f++) begin
-      field_entry[f] = field_entry_t'(field_data[f]);
+      field_entry[f] = field_entry_t'(field_data_q[f]);
       field_end[f] = END_W'(field_entry[f].offset) + (field_entry[f].size8 ? END_W'(8) : END_W'(4));
     end
   end
@@ -180,12 +199,12 @@ module sgb_field_extractor
 
   always_comb begin
     plan = '0;
-    plan.skip_unknown = (type_byte >= 8'(TYPES)) || !type_entry.enable;
+    plan.skip_unknown = (type_byte_q >= 8'(TYPES)) || !type_entry.enable;
     plan.skip_format   = !plan.skip_unknown
                       && (!field_entry[type_entry.symbol].valid
                           || !field_entry[type_entry.marker].valid
-                          || (16'(handover) > msg_length));
-    plan.msg_type = type_byte[TYPE_W-1:0];
+                          || (16'(handover) > msg_length_q));
+    plan.msg_type = type_byte_q[TYPE_W-1:0];
     plan.evaluate = type_entry.evaluate;
     plan.snapshot = type_entry.snapshot;
     plan.symbol_field = type_entry.symbol;
@@ -210,11 +229,10 @@ module sgb_field_extractor
   // Input stage
   // ===========================================================================
 
-  logic                   in_valid_q;
-  in_beat_t               in_item_q;
-  msg_plan_t              plan_q;
-  logic      [DATA_W-1:0] previous_q;
-  logic                   in_message_q;
+  logic                  in_valid_q;
+  in_beat_t              in_item_q;
+  logic     [DATA_W-1:0] previous_q;
+  logic                  in_message_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,9 +256,6 @@ module sgb_field_extractor
       in_item_q.commit  <= item_i.commit;
       in_item_q.host_op <= item_i.host_op;
     end
-    if (first_beat) begin
-      plan_q <= plan;
-    end
     if (in_valid_q && (in_item_q.kind == ITEM_MSG)) begin
       previous_q <= in_item_q.data;
     end
@@ -258,22 +273,22 @@ module sgb_field_extractor
   logic [  FIELDS-1:0][    FP_W-1:0] lane_value;
 
   assign is_msg = in_valid_q && (in_item_q.kind == ITEM_MSG);
-  assign active = is_msg && !plan_q.skip_unknown && !plan_q.skip_format;
+  assign active = is_msg && !plan.skip_unknown && !plan.skip_format;
   assign window = {in_item_q.data, previous_q};
 
   for (genvar f = 0; f < FIELDS; f++) begin : g_lane
-    assign launch[f] = active && plan_q.field[f].present && (plan_q.field[f].beat == in_item_q.beat);
+    assign launch[f] = active && plan.field[f].present && (plan.field[f].beat == in_item_q.beat);
 
     sgb_field_lane u_lane (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .launch_i    (launch[f]),
         .window_i    (window),
-        .start_i     (plan_q.field[f].start),
-        .size8_i     (plan_q.field[f].size8),
-        .big_endian_i(plan_q.field[f].big_endian),
-        .kind_i      (plan_q.field[f].kind),
-        .frac_i      (plan_q.field[f].frac),
+        .start_i     (plan.field[f].start),
+        .size8_i     (plan.field[f].size8),
+        .big_endian_i(plan.field[f].big_endian),
+        .kind_i      (plan.field[f].kind),
+        .frac_i      (plan.field[f].frac),
         .raw_o       (lane_raw[f]),
         .value_o     (lane_value[f])
     );
@@ -291,11 +306,11 @@ module sgb_field_extractor
   logic                       sym_fifo_ready;
   logic     [OUT_COUNT_W-1:0] sym_count;
 
-  logic [TOKEN_SEQ_W-1:0] token_seq_q;
+  logic     [TOKEN_SEQ_W-1:0] token_seq_q;
 
   assign is_token     = in_valid_q && (in_item_q.kind == ITEM_TOKEN);
   assign is_host      = in_valid_q && (in_item_q.kind == ITEM_HOST);
-  assign symbol_ready = active && (in_item_q.beat == plan_q.symbol_beat);
+  assign symbol_ready = active && (in_item_q.beat == plan.symbol_beat);
   assign sym_push     = symbol_ready || is_host;
 
   // Tokens passed so far, so the context manager can hold a lookup until the
@@ -318,9 +333,9 @@ module sgb_field_extractor
       sym_next.symbol  = in_item_q.data[SYMBOL_W-1:0];
     end else begin
       sym_next.host_op  = HOST_OP_NONE;
-      sym_next.symbol   = lane_raw[plan_q.symbol_field];
-      sym_next.msg_type = plan_q.msg_type;
-      sym_next.snapshot = plan_q.snapshot;
+      sym_next.symbol   = lane_raw[plan.symbol_field];
+      sym_next.msg_type = plan.msg_type;
+      sym_next.snapshot = plan.snapshot;
     end
   end
 
@@ -353,7 +368,7 @@ module sgb_field_extractor
   logic      meta_valid_d2_q;
   fld_meta_t meta_d2_q;
 
-  assign handover_now = active && (in_item_q.beat == plan_q.handover_beat);
+  assign handover_now = active && (in_item_q.beat == plan.handover_beat);
   assign fld_launch   = handover_now || is_token || is_host;
 
   always_comb begin
@@ -367,11 +382,11 @@ module sgb_field_extractor
       meta_next.host_op = in_item_q.host_op;
     end else begin
       meta_next.kind     = FLD_MSG;
-      meta_next.msg_type = plan_q.msg_type;
-      meta_next.evaluate = plan_q.evaluate && !table_bad;
-      meta_next.snapshot = plan_q.snapshot;
+      meta_next.msg_type = plan.msg_type;
+      meta_next.evaluate = plan.evaluate && !table_bad;
+      meta_next.snapshot = plan.snapshot;
       for (int unsigned f = 0; f < FIELDS; f++) begin
-        meta_next.present[f] = plan_q.field[f].present;
+        meta_next.present[f] = plan.field[f].present;
       end
     end
   end
@@ -475,8 +490,8 @@ module sgb_field_extractor
       count_q <= '0;
     end else begin
       count_q                       <= '0;
-      count_q[CNT_MSG_UNKNOWN_TYPE] <= is_msg && in_item_q.first && plan_q.skip_unknown;
-      count_q[CNT_MSG_FORMAT]       <= is_msg && in_item_q.first && plan_q.skip_format;
+      count_q[CNT_MSG_UNKNOWN_TYPE] <= is_msg && in_item_q.first && plan.skip_unknown;
+      count_q[CNT_MSG_FORMAT]       <= is_msg && in_item_q.first && plan.skip_format;
     end
   end
 
@@ -500,6 +515,6 @@ module sgb_field_extractor
               accept && (item_i.kind == ITEM_MSG) && !item_i.first |-> in_message_q)
   `SGB_ASSERT(a_no_item_inside_message, accept && (item_i.kind != ITEM_MSG) |-> !in_message_q)
   `SGB_ASSERT(a_symbol_not_after_handover,
-              symbol_ready |-> (plan_q.symbol_beat <= plan_q.handover_beat))
+              symbol_ready |-> (plan.symbol_beat <= plan.handover_beat))
 
 endmodule

@@ -51,8 +51,8 @@ def frm_item(kind, tag, data, keep, beat, first, last, commit, host_op):
                  (1, first), (1, last), (1, commit), (2, host_op)])
 
 
-def sym_req(host, host_op, symbol, tag, msg_type, snapshot):
-    return pack([(1, host), (2, host_op), (32, symbol)] + tag_fields(tag)
+def sym_req(host, host_op, symbol, token_seq, tag, msg_type, snapshot):
+    return pack([(1, host), (2, host_op), (32, symbol), (8, token_seq)] + tag_fields(tag)
                 + [(4, msg_type), (1, snapshot)])
 
 
@@ -165,7 +165,7 @@ def field_value(field, msg):
     return ordered
 
 
-def extract(types, fields, msg, tag, table_bad):
+def extract(types, fields, msg, tag, table_bad, token_seq):
     """Returns (skip reason, sym_req, fld_item) for one message."""
     msg_type = msg[2]
     if msg_type >= TYPES or not types[msg_type].enable:
@@ -192,7 +192,7 @@ def extract(types, fields, msg, tag, table_bad):
             values[f] = value
         else:
             values[f] = fixed_to_f32(value, field.kind == KIND_SIGNED, field.size8, field.frac)
-    sym = sym_req(0, 0, symbol, tag, msg_type, entry.snapshot)
+    sym = sym_req(0, 0, symbol, token_seq, tag, msg_type, entry.snapshot)
     fld = fld_item(FLD_MSG, tag, msg_type, entry.evaluate and not table_bad, entry.snapshot,
                    0, 0, present, values)
     return None, sym, fld, handover
@@ -209,6 +209,7 @@ class Script:
         self.fld = open(out_dir / "fld.vec", "w")
         self.counts = {"unknown": 0, "format": 0}
         self.sym_lines = 0
+        self.tokens = 0
         self.fld_lines = 0
 
     def line(self, text):
@@ -218,7 +219,7 @@ class Script:
         self.line(f"T {value:032x} {launches:x}")
 
     def expect_sym(self, value):
-        self.sym.write(f"{value:022x}\n")
+        self.sym.write(f"{value:024x}\n")
         self.sym_lines += 1
 
     def expect_fld(self, value):
@@ -280,7 +281,7 @@ def make_message(rng, types, fields):
 
 
 def send_message(out, rng, types, fields, msg, length, tag, table_bad):
-    result = extract(types, fields, msg, tag, table_bad)
+    result = extract(types, fields, msg, tag, table_bad, out.tokens % 256)
     handover_beat = None
     if result[0] is not None:
         out.counts[result[0]] += 1
@@ -306,6 +307,7 @@ def send_message(out, rng, types, fields, msg, length, tag, table_bad):
 
 def send_token(out, rng, tag, commit, table_bad):
     out.item(frm_item(ITEM_TOKEN, tag, rng.getrandbits(64), 0, 0, 0, 0, commit, 0), 1)
+    out.tokens += 1
     out.expect_fld(fld_item(FLD_TOKEN, tag, commit=int(commit and not table_bad)))
 
 
@@ -313,7 +315,7 @@ def send_host(out, rng, tag):
     host_op = rng.choice([1, 2])
     data = rng.getrandbits(64)
     out.item(frm_item(ITEM_HOST, tag, data, 0, 0, 0, 0, 0, host_op), 1)
-    out.expect_sym(sym_req(1, host_op, data & 0xFFFFFFFF, tag, 0, 0))
+    out.expect_sym(sym_req(1, host_op, data & 0xFFFFFFFF, out.tokens % 256, tag, 0, 0))
     out.expect_fld(fld_item(FLD_HOST, tag, host_op=host_op))
 
 
@@ -420,6 +422,7 @@ def main():
     pkt_id = traffic(out, rng, types, fields, 200, pkt_id)
     out.line(f"Z 300 {out.sym_lines:x} {out.fld_lines:x}")
     out.counts = {"unknown": 0, "format": 0}
+    out.tokens = 0
     empty_types = [Type(0, 0, 0, 0, 0)] * TYPES
     empty_fields = [[Field(0, 4, 0, 0, 0, 0)] * FIELDS] * TYPES
     pkt_id = traffic(out, rng, empty_types, empty_fields, 30, pkt_id)
