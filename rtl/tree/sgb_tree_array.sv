@@ -333,6 +333,10 @@ module sgb_tree_array
   logic [           MAINT_W-1:0] eval_fault_addr;
   logic                          eval_fault_slot;
   logic [             LANES-1:0] writeback_load;
+  logic [             LANES-1:0] host_ce_lanes;
+  logic [            CODE_W-1:0] inject_flip;
+  logic [             LANES-1:0] writeback_first;
+  logic [LANES-1:0][CODE_W-1:0]  writeback_flip;
   logic [             LANES-1:0] eval_writeback_lanes;
   logic                          eval_writeback;
   logic                          eval_ce_repeat;
@@ -365,7 +369,7 @@ module sgb_tree_array
   end
 
   assign scrub_idle = !init_active_q && !writeback_pending_q && !host_grant
-                      && (scrub_read_q == '0) && !bank_busy(
+                      && (scrub_read_q == '0) && (host_read_q == '0) && !bank_busy(
     pipe_q, scrub_slot, scrub_level
   );
 
@@ -431,11 +435,21 @@ module sgb_tree_array
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .inject_i(ecc_inject_i),
-    .write_i (host_write),
+    .write_i (host_write || writeback_grant),
     .code_i  (host_code),
     .code_o  (host_code_injected),
     .done_o  (node_inject_done)
   );
+
+  // An armed flip also lands on a write-back, in its lowest lane only
+  assign inject_flip     = host_code_injected ^ host_code;
+  assign writeback_first = writeback_mask_q & ~(writeback_mask_q - LANES'(1));
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      writeback_flip[l] = writeback_first[l] ? inject_flip : '0;
+    end
+  end
 
   assign inject_done_o = queue_inject_done || node_inject_done;
 
@@ -484,6 +498,7 @@ module sgb_tree_array
       .maint_addr_i     (maint_addr),
       .maint_wdata_i    (host_code_injected),
       .writeback_load_i (writeback_load[l]),
+      .writeback_flip_i (writeback_flip[l]),
       .writeback_eval_i (eval_writeback_lanes[l]),
       .writeback_level_i(eval_fault_level),
       .maint_rdata_o    (lane_rdata[l]),
@@ -535,13 +550,18 @@ module sgb_tree_array
   end
 
   assign scrub_ce_lanes = scrub_result ? (lane_ce & ~scrub_cancel_q & ~scrub_write_hit) : '0;
-  assign writeback_load = scrub_ce_lanes;
+
+  // A corrected word found by a host read or a verify walk is written back too,
+  // unless an earlier write-back still holds the register.
+  assign host_ce_lanes = (host_result && (!writeback_pending_q || writeback_grant))
+                         ? (lane_ce & (LANES'(1) << host_lane_q[1])) : '0;
+  assign writeback_load = scrub_ce_lanes | host_ce_lanes;
 
   // A corrected word on the evaluation path is written back the same way, when
   // the write-back register is free and no scrub result can claim it. A host
   // write in this cycle to the same word cancels it.
   assign eval_writeback = eval_fault_ce && !eval_fault_ue && !writeback_pending_q
-                          && (scrub_read_q == '0);
+                          && (scrub_read_q == '0) && (host_ce_lanes == '0);
 
   always_comb begin
     eval_writeback_lanes = '0;
@@ -585,6 +605,9 @@ module sgb_tree_array
       if (scrub_ce_lanes != '0) begin
         writeback_pending_q <= 1'b1;
         writeback_mask_q    <= scrub_ce_lanes;
+      end else if (host_ce_lanes != '0) begin
+        writeback_pending_q <= 1'b1;
+        writeback_mask_q    <= host_ce_lanes;
       end else if (eval_writeback_lanes != '0) begin
         writeback_pending_q <= 1'b1;
         writeback_mask_q    <= eval_writeback_lanes;
@@ -617,6 +640,10 @@ module sgb_tree_array
       writeback_slot_q  <= scrub_slot_q[1];
       writeback_level_q <= scrub_level_q[1];
       writeback_addr_q  <= scrub_addr_q[1];
+    end else if (host_ce_lanes != '0) begin
+      writeback_slot_q  <= host_slot_q[1];
+      writeback_level_q <= host_level_q[1];
+      writeback_addr_q  <= host_addr_q[1];
     end else if (eval_writeback_lanes != '0) begin
       writeback_slot_q  <= eval_fault_slot;
       writeback_level_q <= eval_fault_level;
@@ -718,6 +745,9 @@ module sgb_tree_array
   fault_t                  fault_q;
   logic                    ue_event_q;
   logic                    ue_slot_q;
+  logic       [       1:0] ue_new;
+  logic       [       1:0] ue_all;
+  logic       [       1:0] ue_pending_q;
   count_inc_t              count_q;
 
   // First uncorrectable word on the evaluation path, else the first corrected
@@ -796,6 +826,22 @@ module sgb_tree_array
       );
     end
   end
+
+  // Slot events from every read path, slot 0 first when both slots report
+  always_comb begin
+    ue_new = '0;
+    if (eval_fault_ue) begin
+      ue_new[eval_fault_slot] = 1'b1;
+    end
+    if (scrub_fault_ue) begin
+      ue_new[scrub_slot_q[1]] = 1'b1;
+    end
+    if (host_result && lane_ue[host_lane_q[1]]) begin
+      ue_new[host_slot_q[1]] = 1'b1;
+    end
+  end
+
+  assign ue_all = ue_pending_q | ue_new;
 
   // One fault per cycle, by severity
   always_comb begin
@@ -877,14 +923,16 @@ module sgb_tree_array
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_q    <= '0;
-      ue_event_q <= 1'b0;
-      ue_slot_q  <= 1'b0;
-      count_q    <= '0;
+      fault_q      <= '0;
+      ue_event_q   <= 1'b0;
+      ue_slot_q    <= 1'b0;
+      ue_pending_q <= '0;
+      count_q      <= '0;
     end else begin
       fault_q                      <= fault_d;
-      ue_event_q                   <= eval_fault_ue || scrub_fault_ue;
-      ue_slot_q                    <= eval_fault_ue ? eval_fault_slot : scrub_slot_q[1];
+      ue_event_q                   <= |ue_all;
+      ue_slot_q                    <= !ue_all[0];
+      ue_pending_q                 <= ue_all & ~(ue_all[0] ? 2'b01 : 2'b10);
       count_q                      <= '0;
       count_q[CNT_EVAL_DROPPED]    <= drop;
       count_q[CNT_EVAL_SUPPRESSED_MODEL] <= suppress;
@@ -939,6 +987,9 @@ module sgb_tree_array
                                   32'(node_req_i.level)))
   `SGB_ASSERT(no_host_during_init, init_active_q |-> !node_req_ready_o)
   `SGB_ASSERT(writeback_mask_nonzero, writeback_pending_q |-> writeback_mask_q != '0)
+  `SGB_ASSERT(writeback_not_overwritten,
+              writeback_load != '0 |-> !writeback_pending_q || writeback_grant)
+  `SGB_ASSERT(host_writeback_one_lane, $onehot0(host_ce_lanes))
   `SGB_ASSERT(inflight_no_underflow, inflight_q[0] != '1 && inflight_q[1] != '1)
   `SGB_ASSERT_KNOWN(leaf_valid_known, leaf_slot_o.valid)
   `SGB_ASSERT_KNOWN(token_valid_known, token_valid_o)

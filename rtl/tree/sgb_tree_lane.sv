@@ -33,6 +33,7 @@ module sgb_tree_lane
   input  logic [    MAINT_W-1:0] maint_addr_i,
   input  logic [     CODE_W-1:0] maint_wdata_i,
   input  logic                   writeback_load_i,
+  input  logic [     CODE_W-1:0] writeback_flip_i,
   input  logic                   writeback_eval_i,
   input  logic [            2:0] writeback_level_i,
   output logic [NODE_PAIR_W-1:0] maint_rdata_o,
@@ -97,7 +98,9 @@ module sgb_tree_lane
       assign req   = eval_hit || maint_hit;
       assign we    = maint_hit && (maint_we_i || maint_init_i);
       assign addr  = maint_hit ? BANK_AW'(maint_addr_i) : BANK_AW'(eval_addr[k]);
-      assign wdata = maint_init_i ? '0 : (maint_writeback_i ? writeback_code : maint_wdata_i);
+      assign wdata = maint_init_i ? '0
+                                  : (maint_writeback_i ? (writeback_code ^ writeback_flip_i)
+                                                       : maint_wdata_i);
 
       sgb_ram_1rw #(
         .WIDTH(CODE_W),
