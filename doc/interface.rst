@@ -282,7 +282,7 @@ After reset the host configures the block before enabling it. The usual order is
    MODEL_CRC, issue VERIFY and, once it passes, ACTIVATE (section 13).
 4. Set CTRL.ENABLE.
 
-Until a verified model slot is active, every evaluation is suppressed (EVAL_SUPPRESSED), but
+Until a verified model slot is active, every evaluation is suppressed (EVAL_SUPPRESSED_MODEL), but
 frames are parsed and state is updated as usual.
 
 3.2 Enable and idle
@@ -844,9 +844,10 @@ evaluating message whose state row is uncorrectable, or that arrives while a pro
 corrupt (section 14.4), produces no request and counts EVAL_SUPPRESSED.
 
 EVALUATIONS counts every request produced, dropped ones included. Each counted request then
-ends in exactly one of three ways. It is dropped, it is suppressed (EVAL_SUPPRESSED, because its
-model slot cannot be used, or for an uncorrectable error), or its score is compared with the
-thresholds (section 12.1).
+ends in exactly one of three ways. It is dropped (EVAL_DROPPED), it is suppressed
+(EVAL_SUPPRESSED_MODEL when its model slot cannot be used or its evaluation queue entry is
+uncorrectable, EVAL_SUPPRESSED_ECC when an uncorrectable node, leaf or threshold word was read
+for it), or its score is compared with the thresholds (section 12.1).
 
 11. Trees and score
 ===================
@@ -987,7 +988,7 @@ queued, and the next record queued (of any kind) has DROPPED = 1.
 The block holds two model slots, 0 and 1. One is active, and a packet's evaluations use the
 slot that was active at its first beat. After reset slot 0 is active, neither slot is verified
 and every slot holds zeros. A slot can be used for evaluation while it is verified and not
-retired, and an evaluation whose slot cannot be used is suppressed (EVAL_SUPPRESSED).
+retired, and an evaluation whose slot cannot be used is suppressed (EVAL_SUPPRESSED_MODEL).
 
 The host writes the inactive slot only, one node or leaf per MODEL_CMD write (section 15.10).
 A node is written as its threshold (MODEL_DATA0) and its control word (MODEL_DATA1, FEATURE in

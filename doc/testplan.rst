@@ -60,7 +60,7 @@ signals seen. While rst_ni is low and for the two cycles after its release, s_ax
 the AXI4-Lite ready outputs, m_axis_tvalid_o and irq_o must be 0.
 
 At the end of each test the host clears CTRL.ENABLE, waits for STATUS.IDLE, issues
-STATS_SNAPSHOT and reads all 37 counters, the sequence state of the partitions in use, and
+STATS_SNAPSHOT and reads all 39 counters, the sequence state of the partitions in use, and
 the committed state of every instrument of the test through HOST_READ (valid bits, epoch and
 all 16 words). The state memory access counts are checked through STATE_READS and
 STATE_WRITES. A test passes when the simulation ends with exit code 0 and prints TEST PASSED.

@@ -448,6 +448,22 @@ module tb_top #(
     end
   endtask
 
+  // Wait for the records expected so far, when later batches are still to come
+  task automatic wait_count(input longint timeout, input int count);
+    longint start;
+    start = mac.cycle;
+    while (received < count) begin
+      if (mac.cycle - start > timeout) begin
+        $display("next expected record: %s",
+                 describe(rec_beat0[phase_first[phase] + received],
+                          rec_beat1[phase_first[phase] + received]));
+        $fatal(1, "%0d of %0d records of phase %0d after %0d cycles",
+               received, count, phase, timeout);
+      end
+      @(posedge clk);
+    end
+  endtask
+
   // A reset in mid-traffic; the first access is a read of ID and a write of
   // COMMAND_ARG, presented at the release of rst_ni or two cycles later.
   task automatic reset_probe(input int low_cycles, input int hold_from_release);
@@ -590,8 +606,12 @@ module tb_top #(
           sink.configure(a, b, c);
         end
         "Q": begin
-          void'($sscanf(line, "Q %d", timeout));
-          wait_records(timeout);
+          if ($sscanf(line, "Q %d %d", timeout, a) == 2) begin
+            wait_count(timeout, a);
+          end else begin
+            void'($sscanf(line, "Q %d", timeout));
+            wait_records(timeout);
+          end
         end
         "X": begin
           void'($sscanf(line, "X %d %d", a, b));

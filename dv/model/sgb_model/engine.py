@@ -1063,7 +1063,7 @@ class Engine:
         slot = self.slots[packet["slot"]]
         if not slot.verified or slot.retired:
             self.hit("evaluation_suppressed_slot")
-            self.count("EVAL_SUPPRESSED")
+            self.count("EVAL_SUPPRESSED_MODEL")
             self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
                                                "suppressed"))
             return
@@ -1072,7 +1072,7 @@ class Engine:
             slot.retired = True
             slot.verified = False
             self.irq_retired = True
-            self.count("EVAL_SUPPRESSED")
+            self.count("EVAL_SUPPRESSED_ECC")
             self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
                                                "suppressed, slot retired"))
             return

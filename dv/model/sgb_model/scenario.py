@@ -74,7 +74,7 @@ class Scenario:
         self.host.append(f"K {mode} {percent} {seed}")
 
     def wait_records(self, timeout=100000):
-        self.host.append(f"Q {timeout}")
+        self.host.append(f"Q {timeout} {len(self.engine.records)}")
         self.budget += timeout // 4
 
     # -------------------------------------------------------------------------
@@ -235,7 +235,7 @@ class Scenario:
         self.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
         for index, name in enumerate(regs.COUNTER_NAMES):
             self.read(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
-        self.read(regs.COUNTER_BASE + 4 * 37, f"{label} unused id 37")
+        self.read(regs.COUNTER_BASE + 4 * 39, f"{label} unused id 39")
         self.read(regs.COUNTER_BASE + 4 * 63, f"{label} unused id 63")
 
     def check_sequence(self, partitions):
