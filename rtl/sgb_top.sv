@@ -8,46 +8,46 @@ module sgb_top
   parameter int unsigned LANES       = 16,
   parameter int unsigned INSTRUMENTS = 1024
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Frames from the MAC
-  input  logic [DATA_W-1:0]     s_axis_tdata_i,
-  input  logic [KEEP_W-1:0]     s_axis_tkeep_i,
-  input  logic                  s_axis_tvalid_i,
-  input  logic                  s_axis_tlast_i,
-  input  logic                  s_axis_tuser_i,
-  output logic                  s_axis_tready_o,
+  input  logic [DATA_W-1:0] s_axis_tdata_i,
+  input  logic [KEEP_W-1:0] s_axis_tkeep_i,
+  input  logic              s_axis_tvalid_i,
+  input  logic              s_axis_tlast_i,
+  input  logic              s_axis_tuser_i,
+  output logic              s_axis_tready_o,
 
   // Records toward order entry
-  output logic [DATA_W-1:0]     m_axis_tdata_o,
-  output logic [KEEP_W-1:0]     m_axis_tkeep_o,
-  output logic                  m_axis_tvalid_o,
-  output logic                  m_axis_tlast_o,
-  input  logic                  m_axis_tready_i,
+  output logic [DATA_W-1:0] m_axis_tdata_o,
+  output logic [KEEP_W-1:0] m_axis_tkeep_o,
+  output logic              m_axis_tvalid_o,
+  output logic              m_axis_tlast_o,
+  input  logic              m_axis_tready_i,
 
   // Host
   input  logic [REG_ADDR_W-1:0] s_axil_awaddr_i,
-  input  logic [2:0]            s_axil_awprot_i,
+  input  logic [           2:0] s_axil_awprot_i,
   input  logic                  s_axil_awvalid_i,
   output logic                  s_axil_awready_o,
   input  logic [REG_DATA_W-1:0] s_axil_wdata_i,
-  input  logic [3:0]            s_axil_wstrb_i,
+  input  logic [           3:0] s_axil_wstrb_i,
   input  logic                  s_axil_wvalid_i,
   output logic                  s_axil_wready_o,
-  output logic [1:0]            s_axil_bresp_o,
+  output logic [           1:0] s_axil_bresp_o,
   output logic                  s_axil_bvalid_o,
   input  logic                  s_axil_bready_i,
   input  logic [REG_ADDR_W-1:0] s_axil_araddr_i,
-  input  logic [2:0]            s_axil_arprot_i,
+  input  logic [           2:0] s_axil_arprot_i,
   input  logic                  s_axil_arvalid_i,
   output logic                  s_axil_arready_o,
   output logic [REG_DATA_W-1:0] s_axil_rdata_o,
-  output logic [1:0]            s_axil_rresp_o,
+  output logic [           1:0] s_axil_rresp_o,
   output logic                  s_axil_rvalid_o,
   input  logic                  s_axil_rready_i,
 
-  output logic                  irq_o
+  output logic irq_o
 );
 
   // ===========================================================================
@@ -57,237 +57,241 @@ module sgb_top
   logic rst_n;
 
   sgb_reset_sync u_reset_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
   );
 
   // ===========================================================================
   // Shared nets
   // ===========================================================================
 
-  reg_req_t [REG_CLIENTS-1:0]     reg_req;
-  reg_rsp_t [REG_CLIENTS-1:0]     reg_rsp;
+  // The register file answers the global window itself, so that client's
+  // request is never used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_req_t       [  REG_CLIENTS-1:0]                 reg_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg_rsp_t       [  REG_CLIENTS-1:0]                 reg_rsp;
 
-  count_inc_t                     count_parser;
-  count_inc_t                     count_buffer;
-  count_inc_t                     count_framer;
-  count_inc_t                     count_extractor;
-  count_inc_t                     count_context;
-  count_inc_t                     count_feature;
-  count_inc_t                     count_tree;
-  count_inc_t                     count_leaf;
-  count_inc_t                     count_decision;
-  count_inc_t                     count_model;
-  count_inc_t                     count_all;
+  count_inc_t                                         count_parser;
+  count_inc_t                                         count_buffer;
+  count_inc_t                                         count_framer;
+  count_inc_t                                         count_extractor;
+  count_inc_t                                         count_context;
+  count_inc_t                                         count_feature;
+  count_inc_t                                         count_tree;
+  count_inc_t                                         count_leaf;
+  count_inc_t                                         count_decision;
+  count_inc_t                                         count_model;
+  count_inc_t                                         count_all;
 
-  fault_t [FAULT_SOURCES-1:0]     fault;
+  fault_t         [FAULT_SOURCES-1:0]                 fault;
 
-  scrub_cfg_t                     scrub_cfg;
-  ecc_inject_t                    ecc_inject;
-  logic                           inject_done_parser;
-  logic                           inject_done_buffer;
-  logic                           inject_done_extractor;
-  logic                           inject_done_context;
-  logic                           inject_done_feature;
-  logic                           inject_done_tree;
-  logic                           inject_done_leaf;
-  logic                           inject_done_decision;
-  logic                           inject_done;
+  scrub_cfg_t                                         scrub_cfg;
+  ecc_inject_t                                        ecc_inject;
+  logic                                               inject_done_parser;
+  logic                                               inject_done_buffer;
+  logic                                               inject_done_extractor;
+  logic                                               inject_done_context;
+  logic                                               inject_done_feature;
+  logic                                               inject_done_tree;
+  logic                                               inject_done_leaf;
+  logic                                               inject_done_decision;
+  logic                                               inject_done;
 
-  logic                           init_done_parser;
-  logic                           init_done_extractor;
-  logic                           init_done_context;
-  logic                           init_done_feature;
-  logic                           init_done_tree;
-  logic                           init_done_leaf;
-  logic                           init_done_decision;
-  logic                           init_done_units;
-  logic                           init_done;
+  logic                                               init_done_parser;
+  logic                                               init_done_extractor;
+  logic                                               init_done_context;
+  logic                                               init_done_feature;
+  logic                                               init_done_tree;
+  logic                                               init_done_leaf;
+  logic                                               init_done_decision;
+  logic                                               init_done_units;
+  logic                                               init_done;
 
-  logic [ARRAYS-1:0]              scrub_wrap_parser;
-  logic [ARRAYS-1:0]              scrub_wrap_extractor;
-  logic [ARRAYS-1:0]              scrub_wrap_context;
-  logic [ARRAYS-1:0]              scrub_wrap_feature;
-  logic [ARRAYS-1:0]              scrub_wrap_tree;
-  logic [ARRAYS-1:0]              scrub_wrap_leaf;
-  logic [ARRAYS-1:0]              scrub_wrap_decision;
-  logic [ARRAYS-1:0]              scrub_wrap;
+  logic           [       ARRAYS-1:0]                 scrub_wrap_parser;
+  logic           [       ARRAYS-1:0]                 scrub_wrap_extractor;
+  logic           [       ARRAYS-1:0]                 scrub_wrap_context;
+  logic           [       ARRAYS-1:0]                 scrub_wrap_feature;
+  logic           [       ARRAYS-1:0]                 scrub_wrap_tree;
+  logic           [       ARRAYS-1:0]                 scrub_wrap_leaf;
+  logic           [       ARRAYS-1:0]                 scrub_wrap_decision;
+  logic           [       ARRAYS-1:0]                 scrub_wrap;
 
-  logic                           busy_parser;
-  logic                           busy_buffer;
-  logic                           busy_framer;
-  logic                           busy_extractor;
-  logic                           busy_context;
-  logic                           busy_feature;
-  logic                           busy_tree;
-  logic                           busy_leaf;
-  logic                           busy_decision;
-  logic                           pipeline_busy;
+  logic                                               busy_parser;
+  logic                                               busy_buffer;
+  logic                                               busy_framer;
+  logic                                               busy_extractor;
+  logic                                               busy_context;
+  logic                                               busy_feature;
+  logic                                               busy_tree;
+  logic                                               busy_leaf;
+  logic                                               busy_decision;
+  logic                                               pipeline_busy;
 
-  logic                           enable;
-  logic                           accept_frames;
+  logic                                               enable;
+  logic                                               accept_frames;
 
-  host_state_op_t                 host_op;
-  logic                           host_op_valid;
-  logic                           host_op_ready;
-  logic                           host_op_done;
+  host_state_op_t                                     host_op;
+  logic                                               host_op_valid;
+  logic                                               host_op_ready;
+  logic                                               host_op_done;
 
-  logic                           gap_event;
-  logic                           retired_event;
-  logic                           verify_done_event;
-  logic                           fault_pending;
-  logic                           fault_overflow;
+  logic                                               gap_event;
+  logic                                               retired_event;
+  logic                                               verify_done_event;
+  logic                                               fault_pending;
+  logic                                               fault_overflow;
 
   // ===========================================================================
   // Main path nets
   // ===========================================================================
 
-  pay_beat_t                      parser_beat;
-  logic                           parser_beat_valid;
-  logic                           frame_start;
-  logic                           frame_slot;
-  logic                           buffer_overrun;
+  pay_beat_t                                          parser_beat;
+  logic                                               parser_beat_valid;
+  logic                                               frame_start;
+  logic                                               frame_slot;
+  logic                                               buffer_overrun;
 
-  pay_beat_t                      buffer_beat;
-  logic                           buffer_beat_valid;
-  logic                           buffer_beat_ready;
+  pay_beat_t                                          buffer_beat;
+  logic                                               buffer_beat_valid;
+  logic                                               buffer_beat_ready;
 
-  frm_item_t                      framer_item;
-  logic                           framer_item_valid;
-  logic                           framer_item_ready;
+  frm_item_t                                          framer_item;
+  logic                                               framer_item_valid;
+  logic                                               framer_item_ready;
 
-  sym_req_t                       sym_req;
-  logic                           sym_valid;
-  logic                           sym_ready;
+  sym_req_t                                           sym_req;
+  logic                                               sym_valid;
+  logic                                               sym_ready;
 
-  fld_item_t                      fld_item;
-  logic                           fld_valid;
-  logic                           fld_ready;
+  fld_item_t                                          fld_item;
+  logic                                               fld_valid;
+  logic                                               fld_ready;
 
-  ctx_rsp_t                       ctx_rsp;
-  logic                           ctx_rsp_valid;
-  logic                           ctx_rsp_ready;
+  ctx_rsp_t                                           ctx_rsp;
+  logic                                               ctx_rsp_valid;
+  logic                                               ctx_rsp_ready;
 
-  ctx_wb_t                        ctx_wb;
-  logic                           ctx_wb_valid;
+  ctx_wb_t                                            ctx_wb;
+  logic                                               ctx_wb_valid;
 
-  token_t                         ctx_token;
-  logic                           ctx_token_valid;
-  logic                           ctx_token_ready;
+  token_t                                             ctx_token;
+  logic                                               ctx_token_valid;
+  logic                                               ctx_token_ready;
 
-  eval_item_t                     eval_item;
-  logic                           eval_valid;
-  logic                           eval_ready;
+  eval_item_t                                         eval_item;
+  logic                                               eval_valid;
+  logic                                               eval_ready;
 
-  thr_prefetch_t                  prefetch;
-  leaf_slot_t                     leaf_slot;
-  logic [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx;
-  token_t                         tree_token;
-  logic                           tree_token_valid;
+  thr_prefetch_t                                      prefetch;
+  leaf_slot_t                                         leaf_slot;
+  logic           [        LANES-1:0][LEAF_IDX_W-1:0] leaf_idx;
+  token_t                                             tree_token;
+  logic                                               tree_token_valid;
 
-  score_t                         score;
+  score_t                                             score;
 
-  model_state_t                   model_state;
-  node_bank_req_t                 node_req;
-  logic                           node_req_ready;
-  node_bank_rsp_t                 node_rsp;
-  leaf_bank_req_t                 leaf_req;
-  logic                           leaf_req_ready;
-  leaf_bank_rsp_t                 leaf_rsp;
-  logic [1:0]                     slot_inflight;
-  logic                           node_ue_event;
-  logic                           node_ue_slot;
-  logic                           leaf_ue_event;
-  logic                           leaf_ue_slot;
+  model_state_t                                       model_state;
+  node_bank_req_t                                     node_req;
+  logic                                               node_req_ready;
+  node_bank_rsp_t                                     node_rsp;
+  leaf_bank_req_t                                     leaf_req;
+  logic                                               leaf_req_ready;
+  leaf_bank_rsp_t                                     leaf_rsp;
+  logic           [              1:0]                 slot_inflight;
+  logic                                               node_ue_event;
+  logic                                               node_ue_slot;
+  logic                                               leaf_ue_event;
+  logic                                               leaf_ue_slot;
 
   // ===========================================================================
   // Host periphery
   // ===========================================================================
 
   sgb_regfile u_regfile (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .s_axil_awaddr_i   (s_axil_awaddr_i),
-    .s_axil_awprot_i   (s_axil_awprot_i),
-    .s_axil_awvalid_i  (s_axil_awvalid_i),
-    .s_axil_awready_o  (s_axil_awready_o),
-    .s_axil_wdata_i    (s_axil_wdata_i),
-    .s_axil_wstrb_i    (s_axil_wstrb_i),
-    .s_axil_wvalid_i   (s_axil_wvalid_i),
-    .s_axil_wready_o   (s_axil_wready_o),
-    .s_axil_bresp_o    (s_axil_bresp_o),
-    .s_axil_bvalid_o   (s_axil_bvalid_o),
-    .s_axil_bready_i   (s_axil_bready_i),
-    .s_axil_araddr_i   (s_axil_araddr_i),
-    .s_axil_arprot_i   (s_axil_arprot_i),
-    .s_axil_arvalid_i  (s_axil_arvalid_i),
-    .s_axil_arready_o  (s_axil_arready_o),
-    .s_axil_rdata_o    (s_axil_rdata_o),
-    .s_axil_rresp_o    (s_axil_rresp_o),
-    .s_axil_rvalid_o   (s_axil_rvalid_o),
-    .s_axil_rready_i   (s_axil_rready_i),
-    .reg_req_o         (reg_req),
-    .reg_rsp_i         (reg_rsp),
-    .count_inc_i       (count_all),
-    .init_done_i       (init_done),
-    .pipeline_busy_i   (pipeline_busy),
-    .enable_o          (enable),
-    .host_op_o         (host_op),
-    .host_op_valid_o   (host_op_valid),
-    .host_op_ready_i   (host_op_ready),
-    .host_op_done_i    (host_op_done),
-    .fault_pending_i   (fault_pending),
-    .fault_overflow_i  (fault_overflow),
-    .gap_event_i       (gap_event),
-    .retired_event_i   (retired_event),
-    .verify_done_i     (verify_done_event),
-    .irq_o             (irq_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .s_axil_awaddr_i (s_axil_awaddr_i),
+    .s_axil_awprot_i (s_axil_awprot_i),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_wdata_i  (s_axil_wdata_i),
+    .s_axil_wstrb_i  (s_axil_wstrb_i),
+    .s_axil_wvalid_i (s_axil_wvalid_i),
+    .s_axil_wready_o (s_axil_wready_o),
+    .s_axil_bresp_o  (s_axil_bresp_o),
+    .s_axil_bvalid_o (s_axil_bvalid_o),
+    .s_axil_bready_i (s_axil_bready_i),
+    .s_axil_araddr_i (s_axil_araddr_i),
+    .s_axil_arprot_i (s_axil_arprot_i),
+    .s_axil_arvalid_i(s_axil_arvalid_i),
+    .s_axil_arready_o(s_axil_arready_o),
+    .s_axil_rdata_o  (s_axil_rdata_o),
+    .s_axil_rresp_o  (s_axil_rresp_o),
+    .s_axil_rvalid_o (s_axil_rvalid_o),
+    .s_axil_rready_i (s_axil_rready_i),
+    .reg_req_o       (reg_req),
+    .reg_rsp_i       (reg_rsp),
+    .count_inc_i     (count_all),
+    .init_done_i     (init_done),
+    .pipeline_busy_i (pipeline_busy),
+    .enable_o        (enable),
+    .host_op_o       (host_op),
+    .host_op_valid_o (host_op_valid),
+    .host_op_ready_i (host_op_ready),
+    .host_op_done_i  (host_op_done),
+    .fault_pending_i (fault_pending),
+    .fault_overflow_i(fault_overflow),
+    .gap_event_i     (gap_event),
+    .retired_event_i (retired_event),
+    .verify_done_i   (verify_done_event),
+    .irq_o           (irq_o)
   );
 
   assign reg_rsp[REG_CLIENT_GLOBAL] = '0;
 
   sgb_error_mgr u_error_mgr (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .reg_req_i         (reg_req[REG_CLIENT_ERROR]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_ERROR]),
-    .fault_i           (fault),
-    .init_done_units_i (init_done_units),
-    .scrub_wrap_i      (scrub_wrap),
-    .inject_done_i     (inject_done),
-    .scrub_cfg_o       (scrub_cfg),
-    .ecc_inject_o      (ecc_inject),
-    .init_done_o       (init_done),
-    .fault_pending_o   (fault_pending),
-    .fault_overflow_o  (fault_overflow)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .reg_req_i        (reg_req[REG_CLIENT_ERROR]),
+    .reg_rsp_o        (reg_rsp[REG_CLIENT_ERROR]),
+    .fault_i          (fault),
+    .init_done_units_i(init_done_units),
+    .scrub_wrap_i     (scrub_wrap),
+    .inject_done_i    (inject_done),
+    .scrub_cfg_o      (scrub_cfg),
+    .ecc_inject_o     (ecc_inject),
+    .init_done_o      (init_done),
+    .fault_pending_o  (fault_pending),
+    .fault_overflow_o (fault_overflow)
   );
 
   sgb_model_store #(
-    .LANES             (LANES)
+    .LANES(LANES)
   ) u_model_store (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .reg_req_i         (reg_req[REG_CLIENT_MODEL]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_MODEL]),
-    .frame_start_i     (frame_start),
-    .frame_slot_o      (frame_slot),
-    .model_state_o     (model_state),
-    .node_req_o        (node_req),
-    .node_req_ready_i  (node_req_ready),
-    .node_rsp_i        (node_rsp),
-    .leaf_req_o        (leaf_req),
-    .leaf_req_ready_i  (leaf_req_ready),
-    .leaf_rsp_i        (leaf_rsp),
-    .slot_inflight_i   (slot_inflight),
-    .node_ue_event_i   (node_ue_event),
-    .node_ue_slot_i    (node_ue_slot),
-    .leaf_ue_event_i   (leaf_ue_event),
-    .leaf_ue_slot_i    (leaf_ue_slot),
-    .retired_event_o   (retired_event),
-    .verify_done_o     (verify_done_event),
-    .count_inc_o       (count_model),
-    .fault_o           (fault[FSRC_MODEL])
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .reg_req_i       (reg_req[REG_CLIENT_MODEL]),
+    .reg_rsp_o       (reg_rsp[REG_CLIENT_MODEL]),
+    .frame_start_i   (frame_start),
+    .frame_slot_o    (frame_slot),
+    .model_state_o   (model_state),
+    .node_req_o      (node_req),
+    .node_req_ready_i(node_req_ready),
+    .node_rsp_i      (node_rsp),
+    .leaf_req_o      (leaf_req),
+    .leaf_req_ready_i(leaf_req_ready),
+    .leaf_rsp_i      (leaf_rsp),
+    .slot_inflight_i (slot_inflight),
+    .node_ue_event_i (node_ue_event),
+    .node_ue_slot_i  (node_ue_slot),
+    .leaf_ue_event_i (leaf_ue_event),
+    .leaf_ue_slot_i  (leaf_ue_slot),
+    .retired_event_o (retired_event),
+    .verify_done_o   (verify_done_event),
+    .count_inc_o     (count_model),
+    .fault_o         (fault[FSRC_MODEL])
   );
 
   // ===========================================================================
@@ -297,90 +301,90 @@ module sgb_top
   assign accept_frames = enable & init_done;
 
   sgb_ingress_parser u_ingress_parser (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .s_axis_tdata_i    (s_axis_tdata_i),
-    .s_axis_tkeep_i    (s_axis_tkeep_i),
-    .s_axis_tvalid_i   (s_axis_tvalid_i),
-    .s_axis_tlast_i    (s_axis_tlast_i),
-    .s_axis_tuser_i    (s_axis_tuser_i),
-    .s_axis_tready_o   (s_axis_tready_o),
-    .accept_i          (accept_frames),
-    .buffer_overrun_i  (buffer_overrun),
-    .frame_slot_i      (frame_slot),
-    .frame_start_o     (frame_start),
-    .beat_o            (parser_beat),
-    .beat_valid_o      (parser_beat_valid),
-    .busy_o            (busy_parser),
-    .reg_req_i         (reg_req[REG_CLIENT_PARSER]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_PARSER]),
-    .count_inc_o       (count_parser),
-    .fault_o           (fault[FSRC_PARSER]),
-    .scrub_cfg_i       (scrub_cfg),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_parser),
-    .init_done_o       (init_done_parser),
-    .scrub_wrap_o      (scrub_wrap_parser)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .s_axis_tdata_i  (s_axis_tdata_i),
+    .s_axis_tkeep_i  (s_axis_tkeep_i),
+    .s_axis_tvalid_i (s_axis_tvalid_i),
+    .s_axis_tlast_i  (s_axis_tlast_i),
+    .s_axis_tuser_i  (s_axis_tuser_i),
+    .s_axis_tready_o (s_axis_tready_o),
+    .accept_i        (accept_frames),
+    .buffer_overrun_i(buffer_overrun),
+    .frame_slot_i    (frame_slot),
+    .frame_start_o   (frame_start),
+    .beat_o          (parser_beat),
+    .beat_valid_o    (parser_beat_valid),
+    .busy_o          (busy_parser),
+    .reg_req_i       (reg_req[REG_CLIENT_PARSER]),
+    .reg_rsp_o       (reg_rsp[REG_CLIENT_PARSER]),
+    .count_inc_o     (count_parser),
+    .fault_o         (fault[FSRC_PARSER]),
+    .scrub_cfg_i     (scrub_cfg),
+    .ecc_inject_i    (ecc_inject),
+    .inject_done_o   (inject_done_parser),
+    .init_done_o     (init_done_parser),
+    .scrub_wrap_o    (scrub_wrap_parser)
   );
 
   sgb_ingress_buffer u_ingress_buffer (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .beat_i            (parser_beat),
-    .beat_valid_i      (parser_beat_valid),
-    .beat_o            (buffer_beat),
-    .beat_valid_o      (buffer_beat_valid),
-    .beat_ready_i      (buffer_beat_ready),
-    .overrun_o         (buffer_overrun),
-    .busy_o            (busy_buffer),
-    .count_inc_o       (count_buffer),
-    .fault_o           (fault[FSRC_BUFFER]),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_buffer)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .beat_i       (parser_beat),
+    .beat_valid_i (parser_beat_valid),
+    .beat_o       (buffer_beat),
+    .beat_valid_o (buffer_beat_valid),
+    .beat_ready_i (buffer_beat_ready),
+    .overrun_o    (buffer_overrun),
+    .busy_o       (busy_buffer),
+    .count_inc_o  (count_buffer),
+    .fault_o      (fault[FSRC_BUFFER]),
+    .ecc_inject_i (ecc_inject),
+    .inject_done_o(inject_done_buffer)
   );
 
   sgb_msg_framer u_msg_framer (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .beat_i            (buffer_beat),
-    .beat_valid_i      (buffer_beat_valid),
-    .beat_ready_o      (buffer_beat_ready),
-    .host_op_i         (host_op),
-    .host_op_valid_i   (host_op_valid),
-    .host_op_ready_o   (host_op_ready),
-    .item_o            (framer_item),
-    .item_valid_o      (framer_item_valid),
-    .item_ready_i      (framer_item_ready),
-    .gap_event_o       (gap_event),
-    .busy_o            (busy_framer),
-    .reg_req_i         (reg_req[REG_CLIENT_FRAMER]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_FRAMER]),
-    .count_inc_o       (count_framer),
-    .fault_o           (fault[FSRC_FRAMER])
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .beat_i         (buffer_beat),
+    .beat_valid_i   (buffer_beat_valid),
+    .beat_ready_o   (buffer_beat_ready),
+    .host_op_i      (host_op),
+    .host_op_valid_i(host_op_valid),
+    .host_op_ready_o(host_op_ready),
+    .item_o         (framer_item),
+    .item_valid_o   (framer_item_valid),
+    .item_ready_i   (framer_item_ready),
+    .gap_event_o    (gap_event),
+    .busy_o         (busy_framer),
+    .reg_req_i      (reg_req[REG_CLIENT_FRAMER]),
+    .reg_rsp_o      (reg_rsp[REG_CLIENT_FRAMER]),
+    .count_inc_o    (count_framer),
+    .fault_o        (fault[FSRC_FRAMER])
   );
 
   sgb_field_extractor u_field_extractor (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .item_i            (framer_item),
-    .item_valid_i      (framer_item_valid),
-    .item_ready_o      (framer_item_ready),
-    .sym_o             (sym_req),
-    .sym_valid_o       (sym_valid),
-    .sym_ready_i       (sym_ready),
-    .fld_o             (fld_item),
-    .fld_valid_o       (fld_valid),
-    .fld_ready_i       (fld_ready),
-    .busy_o            (busy_extractor),
-    .reg_req_i         (reg_req[REG_CLIENT_EXTRACTOR]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_EXTRACTOR]),
-    .count_inc_o       (count_extractor),
-    .fault_o           (fault[FSRC_EXTRACTOR]),
-    .scrub_cfg_i       (scrub_cfg),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_extractor),
-    .init_done_o       (init_done_extractor),
-    .scrub_wrap_o      (scrub_wrap_extractor)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .item_i       (framer_item),
+    .item_valid_i (framer_item_valid),
+    .item_ready_o (framer_item_ready),
+    .sym_o        (sym_req),
+    .sym_valid_o  (sym_valid),
+    .sym_ready_i  (sym_ready),
+    .fld_o        (fld_item),
+    .fld_valid_o  (fld_valid),
+    .fld_ready_i  (fld_ready),
+    .busy_o       (busy_extractor),
+    .reg_req_i    (reg_req[REG_CLIENT_EXTRACTOR]),
+    .reg_rsp_o    (reg_rsp[REG_CLIENT_EXTRACTOR]),
+    .count_inc_o  (count_extractor),
+    .fault_o      (fault[FSRC_EXTRACTOR]),
+    .scrub_cfg_i  (scrub_cfg),
+    .ecc_inject_i (ecc_inject),
+    .inject_done_o(inject_done_extractor),
+    .init_done_o  (init_done_extractor),
+    .scrub_wrap_o (scrub_wrap_extractor)
   );
 
   // ===========================================================================
@@ -388,61 +392,61 @@ module sgb_top
   // ===========================================================================
 
   sgb_context_mgr #(
-    .INSTRUMENTS       (INSTRUMENTS)
+    .INSTRUMENTS(INSTRUMENTS)
   ) u_context_mgr (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .sym_i             (sym_req),
-    .sym_valid_i       (sym_valid),
-    .sym_ready_o       (sym_ready),
-    .rsp_o             (ctx_rsp),
-    .rsp_valid_o       (ctx_rsp_valid),
-    .rsp_ready_i       (ctx_rsp_ready),
-    .wb_i              (ctx_wb),
-    .wb_valid_i        (ctx_wb_valid),
-    .token_i           (ctx_token),
-    .token_valid_i     (ctx_token_valid),
-    .token_ready_o     (ctx_token_ready),
-    .host_op_done_o    (host_op_done),
-    .busy_o            (busy_context),
-    .reg_req_i         (reg_req[REG_CLIENT_CONTEXT]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_CONTEXT]),
-    .count_inc_o       (count_context),
-    .fault_o           (fault[FSRC_CONTEXT]),
-    .scrub_cfg_i       (scrub_cfg),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_context),
-    .init_done_o       (init_done_context),
-    .scrub_wrap_o      (scrub_wrap_context)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .sym_i         (sym_req),
+    .sym_valid_i   (sym_valid),
+    .sym_ready_o   (sym_ready),
+    .rsp_o         (ctx_rsp),
+    .rsp_valid_o   (ctx_rsp_valid),
+    .rsp_ready_i   (ctx_rsp_ready),
+    .wb_i          (ctx_wb),
+    .wb_valid_i    (ctx_wb_valid),
+    .token_i       (ctx_token),
+    .token_valid_i (ctx_token_valid),
+    .token_ready_o (ctx_token_ready),
+    .host_op_done_o(host_op_done),
+    .busy_o        (busy_context),
+    .reg_req_i     (reg_req[REG_CLIENT_CONTEXT]),
+    .reg_rsp_o     (reg_rsp[REG_CLIENT_CONTEXT]),
+    .count_inc_o   (count_context),
+    .fault_o       (fault[FSRC_CONTEXT]),
+    .scrub_cfg_i   (scrub_cfg),
+    .ecc_inject_i  (ecc_inject),
+    .inject_done_o (inject_done_context),
+    .init_done_o   (init_done_context),
+    .scrub_wrap_o  (scrub_wrap_context)
   );
 
   sgb_feature_unit u_feature_unit (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .fld_i             (fld_item),
-    .fld_valid_i       (fld_valid),
-    .fld_ready_o       (fld_ready),
-    .rsp_i             (ctx_rsp),
-    .rsp_valid_i       (ctx_rsp_valid),
-    .rsp_ready_o       (ctx_rsp_ready),
-    .wb_o              (ctx_wb),
-    .wb_valid_o        (ctx_wb_valid),
-    .token_o           (ctx_token),
-    .token_valid_o     (ctx_token_valid),
-    .token_ready_i     (ctx_token_ready),
-    .eval_o            (eval_item),
-    .eval_valid_o      (eval_valid),
-    .eval_ready_i      (eval_ready),
-    .busy_o            (busy_feature),
-    .reg_req_i         (reg_req[REG_CLIENT_FEATURE]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_FEATURE]),
-    .count_inc_o       (count_feature),
-    .fault_o           (fault[FSRC_FEATURE]),
-    .scrub_cfg_i       (scrub_cfg),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_feature),
-    .init_done_o       (init_done_feature),
-    .scrub_wrap_o      (scrub_wrap_feature)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .fld_i        (fld_item),
+    .fld_valid_i  (fld_valid),
+    .fld_ready_o  (fld_ready),
+    .rsp_i        (ctx_rsp),
+    .rsp_valid_i  (ctx_rsp_valid),
+    .rsp_ready_o  (ctx_rsp_ready),
+    .wb_o         (ctx_wb),
+    .wb_valid_o   (ctx_wb_valid),
+    .token_o      (ctx_token),
+    .token_valid_o(ctx_token_valid),
+    .token_ready_i(ctx_token_ready),
+    .eval_o       (eval_item),
+    .eval_valid_o (eval_valid),
+    .eval_ready_i (eval_ready),
+    .busy_o       (busy_feature),
+    .reg_req_i    (reg_req[REG_CLIENT_FEATURE]),
+    .reg_rsp_o    (reg_rsp[REG_CLIENT_FEATURE]),
+    .count_inc_o  (count_feature),
+    .fault_o      (fault[FSRC_FEATURE]),
+    .scrub_cfg_i  (scrub_cfg),
+    .ecc_inject_i (ecc_inject),
+    .inject_done_o(inject_done_feature),
+    .init_done_o  (init_done_feature),
+    .scrub_wrap_o (scrub_wrap_feature)
   );
 
   // ===========================================================================
@@ -450,82 +454,82 @@ module sgb_top
   // ===========================================================================
 
   sgb_tree_array #(
-    .LANES             (LANES)
+    .LANES(LANES)
   ) u_tree_array (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .eval_i            (eval_item),
-    .eval_valid_i      (eval_valid),
-    .eval_ready_o      (eval_ready),
-    .model_state_i     (model_state),
-    .prefetch_o        (prefetch),
-    .leaf_slot_o       (leaf_slot),
-    .leaf_idx_o        (leaf_idx),
-    .token_o           (tree_token),
-    .token_valid_o     (tree_token_valid),
-    .node_req_i        (node_req),
-    .node_req_ready_o  (node_req_ready),
-    .node_rsp_o        (node_rsp),
-    .slot_inflight_o   (slot_inflight),
-    .ue_event_o        (node_ue_event),
-    .ue_slot_o         (node_ue_slot),
-    .busy_o            (busy_tree),
-    .count_inc_o       (count_tree),
-    .fault_o           (fault[FSRC_TREE]),
-    .scrub_cfg_i       (scrub_cfg),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_tree),
-    .init_done_o       (init_done_tree),
-    .scrub_wrap_o      (scrub_wrap_tree)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .eval_i          (eval_item),
+    .eval_valid_i    (eval_valid),
+    .eval_ready_o    (eval_ready),
+    .model_state_i   (model_state),
+    .prefetch_o      (prefetch),
+    .leaf_slot_o     (leaf_slot),
+    .leaf_idx_o      (leaf_idx),
+    .token_o         (tree_token),
+    .token_valid_o   (tree_token_valid),
+    .node_req_i      (node_req),
+    .node_req_ready_o(node_req_ready),
+    .node_rsp_o      (node_rsp),
+    .slot_inflight_o (slot_inflight),
+    .ue_event_o      (node_ue_event),
+    .ue_slot_o       (node_ue_slot),
+    .busy_o          (busy_tree),
+    .count_inc_o     (count_tree),
+    .fault_o         (fault[FSRC_TREE]),
+    .scrub_cfg_i     (scrub_cfg),
+    .ecc_inject_i    (ecc_inject),
+    .inject_done_o   (inject_done_tree),
+    .init_done_o     (init_done_tree),
+    .scrub_wrap_o    (scrub_wrap_tree)
   );
 
   sgb_leaf_reduce #(
-    .LANES             (LANES)
+    .LANES(LANES)
   ) u_leaf_reduce (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .leaf_slot_i       (leaf_slot),
-    .leaf_idx_i        (leaf_idx),
-    .token_i           (tree_token),
-    .token_valid_i     (tree_token_valid),
-    .score_o           (score),
-    .leaf_req_i        (leaf_req),
-    .leaf_req_ready_o  (leaf_req_ready),
-    .leaf_rsp_o        (leaf_rsp),
-    .ue_event_o        (leaf_ue_event),
-    .ue_slot_o         (leaf_ue_slot),
-    .busy_o            (busy_leaf),
-    .count_inc_o       (count_leaf),
-    .fault_o           (fault[FSRC_LEAF]),
-    .scrub_cfg_i       (scrub_cfg),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_leaf),
-    .init_done_o       (init_done_leaf),
-    .scrub_wrap_o      (scrub_wrap_leaf)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .leaf_slot_i     (leaf_slot),
+    .leaf_idx_i      (leaf_idx),
+    .token_i         (tree_token),
+    .token_valid_i   (tree_token_valid),
+    .score_o         (score),
+    .leaf_req_i      (leaf_req),
+    .leaf_req_ready_o(leaf_req_ready),
+    .leaf_rsp_o      (leaf_rsp),
+    .ue_event_o      (leaf_ue_event),
+    .ue_slot_o       (leaf_ue_slot),
+    .busy_o          (busy_leaf),
+    .count_inc_o     (count_leaf),
+    .fault_o         (fault[FSRC_LEAF]),
+    .scrub_cfg_i     (scrub_cfg),
+    .ecc_inject_i    (ecc_inject),
+    .inject_done_o   (inject_done_leaf),
+    .init_done_o     (init_done_leaf),
+    .scrub_wrap_o    (scrub_wrap_leaf)
   );
 
   sgb_decision #(
-    .INSTRUMENTS       (INSTRUMENTS)
+    .INSTRUMENTS(INSTRUMENTS)
   ) u_decision (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .score_i           (score),
-    .prefetch_i        (prefetch),
-    .m_axis_tdata_o    (m_axis_tdata_o),
-    .m_axis_tkeep_o    (m_axis_tkeep_o),
-    .m_axis_tvalid_o   (m_axis_tvalid_o),
-    .m_axis_tlast_o    (m_axis_tlast_o),
-    .m_axis_tready_i   (m_axis_tready_i),
-    .busy_o            (busy_decision),
-    .reg_req_i         (reg_req[REG_CLIENT_DECISION]),
-    .reg_rsp_o         (reg_rsp[REG_CLIENT_DECISION]),
-    .count_inc_o       (count_decision),
-    .fault_o           (fault[FSRC_DECISION]),
-    .scrub_cfg_i       (scrub_cfg),
-    .ecc_inject_i      (ecc_inject),
-    .inject_done_o     (inject_done_decision),
-    .init_done_o       (init_done_decision),
-    .scrub_wrap_o      (scrub_wrap_decision)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .score_i        (score),
+    .prefetch_i     (prefetch),
+    .m_axis_tdata_o (m_axis_tdata_o),
+    .m_axis_tkeep_o (m_axis_tkeep_o),
+    .m_axis_tvalid_o(m_axis_tvalid_o),
+    .m_axis_tlast_o (m_axis_tlast_o),
+    .m_axis_tready_i(m_axis_tready_i),
+    .busy_o         (busy_decision),
+    .reg_req_i      (reg_req[REG_CLIENT_DECISION]),
+    .reg_rsp_o      (reg_rsp[REG_CLIENT_DECISION]),
+    .count_inc_o    (count_decision),
+    .fault_o        (fault[FSRC_DECISION]),
+    .scrub_cfg_i    (scrub_cfg),
+    .ecc_inject_i   (ecc_inject),
+    .inject_done_o  (inject_done_decision),
+    .init_done_o    (init_done_decision),
+    .scrub_wrap_o   (scrub_wrap_decision)
   );
 
   // ===========================================================================
