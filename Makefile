@@ -74,3 +74,10 @@ clean:
 
 mutants-ci:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) --ci
+
+# -----------------------------------------------------------------------------
+# Formatting
+# -----------------------------------------------------------------------------
+
+format:
+	verible-verilog-format --flagfile=rtl/verible.flags --inplace $$(find rtl -name '*.sv')

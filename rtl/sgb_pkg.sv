@@ -8,76 +8,76 @@ package sgb_pkg;
   // Fixed sizes
   // ===========================================================================
 
-  localparam int unsigned DATA_W          = 64;
-  localparam int unsigned KEEP_W          = DATA_W / 8;
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned KEEP_W = DATA_W / 8;
 
-  localparam int unsigned PKT_ID_W        = 32;
-  localparam int unsigned MSG_IDX_W       = 8;
-  localparam int unsigned SEQ_W           = 64;
-  localparam int unsigned EPOCH_W         = 32;
+  localparam int unsigned PKT_ID_W = 32;
+  localparam int unsigned MSG_IDX_W = 8;
+  localparam int unsigned SEQ_W = 64;
+  localparam int unsigned EPOCH_W = 32;
 
-  localparam int unsigned PARTITIONS      = 16;
-  localparam int unsigned PART_W          = 4;
-  localparam int unsigned TYPES           = 16;
-  localparam int unsigned TYPE_W          = 4;
-  localparam int unsigned FIELDS          = 16;
-  localparam int unsigned FIELD_W         = 4;
-  localparam int unsigned STATE_WORDS     = 16;
-  localparam int unsigned FEATURES        = 64;
-  localparam int unsigned FEATURE_W       = 6;
+  localparam int unsigned PARTITIONS = 16;
+  localparam int unsigned PART_W = 4;
+  localparam int unsigned TYPES = 16;
+  localparam int unsigned TYPE_W = 4;
+  localparam int unsigned FIELDS = 16;
+  localparam int unsigned FIELD_W = 4;
+  localparam int unsigned STATE_WORDS = 16;
+  localparam int unsigned FEATURES = 64;
+  localparam int unsigned FEATURE_W = 6;
 
-  localparam int unsigned SYMBOLS         = 16384;
-  localparam int unsigned SYMBOL_IDX_W    = 14;
-  localparam int unsigned SYMBOL_W        = 32;
+  localparam int unsigned SYMBOLS = 16384;
+  localparam int unsigned SYMBOL_IDX_W = 14;
+  localparam int unsigned SYMBOL_W = 32;
   localparam int unsigned MAX_INSTRUMENTS = 1024;
-  localparam int unsigned INSTR_W         = 10;
+  localparam int unsigned INSTR_W = 10;
 
-  localparam int unsigned TREES           = 128;
-  localparam int unsigned TREE_W          = 7;
-  localparam int unsigned DEPTH           = 6;
-  localparam int unsigned NODES_PER_TREE  = 63;
+  localparam int unsigned TREES = 128;
+  localparam int unsigned TREE_W = 7;
+  localparam int unsigned DEPTH = 6;
+  localparam int unsigned NODES_PER_TREE = 63;
   localparam int unsigned LEAVES_PER_TREE = 64;
-  localparam int unsigned LEAF_IDX_W      = 6;
+  localparam int unsigned LEAF_IDX_W = 6;
 
-  localparam int unsigned SCB_ENTRIES     = 128;
-  localparam int unsigned SCB_IDX_W       = 7;
-  localparam int unsigned INGRESS_BEATS   = 256;
+  localparam int unsigned SCB_ENTRIES = 128;
+  localparam int unsigned SCB_IDX_W = 7;
+  localparam int unsigned INGRESS_BEATS = 256;
   localparam int unsigned EVAL_QUEUE_DEPTH = 4;
   localparam int unsigned OUT_FIFO_RECORDS = 32;
   localparam int unsigned FAULT_QUEUE_DEPTH = 64;
 
-  localparam int unsigned MSG_MIN_BYTES   = 16;
-  localparam int unsigned MSG_MAX_BYTES   = 64;
-  localparam int unsigned MSG_BEATS_MAX   = MSG_MAX_BYTES / KEEP_W;
-  localparam int unsigned PKT_HDR_BYTES   = 16;
-  localparam int unsigned MSG_HDR_BYTES   = 4;
-  localparam int unsigned IP_TOTAL_MAX    = 1500;
-  localparam int unsigned PAY_LEN_W       = 11;
+  localparam int unsigned MSG_MIN_BYTES = 16;
+  localparam int unsigned MSG_MAX_BYTES = 64;
+  localparam int unsigned MSG_BEATS_MAX = MSG_MAX_BYTES / KEEP_W;
+  localparam int unsigned PKT_HDR_BYTES = 16;
+  localparam int unsigned MSG_HDR_BYTES = 4;
+  localparam int unsigned IP_TOTAL_MAX = 1500;
+  localparam int unsigned PAY_LEN_W = 11;
 
-  localparam int unsigned FP_W            = 32;
-  localparam int unsigned BF_W            = 16;
-  localparam int unsigned FLAGS_W         = 5;
+  localparam int unsigned FP_W = 32;
+  localparam int unsigned BF_W = 16;
+  localparam int unsigned FLAGS_W = 5;
 
   // Node and bank word layouts
-  localparam int unsigned NODE_W          = 1 + FEATURE_W + FP_W;
-  localparam int unsigned NODE_PAIR_W     = 2 * NODE_W;
-  localparam int unsigned LEAF_PAIR_W     = 2 * FP_W;
+  localparam int unsigned NODE_W = 1 + FEATURE_W + FP_W;
+  localparam int unsigned NODE_PAIR_W = 2 * NODE_W;
+  localparam int unsigned LEAF_PAIR_W = 2 * FP_W;
 
   // Issue slots and bank words, sized for the reduced build (4 lanes, 32 slots)
-  localparam int unsigned ISSUE_SLOT_W    = 5;
-  localparam int unsigned BANK_ADDR_W     = 10;
+  localparam int unsigned ISSUE_SLOT_W = 5;
+  localparam int unsigned BANK_ADDR_W = 10;
 
   // Decision record
-  localparam int unsigned RECORD_BEATS    = 2;
+  localparam int unsigned RECORD_BEATS = 2;
 
   // Canonical values
-  localparam logic [FP_W-1:0] FP_QNAN     = 32'h7FC0_0000;
-  localparam logic [FP_W-1:0] FP_POS_INF  = 32'h7F80_0000;
-  localparam logic [FP_W-1:0] FP_NEG_INF  = 32'hFF80_0000;
+  localparam logic [FP_W-1:0] FP_QNAN = 32'h7FC0_0000;
+  localparam logic [FP_W-1:0] FP_POS_INF = 32'h7F80_0000;
+  localparam logic [FP_W-1:0] FP_NEG_INF = 32'hFF80_0000;
 
   // Register bus
-  localparam int unsigned REG_ADDR_W      = 16;
-  localparam int unsigned REG_DATA_W      = 32;
+  localparam int unsigned REG_ADDR_W = 16;
+  localparam int unsigned REG_DATA_W = 32;
 
   // SECDED check bits for a data width: Hamming bits plus one overall parity
   function automatic int unsigned secded_check_w(int unsigned data_w);
@@ -89,11 +89,11 @@ package sgb_pkg;
     return r + 1;
   endfunction
 
-  typedef logic [FP_W-1:0]     fp32_t;
-  typedef logic [BF_W-1:0]     bf16_t;
-  typedef logic [FLAGS_W-1:0]  fp_flags_t;  // {invalid, infinite, overflow, underflow, inexact}
+  typedef logic [FP_W-1:0] fp32_t;
+  typedef logic [BF_W-1:0] bf16_t;
+  typedef logic [FLAGS_W-1:0] fp_flags_t;  // {invalid, infinite, overflow, underflow, inexact}
   typedef logic [PKT_ID_W-1:0] pkt_id_t;
-  typedef logic [INSTR_W-1:0]  instr_t;
+  typedef logic [INSTR_W-1:0] instr_t;
 
   // ===========================================================================
   // Register windows
@@ -113,18 +113,18 @@ package sgb_pkg;
 
   localparam int unsigned REG_CLIENTS = 9;
 
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_GLOBAL    = 16'h0000;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_COUNTERS  = 16'h0100;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_FILTER    = 16'h0200;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_SEQUENCE  = 16'h0300;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_TYPE      = 16'h0400;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_FIELD     = 16'h0800;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_CONTEXT   = 16'h0C00;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_UPDATE    = 16'h1000;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_FEATURE   = 16'h1800;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_MODEL     = 16'h2000;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_DECISION  = 16'h2100;
-  localparam logic [REG_ADDR_W-1:0] REG_BASE_ERROR     = 16'h2200;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_GLOBAL = 16'h0000;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_COUNTERS = 16'h0100;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_FILTER = 16'h0200;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_SEQUENCE = 16'h0300;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_TYPE = 16'h0400;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_FIELD = 16'h0800;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_CONTEXT = 16'h0C00;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_UPDATE = 16'h1000;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_FEATURE = 16'h1800;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_MODEL = 16'h2000;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_DECISION = 16'h2100;
+  localparam logic [REG_ADDR_W-1:0] REG_BASE_ERROR = 16'h2200;
 
   // One request at a time per client. valid stays high until the client
   // answers with a one-cycle ready. A client sees only requests inside its
@@ -138,7 +138,7 @@ package sgb_pkg;
 
   typedef struct packed {
     logic                  ready;
-    logic                  error;   // SLVERR
+    logic                  error;  // SLVERR
     logic [REG_DATA_W-1:0] rdata;
   } reg_rsp_t;
 
@@ -147,8 +147,8 @@ package sgb_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic enable;       // CTRL.ENABLE
-    logic init_done;    // every array initialized
+    logic enable;     // CTRL.ENABLE
+    logic init_done;  // every array initialized
   } ctrl_t;
 
   typedef enum logic [1:0] {
@@ -159,8 +159,8 @@ package sgb_pkg;
 
   // Host state operation, handed to the framer and inserted between packets
   typedef struct packed {
-    host_op_e              op;
-    logic [SYMBOL_W-1:0]   symbol;
+    host_op_e            op;
+    logic [SYMBOL_W-1:0] symbol;
   } host_state_op_t;
 
   // ===========================================================================
@@ -254,9 +254,9 @@ package sgb_pkg;
   typedef struct packed {
     logic        valid;
     fault_code_e code;
-    logic [7:0]  array;     // array_e, or 0
-    logic [15:0] index;     // address, instrument or partition
-    pkt_id_t     pkt_id;    // or 0
+    logic [7:0]  array;   // array_e, or 0
+    logic [15:0] index;   // address, instrument or partition
+    pkt_id_t     pkt_id;  // or 0
   } fault_t;
 
   // Sources of the fault queue, one port each at the error manager
@@ -320,9 +320,9 @@ package sgb_pkg;
   // ===========================================================================
 
   typedef enum logic [1:0] {
-    ITEM_MSG   = 2'd0,   // message-aligned beat
-    ITEM_TOKEN = 2'd1,   // packet-end token
-    ITEM_HOST  = 2'd2    // host state operation
+    ITEM_MSG   = 2'd0,  // message-aligned beat
+    ITEM_TOKEN = 2'd1,  // packet-end token
+    ITEM_HOST  = 2'd2   // host state operation
   } item_kind_e;
 
   typedef struct packed {
@@ -337,15 +337,15 @@ package sgb_pkg;
   // ITEM_TOKEN: commit says whether the packet commits.
   // ITEM_HOST: host_op and the symbol in data[31:0].
   typedef struct packed {
-    item_kind_e           kind;
-    msg_tag_t             tag;
-    logic [DATA_W-1:0]    data;
-    logic [KEEP_W-1:0]    keep;
-    logic [2:0]           beat;
-    logic                 first;
-    logic                 last;
-    logic                 commit;
-    host_op_e             host_op;
+    item_kind_e        kind;
+    msg_tag_t          tag;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic [2:0]        beat;
+    logic              first;
+    logic              last;
+    logic              commit;
+    host_op_e          host_op;
   } frm_item_t;
 
   // ===========================================================================
@@ -359,13 +359,13 @@ package sgb_pkg;
   localparam int unsigned TOKEN_SEQ_W = 8;
 
   typedef struct packed {
-    logic                 host;        // host state operation instead of a message
-    host_op_e             host_op;
-    logic [SYMBOL_W-1:0]  symbol;
+    logic                   host;       // host state operation instead of a message
+    host_op_e               host_op;
+    logic [SYMBOL_W-1:0]    symbol;
     logic [TOKEN_SEQ_W-1:0] token_seq;
-    msg_tag_t             tag;
-    logic [TYPE_W-1:0]    msg_type;
-    logic                 snapshot;
+    msg_tag_t               tag;
+    logic [TYPE_W-1:0]      msg_type;
+    logic                   snapshot;
   } sym_req_t;
 
   typedef enum logic [1:0] {
@@ -375,15 +375,15 @@ package sgb_pkg;
   } fld_kind_e;
 
   typedef struct packed {
-    fld_kind_e                    kind;
-    msg_tag_t                     tag;
-    logic [TYPE_W-1:0]            msg_type;
-    logic                         evaluate;
-    logic                         snapshot;
-    host_op_e                     host_op;
-    logic                         commit;     // FLD_TOKEN
-    logic [FIELDS-1:0]            present;
-    logic [FIELDS-1:0][FP_W-1:0]  value;
+    fld_kind_e                   kind;
+    msg_tag_t                    tag;
+    logic [TYPE_W-1:0]           msg_type;
+    logic                        evaluate;
+    logic                        snapshot;
+    host_op_e                    host_op;
+    logic                        commit;    // FLD_TOKEN
+    logic [FIELDS-1:0]           present;
+    logic [FIELDS-1:0][FP_W-1:0] value;
   } fld_item_t;
 
   // ===========================================================================
@@ -391,9 +391,9 @@ package sgb_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [STATE_WORDS-1:0]            valid;
-    logic [STATE_WORDS-1:0][FP_W-1:0]  word;
-    logic [EPOCH_W-1:0]                epoch;
+    logic [STATE_WORDS-1:0]           valid;
+    logic [STATE_WORDS-1:0][FP_W-1:0] word;
+    logic [EPOCH_W-1:0]               epoch;
   } context_t;
 
   // One response per sym_req, in order. skip: the message must not update or
@@ -401,32 +401,32 @@ package sgb_pkg;
   // same_as_prev: the previous non-skipped response named the same
   // instrument, so the feature unit uses its own updated copy, not ctx.
   typedef struct packed {
-    logic                  skip;
-    logic                  suppress_eval;  // uncorrectable state row
-    logic                  stale;
-    logic                  same_as_prev;
-    logic [SCB_IDX_W-1:0]  ctx_id;
-    instr_t                instrument;
+    logic                    skip;
+    logic                    suppress_eval;  // uncorrectable state row
+    logic                    stale;
+    logic                    same_as_prev;
+    logic [SCB_IDX_W-1:0]    ctx_id;
+    instr_t                  instrument;
     logic [SYMBOL_IDX_W-1:0] symbol;
-    logic [EPOCH_W-1:0]    epoch_eff;      // epoch a snapshot or clear stores
-    context_t              ctx;
+    logic [EPOCH_W-1:0]      epoch_eff;      // epoch a snapshot or clear stores
+    context_t                ctx;
   } ctx_rsp_t;
 
   // Write-back of a complete updated version, one per non-skipped message or
   // host clear, in message order.
   typedef struct packed {
-    logic [SCB_IDX_W-1:0]  ctx_id;
-    instr_t                instrument;
-    logic                  modified;
-    context_t              ctx;
+    logic [SCB_IDX_W-1:0] ctx_id;
+    instr_t               instrument;
+    logic                 modified;
+    context_t             ctx;
   } ctx_wb_t;
 
   // Commit or abort, after the packet's last write-back
   typedef struct packed {
-    pkt_id_t               pkt_id;
-    logic [PART_W-1:0]     partition;
-    logic                  gapped;
-    logic                  commit;
+    pkt_id_t           pkt_id;
+    logic [PART_W-1:0] partition;
+    logic              gapped;
+    logic              commit;
   } token_t;
 
   // ===========================================================================
@@ -434,44 +434,44 @@ package sgb_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    msg_tag_t                       tag;
-    instr_t                         instrument;
-    logic [SYMBOL_IDX_W-1:0]        symbol;
-    logic                           suppress;   // scored but never signals
+    msg_tag_t                tag;
+    instr_t                  instrument;
+    logic [SYMBOL_IDX_W-1:0] symbol;
+    logic                    suppress;    // scored but never signals
   } eval_tag_t;
 
   typedef struct packed {
-    logic                             is_token;
-    token_t                           token;
-    eval_tag_t                        etag;
-    logic [FEATURES-1:0]              missing;
-    logic [FEATURES-1:0][FP_W-1:0]    feature;
+    logic                          is_token;
+    token_t                        token;
+    eval_tag_t                     etag;
+    logic [FEATURES-1:0]           missing;
+    logic [FEATURES-1:0][FP_W-1:0] feature;
   } eval_item_t;
 
   // Threshold prefetch, sent when an evaluation is issued to the lanes
   typedef struct packed {
-    logic                 valid;
-    instr_t               instrument;
+    logic   valid;
+    instr_t instrument;
   } thr_prefetch_t;
 
   // Leaf indices of one issue slot, all lanes, toward the leaf banks
   typedef struct packed {
-    logic                 valid;
-    logic                 last_slot;   // last issue slot of the evaluation
-    logic [ISSUE_SLOT_W-1:0] slot_idx; // issue slot, tree = slot_idx*LANES + lane
-    logic                 model_slot;
-    logic                 node_ue;     // uncorrectable node word on this path
-    eval_tag_t            etag;
+    logic                    valid;
+    logic                    last_slot;   // last issue slot of the evaluation
+    logic [ISSUE_SLOT_W-1:0] slot_idx;    // issue slot, tree = slot_idx*LANES + lane
+    logic                    model_slot;
+    logic                    node_ue;     // uncorrectable node word on this path
+    eval_tag_t               etag;
   } leaf_slot_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 is_token;
-    token_t               token;
-    eval_tag_t            etag;
-    fp32_t                score;
-    fp_flags_t            flags;
-    logic                 ue;          // uncorrectable node or leaf word
+    logic      valid;
+    logic      is_token;
+    token_t    token;
+    eval_tag_t etag;
+    fp32_t     score;
+    fp_flags_t flags;
+    logic      ue;        // uncorrectable node or leaf word
   } score_t;
 
   // ===========================================================================
@@ -479,39 +479,39 @@ package sgb_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                     valid;
-    logic                     write;
-    logic                     slot;
-    logic [3:0]               lane;
-    logic [2:0]               level;     // 0..5 node levels
-    logic [BANK_ADDR_W-1:0]   addr;      // pair word in the bank
-    logic [NODE_PAIR_W-1:0]   wdata;
+    logic                   valid;
+    logic                   write;
+    logic                   slot;
+    logic [3:0]             lane;
+    logic [2:0]             level;  // 0..5 node levels
+    logic [BANK_ADDR_W-1:0] addr;   // pair word in the bank
+    logic [NODE_PAIR_W-1:0] wdata;
   } node_bank_req_t;
 
   typedef struct packed {
-    logic                     valid;     // one cycle, answers the oldest request
-    logic                     ue;
-    logic [NODE_PAIR_W-1:0]   rdata;
+    logic                   valid;  // one cycle, answers the oldest request
+    logic                   ue;
+    logic [NODE_PAIR_W-1:0] rdata;
   } node_bank_rsp_t;
 
   typedef struct packed {
-    logic                     valid;
-    logic                     write;
-    logic                     slot;
-    logic [3:0]               lane;
-    logic [BANK_ADDR_W-1:0]   addr;      // pair word in the bank
-    logic [LEAF_PAIR_W-1:0]   wdata;
+    logic                   valid;
+    logic                   write;
+    logic                   slot;
+    logic [3:0]             lane;
+    logic [BANK_ADDR_W-1:0] addr;   // pair word in the bank
+    logic [LEAF_PAIR_W-1:0] wdata;
   } leaf_bank_req_t;
 
   typedef struct packed {
-    logic                     valid;
-    logic                     ue;
-    logic [LEAF_PAIR_W-1:0]   rdata;
+    logic                   valid;
+    logic                   ue;
+    logic [LEAF_PAIR_W-1:0] rdata;
   } leaf_bank_rsp_t;
 
   typedef struct packed {
     logic       active_slot;
-    logic [1:0] usable;        // slot may be evaluated (verified and not retired)
+    logic [1:0] usable;       // slot may be evaluated (verified and not retired)
   } model_state_t;
 
   // ===========================================================================
@@ -525,22 +525,22 @@ package sgb_pkg;
   } record_kind_e;
 
   typedef struct packed {
-    pkt_id_t        pkt_id;       // 63:32
-    logic [7:0]     reserved;     // 31:24
-    logic [7:0]     msg_idx;      // 23:16
-    fp_flags_t      flags;        // 15:11
-    logic           model_slot;   // 10
-    logic           side;         // 9
-    logic           dropped;      // 8
-    record_kind_e   kind;         // 7:0
+    pkt_id_t      pkt_id;      // 63:32
+    logic [7:0]   reserved;    // 31:24
+    logic [7:0]   msg_idx;     // 23:16
+    fp_flags_t    flags;       // 15:11
+    logic         model_slot;  // 10
+    logic         side;        // 9
+    logic         dropped;     // 8
+    record_kind_e kind;        // 7:0
   } record_beat0_t;
 
   typedef struct packed {
-    logic [5:0]               reserved_hi;  // 63:58
-    instr_t                   instrument;   // 57:48
-    logic [1:0]               reserved_mid; // 47:46
-    logic [SYMBOL_IDX_W-1:0]  symbol;       // 45:32
-    fp32_t                    score;        // 31:0
+    logic [5:0]              reserved_hi;   // 63:58
+    instr_t                  instrument;    // 57:48
+    logic [1:0]              reserved_mid;  // 47:46
+    logic [SYMBOL_IDX_W-1:0] symbol;        // 45:32
+    fp32_t                   score;         // 31:0
   } signal_beat1_t;
 
 endpackage

@@ -25,7 +25,7 @@ module sgb_fifo #(
   `include "sgb_assert.svh"
 
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
-  localparam logic [COUNT_W-1:0] FULL   = COUNT_W'(DEPTH);
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
 
   logic [  DEPTH-1:0][WIDTH-1:0] entry_q;
   logic [  PTR_W-1:0]            write_ptr_q;

@@ -106,13 +106,13 @@ module sgb_ram_1rw_macro #(
     return best;
   endfunction
 
-  localparam int unsigned SHAPE    = best_shape();
-  localparam int unsigned TILE_D   = shape_depth(SHAPE);
-  localparam int unsigned TILE_W   = shape_width(SHAPE);
-  localparam int unsigned ROWS     = (DEPTH + TILE_D - 1) / TILE_D;
-  localparam int unsigned COLS     = (WIDTH + TILE_W - 1) / TILE_W;
-  localparam int unsigned LOW_W    = $clog2(TILE_D);
-  localparam int unsigned ROW_W    = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned SHAPE = best_shape();
+  localparam int unsigned TILE_D = shape_depth(SHAPE);
+  localparam int unsigned TILE_W = shape_width(SHAPE);
+  localparam int unsigned ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+  localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam int unsigned LOW_W = $clog2(TILE_D);
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PADDED_W = COLS * TILE_W;
 
   // ===========================================================================

@@ -29,9 +29,9 @@ module sgb_scrub_walker #(
   // apart on an idle port. An interval of 0 or 1 reads on every idle cycle.
   assign interval_elapsed = ({1'b0, wait_q} + 17'd2) >= {1'b0, cfg_i.interval};
 
-  assign req_o  = cfg_i.enable && due_q && idle_i;
-  assign addr_o = addr_q;
-  assign wrap_o = req_o && (addr_q == LAST_ADDR);
+  assign req_o            = cfg_i.enable && due_q && idle_i;
+  assign addr_o           = addr_q;
+  assign wrap_o           = req_o && (addr_q == LAST_ADDR);
 
   // ===========================================================================
   // Interval and address

@@ -16,7 +16,7 @@ module sgb_secded_dec #(
   `include "sgb_assert.svh"
 
   localparam int unsigned HAMMING_W = CHECK_W - 1;
-  localparam int unsigned LAST_POS  = DATA_W + HAMMING_W;
+  localparam int unsigned LAST_POS = DATA_W + HAMMING_W;
 
   // ===========================================================================
   // Parity-check matrix
@@ -49,7 +49,7 @@ module sgb_secded_dec #(
   endfunction
 
   localparam logic [DATA_W-1:0][HAMMING_W-1:0] POSITIONS = data_positions();
-  localparam logic [HAMMING_W-1:0][DATA_W-1:0] MASKS     = parity_masks();
+  localparam logic [HAMMING_W-1:0][DATA_W-1:0] MASKS = parity_masks();
 
   // ===========================================================================
   // Syndrome

@@ -6,27 +6,27 @@ module sgb_context_drain
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Head entry of the committed part of the ring
-    input  logic pending_i,
-    input  logic modified_i,
-    output logic skip_o,
+  // Head entry of the committed part of the ring
+  input  logic pending_i,
+  input  logic modified_i,
+  output logic skip_o,
 
-    // SCB read port, taken when the lookup leaves it free
-    input  logic             port_busy_i,
-    output logic             read_o,
-    input  logic [ROW_W-1:0] scb_row_i,
+  // SCB read port, taken when the lookup leaves it free
+  input  logic             port_busy_i,
+  output logic             read_o,
+  input  logic [ROW_W-1:0] scb_row_i,
 
-    // State RAM write
-    output logic     write_o,
-    output context_t write_ctx_o,
-    output logic     write_poison_o,
-    input  logic     write_grant_i,
-    output logic     done_o,
-    output logic     ce_o,
-    output logic     ue_o
+  // State RAM write
+  output logic     write_o,
+  output context_t write_ctx_o,
+  output logic     write_poison_o,
+  input  logic     write_grant_i,
+  output logic     done_o,
+  output logic     ce_o,
+  output logic     ue_o
 );
 
   `include "sgb_assert.svh"
@@ -41,11 +41,11 @@ module sgb_context_drain
   assign read_o = (phase_q == DRAIN_IDLE) && pending_i && modified_i && !port_busy_i;
 
   sgb_context_row_dec u_dec (
-      .row_i   (row_q),
-      .ctx_o   (row_ctx),
-      .poison_o(row_poison),
-      .ce_o    (ce_o),
-      .ue_o    (ue_o)
+    .row_i   (row_q),
+    .ctx_o   (row_ctx),
+    .poison_o(row_poison),
+    .ce_o    (ce_o),
+    .ue_o    (ue_o)
   );
 
   // An uncorrectable entry is written as a poisoned empty row

@@ -5,13 +5,13 @@
 module sgb_context_faults
   import sgb_pkg::*;
 #(
-    parameter int unsigned PORTS = 5
+  parameter int unsigned PORTS = 5
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input  fault_t [PORTS-1:0] event_i,
-    output fault_t             fault_o
+  input  fault_t [PORTS-1:0] event_i,
+  output fault_t             fault_o
 );
 
   `include "sgb_assert.svh"

@@ -6,44 +6,44 @@ module sgb_context_mgr
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 #(
-    parameter  int unsigned INSTRUMENTS = 1024,
-    localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
+  parameter  int unsigned INSTRUMENTS = 1024,
+  localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
 ) (
-    input logic clk_i,
-    // The assertions sample the reset too, which Verilator counts as a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // The assertions sample the reset too, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    input  sym_req_t sym_i,
-    input  logic     sym_valid_i,
-    output logic     sym_ready_o,
+  input  sym_req_t sym_i,
+  input  logic     sym_valid_i,
+  output logic     sym_ready_o,
 
-    output ctx_rsp_t rsp_o,
-    output logic     rsp_valid_o,
-    input  logic     rsp_ready_i,
+  output ctx_rsp_t rsp_o,
+  output logic     rsp_valid_o,
+  input  logic     rsp_ready_i,
 
-    input ctx_wb_t wb_i,
-    input logic    wb_valid_i,
+  input ctx_wb_t wb_i,
+  input logic    wb_valid_i,
 
-    input  token_t token_i,
-    input  logic   token_valid_i,
-    output logic   token_ready_o,
+  input  token_t token_i,
+  input  logic   token_valid_i,
+  output logic   token_ready_o,
 
-    output logic host_op_done_o,
-    output logic busy_o,
+  output logic host_op_done_o,
+  output logic busy_o,
 
-    input  reg_req_t reg_req_i,
-    output reg_rsp_t reg_rsp_o,
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o,
 
-    output count_inc_t count_inc_o,
-    output fault_t     fault_o,
+  output count_inc_t count_inc_o,
+  output fault_t     fault_o,
 
-    input  scrub_cfg_t               scrub_cfg_i,
-    input  ecc_inject_t              ecc_inject_i,
-    output logic                     inject_done_o,
-    output logic                     init_done_o,
-    output logic        [ARRAYS-1:0] scrub_wrap_o
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic                     init_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -240,37 +240,37 @@ module sgb_context_mgr
   // Stage A: symbol table read
   // ===========================================================================
 
-  logic [SYMBOL_IDX_W-1:0] symbol_index;
-  sym_entry_t symtab_host_wdata;
-  logic symtab_host_write;
-  logic symtab_host_read;
-  logic symtab_host_done;
-  sym_entry_t symtab_host_rdata;
-  fault_t symtab_fault;
+  logic       [SYMBOL_IDX_W-1:0] symbol_index;
+  sym_entry_t                    symtab_host_wdata;
+  logic                          symtab_host_write;
+  logic                          symtab_host_read;
+  logic                          symtab_host_done;
+  sym_entry_t                    symtab_host_rdata;
+  fault_t                        symtab_fault;
 
   assign sym_ready_o = init_done && !a_valid_q && (!b_valid_q || b_leave);
   assign accept      = sym_valid_i && sym_ready_o;
 
   sgb_context_symtab u_symtab (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_i       (accept && (sym_i.symbol < SYMBOL_W'(SYMBOLS))),
-      .lookup_index_i (sym_i.symbol[SYMBOL_IDX_W-1:0]),
-      .lookup_pkt_id_i(sym_i.tag.pkt_id),
-      .entry_o        (sym_entry),
-      .entry_ue_o     (sym_entry_ue),
-      .host_write_i   (symtab_host_write),
-      .host_read_i    (symtab_host_read),
-      .host_index_i   (symbol_index),
-      .host_wdata_i   (symtab_host_wdata),
-      .host_done_o    (symtab_host_done),
-      .host_rdata_o   (symtab_host_rdata),
-      .scrub_cfg_i    (scrub_cfg_i),
-      .ecc_inject_i   (ecc_inject_i),
-      .inject_done_o  (inject_symtab),
-      .init_done_o    (symtab_init_done),
-      .scrub_wrap_o   (symtab_wrap),
-      .fault_o        (symtab_fault)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_i       (accept && (sym_i.symbol < SYMBOL_W'(SYMBOLS))),
+    .lookup_index_i (sym_i.symbol[SYMBOL_IDX_W-1:0]),
+    .lookup_pkt_id_i(sym_i.tag.pkt_id),
+    .entry_o        (sym_entry),
+    .entry_ue_o     (sym_entry_ue),
+    .host_write_i   (symtab_host_write),
+    .host_read_i    (symtab_host_read),
+    .host_index_i   (symbol_index),
+    .host_wdata_i   (symtab_host_wdata),
+    .host_done_o    (symtab_host_done),
+    .host_rdata_o   (symtab_host_rdata),
+    .scrub_cfg_i    (scrub_cfg_i),
+    .ecc_inject_i   (ecc_inject_i),
+    .inject_done_o  (inject_symtab),
+    .init_done_o    (symtab_init_done),
+    .scrub_wrap_o   (symtab_wrap),
+    .fault_o        (symtab_fault)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,25 +349,25 @@ module sgb_context_mgr
                                                 : b_slot_q[ROW_ADDR_W-1:0];
 
   sgb_secded_dec #(
-      .DATA_W(MAP_ENTRY_W)
+    .DATA_W(MAP_ENTRY_W)
   ) u_map_dec (
-      .code_i(map_rcode),
-      .data_o(map_entry),
-      .ce_o  (map_ce),
-      .ue_o  (map_ue)
+    .code_i(map_rcode),
+    .data_o(map_entry),
+    .ce_o  (map_ce),
+    .ue_o  (map_ue)
   );
 
   // Youngest version: newest entry if live, else the committed entry it superseded
   always_comb begin
     newest_spec = map_entry.newest_valid && !map_ue &&
-        entry_speculative(map_entry.newest, head_index, committed_len, ring_len) &&
-        (meta_slot_q[map_entry.newest] == look_slot_q);
+      entry_speculative(map_entry.newest, head_index, committed_len, ring_len) &&
+      (meta_slot_q[map_entry.newest] == look_slot_q);
     newest_com = map_entry.newest_valid && !map_ue &&
-        entry_committed(map_entry.newest, head_index, committed_len) &&
-        (meta_slot_q[map_entry.newest] == look_slot_q);
+      entry_committed(map_entry.newest, head_index, committed_len) &&
+      (meta_slot_q[map_entry.newest] == look_slot_q);
     older_com = map_entry.committed_valid && !map_ue &&
-        entry_committed(map_entry.committed, head_index, committed_len) &&
-        (meta_slot_q[map_entry.committed] == look_slot_q);
+      entry_committed(map_entry.committed, head_index, committed_len) &&
+      (meta_slot_q[map_entry.committed] == look_slot_q);
     resolved_source = SRC_RAM;
     resolved_entry = map_entry.newest;
     if (newest_spec) begin
@@ -465,23 +465,23 @@ module sgb_context_mgr
   end
 
   sgb_secded_enc #(
-      .DATA_W(MAP_ENTRY_W)
+    .DATA_W(MAP_ENTRY_W)
   ) u_map_enc (
-      .data_i(map_wentry),
-      .code_o(map_wcode)
+    .data_i(map_wentry),
+    .code_o(map_wcode)
   );
 
   sgb_ram_1r1w #(
-      .WIDTH(MAP_CODE_W),
-      .DEPTH(INSTRUMENTS)
+    .WIDTH(MAP_CODE_W),
+    .DEPTH(INSTRUMENTS)
   ) u_map_ram (
-      .clk_i  (clk_i),
-      .we_i   (map_we),
-      .waddr_i(map_waddr),
-      .wdata_i(map_wcode),
-      .re_i   (map_re),
-      .raddr_i(read_row),
-      .rdata_o(map_rcode)
+    .clk_i  (clk_i),
+    .we_i   (map_we),
+    .waddr_i(map_waddr),
+    .wdata_i(map_wcode),
+    .re_i   (map_re),
+    .raddr_i(read_row),
+    .rdata_o(map_rcode)
   );
 
   // ===========================================================================
@@ -495,28 +495,28 @@ module sgb_context_mgr
                    || (look_phase_q == LOOK_DATA && look_source_q == SRC_RAM && !look_done);
 
   sgb_context_state #(
-      .INSTRUMENTS(INSTRUMENTS)
+    .INSTRUMENTS(INSTRUMENTS)
   ) u_state (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .read_i        (look_read_ram),
-      .read_index_i  (read_row),
-      .read_pkt_id_i ((look_phase_q == LOOK_READ) ? look_req_q.tag.pkt_id : b_req_q.tag.pkt_id),
-      .hold_i        (state_hold && !look_read_ram),
-      .row_ctx_o     (row_ctx),
-      .row_poison_o  (row_poison),
-      .row_ue_o      (row_ue),
-      .write_i       (state_write),
-      .write_index_i (meta_slot_q[head_index][ROW_ADDR_W-1:0]),
-      .write_ctx_i   (state_write_ctx),
-      .write_poison_i(state_write_poison),
-      .write_grant_o (state_write_grant),
-      .scrub_cfg_i   (scrub_cfg_i),
-      .ecc_inject_i  (ecc_inject_i),
-      .inject_done_o (inject_state),
-      .init_done_o   (state_init_done),
-      .scrub_wrap_o  (state_wrap),
-      .fault_o       (state_fault)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .read_i        (look_read_ram),
+    .read_index_i  (read_row),
+    .read_pkt_id_i ((look_phase_q == LOOK_READ) ? look_req_q.tag.pkt_id : b_req_q.tag.pkt_id),
+    .hold_i        (state_hold && !look_read_ram),
+    .row_ctx_o     (row_ctx),
+    .row_poison_o  (row_poison),
+    .row_ue_o      (row_ue),
+    .write_i       (state_write),
+    .write_index_i (meta_slot_q[head_index][ROW_ADDR_W-1:0]),
+    .write_ctx_i   (state_write_ctx),
+    .write_poison_i(state_write_poison),
+    .write_grant_o (state_write_grant),
+    .scrub_cfg_i   (scrub_cfg_i),
+    .ecc_inject_i  (ecc_inject_i),
+    .inject_done_o (inject_state),
+    .init_done_o   (state_init_done),
+    .scrub_wrap_o  (state_wrap),
+    .fault_o       (state_fault)
   );
 
   // ===========================================================================
@@ -526,46 +526,46 @@ module sgb_context_mgr
   assign scb_we = wb_valid_i;
 
   sgb_context_row_enc u_scb_enc (
-      .ctx_i   (wb_i.ctx),
-      .poison_i(1'b0),
-      .row_o   (scb_wcode)
+    .ctx_i   (wb_i.ctx),
+    .poison_i(1'b0),
+    .row_o   (scb_wcode)
   );
 
   sgb_ecc_inject #(
-      .CODE_W(ROW_W),
-      .ARRAY (ARR_SCB)
+    .CODE_W(ROW_W),
+    .ARRAY (ARR_SCB)
   ) u_scb_inject (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .inject_i(ecc_inject_i),
-      .write_i (scb_we),
-      .code_i  (scb_wcode),
-      .code_o  (scb_wcode_injected),
-      .done_o  (inject_scb)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (scb_we),
+    .code_i  (scb_wcode),
+    .code_o  (scb_wcode_injected),
+    .done_o  (inject_scb)
   );
 
   assign scb_re    = look_scb_read || drain_read;
   assign scb_raddr = look_scb_read ? look_entry_q : head_index;
 
   sgb_ram_1r1w #(
-      .WIDTH(ROW_W),
-      .DEPTH(SCB_ENTRIES)
+    .WIDTH(ROW_W),
+    .DEPTH(SCB_ENTRIES)
   ) u_scb_ram (
-      .clk_i  (clk_i),
-      .we_i   (scb_we),
-      .waddr_i(wb_i.ctx_id),
-      .wdata_i(scb_wcode_injected),
-      .re_i   (scb_re),
-      .raddr_i(scb_raddr),
-      .rdata_o(scb_rcode)
+    .clk_i  (clk_i),
+    .we_i   (scb_we),
+    .waddr_i(wb_i.ctx_id),
+    .wdata_i(scb_wcode_injected),
+    .re_i   (scb_re),
+    .raddr_i(scb_raddr),
+    .rdata_o(scb_rcode)
   );
 
   sgb_context_row_dec u_scb_dec (
-      .row_i   (scb_rcode),
-      .ctx_o   (scb_ctx),
-      .poison_o(scb_poison),
-      .ce_o    (scb_ce),
-      .ue_o    (scb_ue)
+    .row_i   (scb_rcode),
+    .ctx_o   (scb_ctx),
+    .poison_o(scb_poison),
+    .ce_o    (scb_ce),
+    .ue_o    (scb_ue)
   );
 
   // ===========================================================================
@@ -779,21 +779,21 @@ module sgb_context_mgr
 
   // Committed entries reach the state RAM in commit order, one write each
   sgb_context_drain u_drain (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .pending_i     (head_q != commit_q),
-      .modified_i    (meta_modified_q[head_index]),
-      .skip_o        (drain_skip),
-      .port_busy_i   (look_scb_read),
-      .read_o        (drain_read),
-      .scb_row_i     (scb_rcode),
-      .write_o       (state_write),
-      .write_ctx_o   (state_write_ctx),
-      .write_poison_o(state_write_poison),
-      .write_grant_i (state_write_grant),
-      .done_o        (drain_done),
-      .ce_o          (drain_ce),
-      .ue_o          (drain_ue)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pending_i     (head_q != commit_q),
+    .modified_i    (meta_modified_q[head_index]),
+    .skip_o        (drain_skip),
+    .port_busy_i   (look_scb_read),
+    .read_o        (drain_read),
+    .scb_row_i     (scb_rcode),
+    .write_o       (state_write),
+    .write_ctx_o   (state_write_ctx),
+    .write_poison_o(state_write_poison),
+    .write_grant_i (state_write_grant),
+    .done_o        (drain_done),
+    .ce_o          (drain_ce),
+    .ue_o          (drain_ue)
   );
 
   // ===========================================================================
@@ -813,21 +813,21 @@ module sgb_context_mgr
   end
 
   sgb_context_regs #(
-      .INSTRUMENTS(INSTRUMENTS)
+    .INSTRUMENTS(INSTRUMENTS)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .reg_req_i       (reg_req_i),
-      .reg_rsp_o       (reg_rsp_o),
-      .symtab_write_o  (symtab_host_write),
-      .symtab_read_o   (symtab_host_read),
-      .symtab_index_o  (symbol_index),
-      .symtab_wdata_o  (symtab_host_wdata),
-      .symtab_done_i   (symtab_host_done),
-      .symtab_rdata_i  (symtab_host_rdata),
-      .result_capture_i(host_read_done),
-      .result_clear_i  (host_skip_done && look_host_read),
-      .result_i        (rsp_next.ctx)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .reg_req_i       (reg_req_i),
+    .reg_rsp_o       (reg_rsp_o),
+    .symtab_write_o  (symtab_host_write),
+    .symtab_read_o   (symtab_host_read),
+    .symtab_index_o  (symbol_index),
+    .symtab_wdata_o  (symtab_host_wdata),
+    .symtab_done_i   (symtab_host_done),
+    .symtab_rdata_i  (symtab_host_rdata),
+    .result_capture_i(host_read_done),
+    .result_clear_i  (host_skip_done && look_host_read),
+    .result_i        (rsp_next.ctx)
   );
 
   // ===========================================================================
@@ -889,12 +889,12 @@ module sgb_context_mgr
   end
 
   sgb_context_faults #(
-      .PORTS(FAULT_PORTS)
+    .PORTS(FAULT_PORTS)
   ) u_faults (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .event_i(fault_event),
-      .fault_o(fault_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .event_i(fault_event),
+    .fault_o(fault_o)
   );
 
   // ===========================================================================
@@ -947,8 +947,8 @@ module sgb_context_mgr
     if (resolve_ok && !look_skip_q && need_alloc) begin
       for (int unsigned e = 0; e < SCB_ENTRIES; e++) begin
         if (entry_speculative(
-                SCB_IDX_W'(e), head_index, committed_len, ring_len
-            ) && meta_slot_q[e] == look_slot_q) begin
+            SCB_IDX_W'(e), head_index, committed_len, ring_len
+          ) && meta_slot_q[e] == look_slot_q) begin
           spec_duplicate = 1'b1;
         end
       end

@@ -6,26 +6,26 @@ module sgb_context_regs
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 #(
-    parameter int unsigned INSTRUMENTS = 1024
+  parameter int unsigned INSTRUMENTS = 1024
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input  reg_req_t reg_req_i,
-    output reg_rsp_t reg_rsp_o,
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o,
 
-    // Symbol table access
-    output logic                          symtab_write_o,
-    output logic                          symtab_read_o,
-    output logic       [SYMBOL_IDX_W-1:0] symtab_index_o,
-    output sym_entry_t                    symtab_wdata_o,
-    input  logic                          symtab_done_i,
-    input  sym_entry_t                    symtab_rdata_i,
+  // Symbol table access
+  output logic                          symtab_write_o,
+  output logic                          symtab_read_o,
+  output logic       [SYMBOL_IDX_W-1:0] symtab_index_o,
+  output sym_entry_t                    symtab_wdata_o,
+  input  logic                          symtab_done_i,
+  input  sym_entry_t                    symtab_rdata_i,
 
-    // Host read result
-    input logic     result_capture_i,
-    input logic     result_clear_i,
-    input context_t result_i
+  // Host read result
+  input logic     result_capture_i,
+  input logic     result_clear_i,
+  input context_t result_i
 );
 
   `include "sgb_assert.svh"

@@ -5,16 +5,16 @@
 module sgb_context_row_dec
   import sgb_pkg::*;
 #(
-    localparam int unsigned WORD_CODE_W = FP_W + secded_check_w(FP_W),
-    localparam int unsigned META_W      = STATE_WORDS + 1,
-    localparam int unsigned META_CODE_W = META_W + secded_check_w(META_W),
-    localparam int unsigned ROW_W       = (STATE_WORDS + 1) * WORD_CODE_W + META_CODE_W
+  localparam int unsigned WORD_CODE_W = FP_W + secded_check_w(FP_W),
+  localparam int unsigned META_W      = STATE_WORDS + 1,
+  localparam int unsigned META_CODE_W = META_W + secded_check_w(META_W),
+  localparam int unsigned ROW_W       = (STATE_WORDS + 1) * WORD_CODE_W + META_CODE_W
 ) (
-    input  logic     [ROW_W-1:0] row_i,
-    output context_t             ctx_o,
-    output logic                 poison_o,
-    output logic                 ce_o,
-    output logic                 ue_o
+  input  logic     [ROW_W-1:0] row_i,
+  output context_t             ctx_o,
+  output logic                 poison_o,
+  output logic                 ce_o,
+  output logic                 ue_o
 );
 
   `include "sgb_assert.svh"
@@ -24,31 +24,31 @@ module sgb_context_row_dec
 
   for (genvar w = 0; w < STATE_WORDS; w++) begin : g_word
     sgb_secded_dec #(
-        .DATA_W(FP_W)
+      .DATA_W(FP_W)
     ) u_dec (
-        .code_i(row_i[w*WORD_CODE_W+:WORD_CODE_W]),
-        .data_o(ctx_o.word[w]),
-        .ce_o  (ce[w]),
-        .ue_o  (ue[w])
+      .code_i(row_i[w*WORD_CODE_W+:WORD_CODE_W]),
+      .data_o(ctx_o.word[w]),
+      .ce_o  (ce[w]),
+      .ue_o  (ue[w])
     );
   end
 
   sgb_secded_dec #(
-      .DATA_W(EPOCH_W)
+    .DATA_W(EPOCH_W)
   ) u_epoch_dec (
-      .code_i(row_i[STATE_WORDS*WORD_CODE_W+:WORD_CODE_W]),
-      .data_o(ctx_o.epoch),
-      .ce_o  (ce[STATE_WORDS]),
-      .ue_o  (ue[STATE_WORDS])
+    .code_i(row_i[STATE_WORDS*WORD_CODE_W+:WORD_CODE_W]),
+    .data_o(ctx_o.epoch),
+    .ce_o  (ce[STATE_WORDS]),
+    .ue_o  (ue[STATE_WORDS])
   );
 
   sgb_secded_dec #(
-      .DATA_W(META_W)
+    .DATA_W(META_W)
   ) u_meta_dec (
-      .code_i(row_i[(STATE_WORDS+1)*WORD_CODE_W+:META_CODE_W]),
-      .data_o({poison_o, ctx_o.valid}),
-      .ce_o  (ce[STATE_WORDS+1]),
-      .ue_o  (ue[STATE_WORDS+1])
+    .code_i(row_i[(STATE_WORDS+1)*WORD_CODE_W+:META_CODE_W]),
+    .data_o({poison_o, ctx_o.valid}),
+    .ce_o  (ce[STATE_WORDS+1]),
+    .ue_o  (ue[STATE_WORDS+1])
   );
 
   // A row counts as corrected only when no word of it is uncorrectable

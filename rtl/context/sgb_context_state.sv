@@ -6,34 +6,34 @@ module sgb_context_state
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 #(
-    parameter  int unsigned INSTRUMENTS = 1024,
-    localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
+  parameter  int unsigned INSTRUMENTS = 1024,
+  localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Lookup read, always granted once initialized; the row arrives next cycle
-    input  logic                      read_i,
-    input  logic     [ROW_ADDR_W-1:0] read_index_i,
-    input  pkt_id_t                   read_pkt_id_i,
-    input  logic                      hold_i,
-    output context_t                  row_ctx_o,
-    output logic                      row_poison_o,
-    output logic                      row_ue_o,
+  // Lookup read, always granted once initialized; the row arrives next cycle
+  input  logic                      read_i,
+  input  logic     [ROW_ADDR_W-1:0] read_index_i,
+  input  pkt_id_t                   read_pkt_id_i,
+  input  logic                      hold_i,
+  output context_t                  row_ctx_o,
+  output logic                      row_poison_o,
+  output logic                      row_ue_o,
 
-    // Commit drain
-    input  logic                      write_i,
-    input  logic     [ROW_ADDR_W-1:0] write_index_i,
-    input  context_t                  write_ctx_i,
-    input  logic                      write_poison_i,
-    output logic                      write_grant_o,
+  // Commit drain
+  input  logic                      write_i,
+  input  logic     [ROW_ADDR_W-1:0] write_index_i,
+  input  context_t                  write_ctx_i,
+  input  logic                      write_poison_i,
+  output logic                      write_grant_o,
 
-    input  scrub_cfg_t  scrub_cfg_i,
-    input  ecc_inject_t ecc_inject_i,
-    output logic        inject_done_o,
-    output logic        init_done_o,
-    output logic        scrub_wrap_o,
-    output fault_t      fault_o
+  input  scrub_cfg_t  scrub_cfg_i,
+  input  ecc_inject_t ecc_inject_i,
+  output logic        inject_done_o,
+  output logic        init_done_o,
+  output logic        scrub_wrap_o,
+  output fault_t      fault_o
 );
 
   `include "sgb_assert.svh"
@@ -72,15 +72,15 @@ module sgb_context_state
   assign write_grant_o = write_go;
 
   sgb_scrub_walker #(
-      .DEPTH(INSTRUMENTS)
+    .DEPTH(INSTRUMENTS)
   ) u_scrub (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .cfg_i (scrub_cfg_i),
-      .idle_i(scrub_idle),
-      .req_o (scrub_req),
-      .addr_o(scrub_index),
-      .wrap_o(scrub_wrap_o)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(scrub_idle),
+    .req_o (scrub_req),
+    .addr_o(scrub_index),
+    .wrap_o(scrub_wrap_o)
   );
 
   always_comb begin
@@ -114,34 +114,34 @@ module sgb_context_state
   end
 
   sgb_context_row_enc u_enc (
-      .ctx_i   (ram_wctx),
-      .poison_i(ram_wpoison),
-      .row_o   (ram_wrow)
+    .ctx_i   (ram_wctx),
+    .poison_i(ram_wpoison),
+    .row_o   (ram_wrow)
   );
 
   sgb_ecc_inject #(
-      .CODE_W(ROW_W),
-      .ARRAY (ARR_STATE)
+    .CODE_W(ROW_W),
+    .ARRAY (ARR_STATE)
   ) u_inject (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .inject_i(ecc_inject_i),
-      .write_i (ram_req && ram_we && init_done_q),
-      .code_i  (ram_wrow),
-      .code_o  (ram_wrow_injected),
-      .done_o  (inject_done_o)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (ram_req && ram_we && init_done_q),
+    .code_i  (ram_wrow),
+    .code_o  (ram_wrow_injected),
+    .done_o  (inject_done_o)
   );
 
   sgb_ram_1rw #(
-      .WIDTH(ROW_W),
-      .DEPTH(INSTRUMENTS)
+    .WIDTH(ROW_W),
+    .DEPTH(INSTRUMENTS)
   ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wrow_injected),
-      .rdata_o(ram_rrow)
+    .clk_i  (clk_i),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(ram_wrow_injected),
+    .rdata_o(ram_rrow)
   );
 
   // ===========================================================================
@@ -190,11 +190,11 @@ module sgb_context_state
   end
 
   sgb_context_row_dec u_dec (
-      .row_i   (ram_rrow),
-      .ctx_o   (row_ctx_o),
-      .poison_o(row_poison_o),
-      .ce_o    (read_ce),
-      .ue_o    (read_ue)
+    .row_i   (ram_rrow),
+    .ctx_o   (row_ctx_o),
+    .poison_o(row_poison_o),
+    .ce_o    (read_ce),
+    .ue_o    (read_ue)
   );
 
   assign row_ue_o = read_ue;

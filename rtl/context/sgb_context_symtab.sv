@@ -6,30 +6,30 @@ module sgb_context_symtab
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Lookup read, always granted once initialized
-    input  logic                          lookup_i,
-    input  logic       [SYMBOL_IDX_W-1:0] lookup_index_i,
-    input  pkt_id_t                       lookup_pkt_id_i,
-    output sym_entry_t                    entry_o,
-    output logic                          entry_ue_o,
+  // Lookup read, always granted once initialized
+  input  logic                          lookup_i,
+  input  logic       [SYMBOL_IDX_W-1:0] lookup_index_i,
+  input  pkt_id_t                       lookup_pkt_id_i,
+  output sym_entry_t                    entry_o,
+  output logic                          entry_ue_o,
 
-    // Host access, held until done
-    input  logic                          host_write_i,
-    input  logic                          host_read_i,
-    input  logic       [SYMBOL_IDX_W-1:0] host_index_i,
-    input  sym_entry_t                    host_wdata_i,
-    output logic                          host_done_o,
-    output sym_entry_t                    host_rdata_o,
+  // Host access, held until done
+  input  logic                          host_write_i,
+  input  logic                          host_read_i,
+  input  logic       [SYMBOL_IDX_W-1:0] host_index_i,
+  input  sym_entry_t                    host_wdata_i,
+  output logic                          host_done_o,
+  output sym_entry_t                    host_rdata_o,
 
-    input  scrub_cfg_t  scrub_cfg_i,
-    input  ecc_inject_t ecc_inject_i,
-    output logic        inject_done_o,
-    output logic        init_done_o,
-    output logic        scrub_wrap_o,
-    output fault_t      fault_o
+  input  scrub_cfg_t  scrub_cfg_i,
+  input  ecc_inject_t ecc_inject_i,
+  output logic        inject_done_o,
+  output logic        init_done_o,
+  output logic        scrub_wrap_o,
+  output fault_t      fault_o
 );
 
   `include "sgb_assert.svh"
@@ -71,15 +71,15 @@ module sgb_context_symtab
                    && !((host_write_i || host_read_i) && !host_pending_q);
 
   sgb_scrub_walker #(
-      .DEPTH(SYMBOLS)
+    .DEPTH(SYMBOLS)
   ) u_scrub (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .cfg_i (scrub_cfg_i),
-      .idle_i(scrub_idle),
-      .req_o (scrub_req),
-      .addr_o(scrub_index),
-      .wrap_o(scrub_wrap_o)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(scrub_idle),
+    .req_o (scrub_req),
+    .addr_o(scrub_index),
+    .wrap_o(scrub_wrap_o)
   );
 
   always_comb begin
@@ -110,35 +110,35 @@ module sgb_context_symtab
   end
 
   sgb_secded_enc #(
-      .DATA_W(SYM_ENTRY_W)
+    .DATA_W(SYM_ENTRY_W)
   ) u_enc (
-      .data_i(ram_wentry),
-      .code_o(ram_wcode)
+    .data_i(ram_wentry),
+    .code_o(ram_wcode)
   );
 
   sgb_ecc_inject #(
-      .CODE_W(SYM_CODE_W),
-      .ARRAY (ARR_SYMBOL)
+    .CODE_W(SYM_CODE_W),
+    .ARRAY (ARR_SYMBOL)
   ) u_inject (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .inject_i(ecc_inject_i),
-      .write_i(ram_req && ram_we && init_done_q),
-      .code_i(ram_wcode),
-      .code_o(ram_wcode_injected),
-      .done_o(inject_done_o)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (ram_req && ram_we && init_done_q),
+    .code_i  (ram_wcode),
+    .code_o  (ram_wcode_injected),
+    .done_o  (inject_done_o)
   );
 
   sgb_ram_1rw #(
-      .WIDTH(SYM_CODE_W),
-      .DEPTH(SYMBOLS)
+    .WIDTH(SYM_CODE_W),
+    .DEPTH(SYMBOLS)
   ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wcode_injected),
-      .rdata_o(ram_rcode)
+    .clk_i  (clk_i),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (ram_addr),
+    .wdata_i(ram_wcode_injected),
+    .rdata_o(ram_rcode)
   );
 
   // ===========================================================================
@@ -170,12 +170,12 @@ module sgb_context_symtab
   logic       fix_capture;
 
   sgb_secded_dec #(
-      .DATA_W(SYM_ENTRY_W)
+    .DATA_W(SYM_ENTRY_W)
   ) u_dec (
-      .code_i(ram_rcode),
-      .data_o(read_entry),
-      .ce_o  (read_ce),
-      .ue_o  (read_ue)
+    .code_i(ram_rcode),
+    .data_o(read_entry),
+    .ce_o  (read_ce),
+    .ue_o  (read_ue)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

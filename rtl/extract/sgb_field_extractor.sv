@@ -5,35 +5,35 @@
 module sgb_field_extractor
   import sgb_pkg::*;
 (
-    input logic clk_i,
-    // The assertion macros sample rst_ni in disable iff
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // The assertion macros sample rst_ni in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    input  frm_item_t item_i,
-    input  logic      item_valid_i,
-    output logic      item_ready_o,
+  input  frm_item_t item_i,
+  input  logic      item_valid_i,
+  output logic      item_ready_o,
 
-    output sym_req_t sym_o,
-    output logic     sym_valid_o,
-    input  logic     sym_ready_i,
+  output sym_req_t sym_o,
+  output logic     sym_valid_o,
+  input  logic     sym_ready_i,
 
-    output fld_item_t fld_o,
-    output logic      fld_valid_o,
-    input  logic      fld_ready_i,
+  output fld_item_t fld_o,
+  output logic      fld_valid_o,
+  input  logic      fld_ready_i,
 
-    output logic busy_o,
+  output logic busy_o,
 
-    input  reg_req_t                 reg_req_i,
-    output reg_rsp_t                 reg_rsp_o,
-    output count_inc_t               count_inc_o,
-    output fault_t                   fault_o,
-    input  scrub_cfg_t               scrub_cfg_i,
-    input  ecc_inject_t              ecc_inject_i,
-    output logic                     inject_done_o,
-    output logic                     init_done_o,
-    output logic        [ARRAYS-1:0] scrub_wrap_o
+  input  reg_req_t                 reg_req_i,
+  output reg_rsp_t                 reg_rsp_o,
+  output count_inc_t               count_inc_o,
+  output fault_t                   fault_o,
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic                     init_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -128,21 +128,21 @@ module sgb_field_extractor
   assign lookup     = first_beat && (type_byte < 8'(TYPES));
 
   sgb_field_tables u_tables (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .lookup_i     (lookup),
-      .lookup_type_i(type_byte[TYPE_W-1:0]),
-      .type_o       (type_data),
-      .fields_o     (field_data),
-      .table_bad_o  (table_bad),
-      .reg_req_i    (reg_req_i),
-      .reg_rsp_o    (reg_rsp_o),
-      .fault_o      (fault_o),
-      .scrub_cfg_i  (scrub_cfg_i),
-      .ecc_inject_i (ecc_inject_i),
-      .inject_done_o(inject_done_o),
-      .init_done_o  (init_done_o),
-      .scrub_wrap_o (scrub_wrap_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .lookup_i     (lookup),
+    .lookup_type_i(type_byte[TYPE_W-1:0]),
+    .type_o       (type_data),
+    .fields_o     (field_data),
+    .table_bad_o  (table_bad),
+    .reg_req_i    (reg_req_i),
+    .reg_rsp_o    (reg_rsp_o),
+    .fault_o      (fault_o),
+    .scrub_cfg_i  (scrub_cfg_i),
+    .ecc_inject_i (ecc_inject_i),
+    .inject_done_o(inject_done_o),
+    .init_done_o  (init_done_o),
+    .scrub_wrap_o (scrub_wrap_o)
   );
 
   // ===========================================================================
@@ -280,17 +280,17 @@ module sgb_field_extractor
     assign launch[f] = active && plan.field[f].present && (plan.field[f].beat == in_item_q.beat);
 
     sgb_field_lane u_lane (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .launch_i    (launch[f]),
-        .window_i    (window),
-        .start_i     (plan.field[f].start),
-        .size8_i     (plan.field[f].size8),
-        .big_endian_i(plan.field[f].big_endian),
-        .kind_i      (plan.field[f].kind),
-        .frac_i      (plan.field[f].frac),
-        .raw_o       (lane_raw[f]),
-        .value_o     (lane_value[f])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .launch_i    (launch[f]),
+      .window_i    (window),
+      .start_i     (plan.field[f].start),
+      .size8_i     (plan.field[f].size8),
+      .big_endian_i(plan.field[f].big_endian),
+      .kind_i      (plan.field[f].kind),
+      .frac_i      (plan.field[f].frac),
+      .raw_o       (lane_raw[f]),
+      .value_o     (lane_value[f])
     );
   end
 
@@ -340,18 +340,18 @@ module sgb_field_extractor
   end
 
   sgb_fifo #(
-      .WIDTH($bits(sym_req_t)),
-      .DEPTH(OUT_DEPTH)
+    .WIDTH($bits(sym_req_t)),
+    .DEPTH(OUT_DEPTH)
   ) u_sym_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_i       (sym_next),
-      .in_valid_i (sym_push),
-      .in_ready_o (sym_fifo_ready),
-      .out_o      (sym_o),
-      .out_valid_o(sym_valid_o),
-      .out_ready_i(sym_ready_i),
-      .count_o    (sym_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_i       (sym_next),
+    .in_valid_i (sym_push),
+    .in_ready_o (sym_fifo_ready),
+    .out_o      (sym_o),
+    .out_valid_o(sym_valid_o),
+    .out_ready_i(sym_ready_i),
+    .count_o    (sym_count)
   );
 
   // ===========================================================================
@@ -433,18 +433,18 @@ module sgb_field_extractor
   assign fld_push = meta_valid_d2_q && (fld_fifo_valid || !fld_ready_i);
 
   sgb_fifo #(
-      .WIDTH($bits(fld_item_t)),
-      .DEPTH(OUT_DEPTH)
+    .WIDTH($bits(fld_item_t)),
+    .DEPTH(OUT_DEPTH)
   ) u_fld_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_i       (fld_next),
-      .in_valid_i (fld_push),
-      .in_ready_o (fld_fifo_ready),
-      .out_o      (fld_fifo_out),
-      .out_valid_o(fld_fifo_valid),
-      .out_ready_i(fld_ready_i),
-      .count_o    (fld_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_i       (fld_next),
+    .in_valid_i (fld_push),
+    .in_ready_o (fld_fifo_ready),
+    .out_o      (fld_fifo_out),
+    .out_valid_o(fld_fifo_valid),
+    .out_ready_i(fld_ready_i),
+    .count_o    (fld_count)
   );
 
   assign fld_o       = fld_fifo_valid ? fld_fifo_out : fld_next;

@@ -5,24 +5,24 @@
 module sgb_field_lane
   import sgb_pkg::*;
 (
-    input logic clk_i,
-    // The assertion macros sample rst_ni in disable iff
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // The assertion macros sample rst_ni in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Field bytes, launched in the beat that completes the field
-    input  logic                launch_i,
-    input  logic [2*DATA_W-1:0] window_i,
-    input  logic [         3:0] start_i,
-    input  logic                size8_i,
-    input  logic                big_endian_i,
-    input  logic [         1:0] kind_i,
-    input  logic [         5:0] frac_i,
-    output logic [SYMBOL_W-1:0] raw_o,
+  // Field bytes, launched in the beat that completes the field
+  input  logic                launch_i,
+  input  logic [2*DATA_W-1:0] window_i,
+  input  logic [         3:0] start_i,
+  input  logic                size8_i,
+  input  logic                big_endian_i,
+  input  logic [         1:0] kind_i,
+  input  logic [         5:0] frac_i,
+  output logic [SYMBOL_W-1:0] raw_o,
 
-    // Value two cycles after the launch, held until the next one
-    output fp32_t value_o
+  // Value two cycles after the launch, held until the next one
+  output fp32_t value_o
 );
 
   `include "sgb_assert.svh"
@@ -83,15 +83,15 @@ module sgb_field_lane
   assign convert = launch_i && (kind_i != KIND_RAW);
 
   sgb_fp_from_fixed u_from_fixed (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (convert),
-      .value_i (ordered),
-      .signed_i(kind_i == KIND_SIGNED),
-      .wide_i  (size8_i),
-      .frac_i  (frac_i),
-      .valid_o (converted_valid),
-      .result_o(converted)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (convert),
+    .value_i (ordered),
+    .signed_i(kind_i == KIND_SIGNED),
+    .wide_i  (size8_i),
+    .frac_i  (frac_i),
+    .valid_o (converted_valid),
+    .result_o(converted)
   );
 
   // Raw FP32 values take the converter's two cycles

@@ -5,32 +5,32 @@
 module sgb_field_tables
   import sgb_pkg::*;
 #(
-    localparam int unsigned TYPE_DATA_W  = 11,
-    localparam int unsigned FIELD_DATA_W = 17
+  localparam int unsigned TYPE_DATA_W  = 11,
+  localparam int unsigned FIELD_DATA_W = 17
 ) (
-    input logic clk_i,
-    // The assertion macros sample rst_ni in disable iff
-    /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
+  input logic clk_i,
+  // The assertion macros sample rst_ni in disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
 
-    // Lookup of one type and its fields, at the first beat of a message
-    input  logic                                     lookup_i,
-    input  logic [     TYPE_W-1:0]                   lookup_type_i,
-    output logic [TYPE_DATA_W-1:0]                   type_o,
-    output logic [     FIELDS-1:0][FIELD_DATA_W-1:0] fields_o,
+  // Lookup of one type and its fields, at the first beat of a message
+  input  logic                                     lookup_i,
+  input  logic [     TYPE_W-1:0]                   lookup_type_i,
+  output logic [TYPE_DATA_W-1:0]                   type_o,
+  output logic [     FIELDS-1:0][FIELD_DATA_W-1:0] fields_o,
 
-    // Any word uncorrectable and not yet rewritten
-    output logic table_bad_o,
+  // Any word uncorrectable and not yet rewritten
+  output logic table_bad_o,
 
-    input  reg_req_t                 reg_req_i,
-    output reg_rsp_t                 reg_rsp_o,
-    output fault_t                   fault_o,
-    input  scrub_cfg_t               scrub_cfg_i,
-    input  ecc_inject_t              ecc_inject_i,
-    output logic                     inject_done_o,
-    output logic                     init_done_o,
-    output logic        [ARRAYS-1:0] scrub_wrap_o
+  input  reg_req_t                 reg_req_i,
+  output reg_rsp_t                 reg_rsp_o,
+  output fault_t                   fault_o,
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic                     init_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -63,38 +63,38 @@ module sgb_field_tables
   field_code_t [     FIELDS-1:0] lookup_field_fix;
 
   sgb_secded_dec #(
-      .DATA_W(TYPE_DATA_W)
+    .DATA_W(TYPE_DATA_W)
   ) u_lookup_type_dec (
-      .code_i(type_q[lookup_type_i]),
-      .data_o(lookup_type_data),
-      .ce_o  (lookup_type_ce),
-      .ue_o  (lookup_type_ue)
+    .code_i(type_q[lookup_type_i]),
+    .data_o(lookup_type_data),
+    .ce_o  (lookup_type_ce),
+    .ue_o  (lookup_type_ue)
   );
 
   sgb_secded_enc #(
-      .DATA_W(TYPE_DATA_W)
+    .DATA_W(TYPE_DATA_W)
   ) u_lookup_type_enc (
-      .data_i(lookup_type_data),
-      .code_o(lookup_type_fix)
+    .data_i(lookup_type_data),
+    .code_o(lookup_type_fix)
   );
 
   assign type_o = lookup_type_data;
 
   for (genvar f = 0; f < FIELDS; f++) begin : g_lookup_field
     sgb_secded_dec #(
-        .DATA_W(FIELD_DATA_W)
+      .DATA_W(FIELD_DATA_W)
     ) u_dec (
-        .code_i(field_q[{lookup_type_i, FIELD_W'(f)}]),
-        .data_o(fields_o[f]),
-        .ce_o  (lookup_field_ce[f]),
-        .ue_o  (lookup_field_ue[f])
+      .code_i(field_q[{lookup_type_i, FIELD_W'(f)}]),
+      .data_o(fields_o[f]),
+      .ce_o  (lookup_field_ce[f]),
+      .ue_o  (lookup_field_ue[f])
     );
 
     sgb_secded_enc #(
-        .DATA_W(FIELD_DATA_W)
+      .DATA_W(FIELD_DATA_W)
     ) u_enc (
-        .data_i(fields_o[f]),
-        .code_o(lookup_field_fix[f])
+      .data_i(fields_o[f]),
+      .code_o(lookup_field_fix[f])
     );
   end
 
@@ -142,43 +142,43 @@ module sgb_field_tables
   assign host_field_data = reg_req_i.wdata[FIELD_DATA_W-1:0];
 
   sgb_secded_enc #(
-      .DATA_W(TYPE_DATA_W)
+    .DATA_W(TYPE_DATA_W)
   ) u_host_type_enc (
-      .data_i(host_type_data),
-      .code_o(host_type_code)
+    .data_i(host_type_data),
+    .code_o(host_type_code)
   );
 
   sgb_secded_enc #(
-      .DATA_W(FIELD_DATA_W)
+    .DATA_W(FIELD_DATA_W)
   ) u_host_field_enc (
-      .data_i(host_field_data),
-      .code_o(host_field_code)
+    .data_i(host_field_data),
+    .code_o(host_field_code)
   );
 
   sgb_ecc_inject #(
-      .CODE_W(TYPE_CODE_W),
-      .ARRAY (ARR_TYPE)
+    .CODE_W(TYPE_CODE_W),
+    .ARRAY (ARR_TYPE)
   ) u_inject_type (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .inject_i(ecc_inject_i),
-      .write_i (host_write_type),
-      .code_i  (host_type_code),
-      .code_o  (host_type_stored),
-      .done_o  (inject_done_type)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (host_write_type),
+    .code_i  (host_type_code),
+    .code_o  (host_type_stored),
+    .done_o  (inject_done_type)
   );
 
   sgb_ecc_inject #(
-      .CODE_W(FIELD_CODE_W),
-      .ARRAY (ARR_FIELD)
+    .CODE_W(FIELD_CODE_W),
+    .ARRAY (ARR_FIELD)
   ) u_inject_field (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .inject_i(ecc_inject_i),
-      .write_i (host_write_field),
-      .code_i  (host_field_code),
-      .code_o  (host_field_stored),
-      .done_o  (inject_done_field)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (host_write_field),
+    .code_i  (host_field_code),
+    .code_o  (host_field_stored),
+    .done_o  (inject_done_field)
   );
 
   assign inject_done_o = inject_done_type | inject_done_field;
@@ -195,27 +195,27 @@ module sgb_field_tables
   logic                   scrub_field_wrap;
 
   sgb_scrub_walker #(
-      .DEPTH(TYPES)
+    .DEPTH(TYPES)
   ) u_scrub_type (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .cfg_i (scrub_cfg_i),
-      .idle_i(!(host_valid && host_type)),
-      .req_o (scrub_type_req),
-      .addr_o(scrub_type_addr),
-      .wrap_o(scrub_type_wrap)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(!(host_valid && host_type)),
+    .req_o (scrub_type_req),
+    .addr_o(scrub_type_addr),
+    .wrap_o(scrub_type_wrap)
   );
 
   sgb_scrub_walker #(
-      .DEPTH(FIELD_WORDS)
+    .DEPTH(FIELD_WORDS)
   ) u_scrub_field (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .cfg_i (scrub_cfg_i),
-      .idle_i(!(host_valid && host_field)),
-      .req_o (scrub_field_req),
-      .addr_o(scrub_field_addr),
-      .wrap_o(scrub_field_wrap)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(!(host_valid && host_field)),
+    .req_o (scrub_field_req),
+    .addr_o(scrub_field_addr),
+    .wrap_o(scrub_field_wrap)
   );
 
   always_comb begin
@@ -249,35 +249,35 @@ module sgb_field_tables
   assign side_field_idx  = host_read_field ? host_field_idx : scrub_field_addr;
 
   sgb_secded_dec #(
-      .DATA_W(TYPE_DATA_W)
+    .DATA_W(TYPE_DATA_W)
   ) u_side_type_dec (
-      .code_i(type_q[side_type_idx]),
-      .data_o(side_type_data),
-      .ce_o  (side_type_ce),
-      .ue_o  (side_type_ue)
+    .code_i(type_q[side_type_idx]),
+    .data_o(side_type_data),
+    .ce_o  (side_type_ce),
+    .ue_o  (side_type_ue)
   );
 
   sgb_secded_enc #(
-      .DATA_W(TYPE_DATA_W)
+    .DATA_W(TYPE_DATA_W)
   ) u_side_type_enc (
-      .data_i(side_type_data),
-      .code_o(side_type_fix)
+    .data_i(side_type_data),
+    .code_o(side_type_fix)
   );
 
   sgb_secded_dec #(
-      .DATA_W(FIELD_DATA_W)
+    .DATA_W(FIELD_DATA_W)
   ) u_side_field_dec (
-      .code_i(field_q[side_field_idx]),
-      .data_o(side_field_data),
-      .ce_o  (side_field_ce),
-      .ue_o  (side_field_ue)
+    .code_i(field_q[side_field_idx]),
+    .data_o(side_field_data),
+    .ce_o  (side_field_ce),
+    .ue_o  (side_field_ue)
   );
 
   sgb_secded_enc #(
-      .DATA_W(FIELD_DATA_W)
+    .DATA_W(FIELD_DATA_W)
   ) u_side_field_enc (
-      .data_i(side_field_data),
-      .code_o(side_field_fix)
+    .data_i(side_field_data),
+    .code_o(side_field_fix)
   );
 
   // ===========================================================================

@@ -6,21 +6,21 @@ module sgb_feature_lane
   import sgb_pkg::*;
   import sgb_feature_pkg::*;
 (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic                               valid_i,
-  input  logic [PASS_W-1:0]                  pass_i,
-  input  feature_ctrl_t                      program_i,
-  input  logic [FIELDS-1:0][FP_W-1:0]        field_i,
-  input  logic [FIELDS-1:0]                  field_missing_i,
-  input  logic [STATE_WORDS-1:0][FP_W-1:0]   word_i,
-  input  logic [STATE_WORDS-1:0]             word_missing_i,
+  input logic                                      valid_i,
+  input logic          [     PASS_W-1:0]           pass_i,
+  input feature_ctrl_t                             program_i,
+  input logic          [     FIELDS-1:0][FP_W-1:0] field_i,
+  input logic          [     FIELDS-1:0]           field_missing_i,
+  input logic          [STATE_WORDS-1:0][FP_W-1:0] word_i,
+  input logic          [STATE_WORDS-1:0]           word_missing_i,
 
-  output logic                               valid_o,
-  output logic [PASS_W-1:0]                  pass_o,
-  output fp32_t                              value_o,
-  output logic                               missing_o
+  output logic               valid_o,
+  output logic  [PASS_W-1:0] pass_o,
+  output fp32_t              value_o,
+  output logic               missing_o
 );
 
   `include "sgb_assert.svh"
@@ -67,9 +67,9 @@ module sgb_feature_lane
   end
 
   sgb_fp_lt_total u_compare (
-    .a_i  (a_value),
-    .b_i  (b_value),
-    .lt_o (a_lt_b)
+    .a_i (a_value),
+    .b_i (b_value),
+    .lt_o(a_lt_b)
   );
 
   // Equal encodings make either choice the same, so max needs no second compare
@@ -110,38 +110,38 @@ module sgb_feature_lane
   fp_flags_t total_flags;
 
   sgb_fp_add u_difference (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (valid_i),
-    .a_i      (a_value),
-    .b_i      (b_value),
-    .sub_i    (1'b1),
-    .valid_o  (difference_valid),
-    .result_o (difference),
-    .flags_o  (difference_flags)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (valid_i),
+    .a_i     (a_value),
+    .b_i     (b_value),
+    .sub_i   (1'b1),
+    .valid_o (difference_valid),
+    .result_o(difference),
+    .flags_o (difference_flags)
   );
 
   sgb_fp_add u_total (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (valid_i),
-    .a_i      (a_value),
-    .b_i      (b_value),
-    .sub_i    (1'b0),
-    .valid_o  (total_valid),
-    .result_o (total),
-    .flags_o  (total_flags)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (valid_i),
+    .a_i     (a_value),
+    .b_i     (b_value),
+    .sub_i   (1'b0),
+    .valid_o (total_valid),
+    .result_o(total),
+    .flags_o (total_flags)
   );
 
   // ===========================================================================
   // Alignment with the adders
   // ===========================================================================
 
-  logic        [DELAY-1:0]              valid_q;
-  logic        [DELAY-1:0][PASS_W-1:0]  pass_q;
-  feature_op_e [DELAY-1:0]              op_q;
-  logic        [DELAY-1:0]              missing_q;
-  fp32_t       [DELAY-1:0]              direct_q;
+  logic        [DELAY-1:0]             valid_q;
+  logic        [DELAY-1:0][PASS_W-1:0] pass_q;
+  feature_op_e [DELAY-1:0]             op_q;
+  logic        [DELAY-1:0]             missing_q;
+  fp32_t       [DELAY-1:0]             direct_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,30 +162,30 @@ module sgb_feature_lane
   // Result
   // ===========================================================================
 
-  logic [7:0] total_exponent;
-  logic       total_unusable;
-  fp32_t      scaled;
+  logic  [7:0] total_exponent;
+  logic        total_unusable;
+  fp32_t       scaled;
 
   assign total_exponent = total[30:23];
   assign total_unusable = (total_exponent == 8'h00) || (total_exponent == 8'hFF);
 
   sgb_feature_scale u_scale (
-    .value_i       (difference),
-    .exponent_i    (total_unusable ? 8'd127 : total_exponent),
-    .range_check_i (valid_q[DELAY-1] && (op_q[DELAY-1] == FEAT_IMBALANCE) && !total_unusable),
-    .result_o      (scaled)
+    .value_i      (difference),
+    .exponent_i   (total_unusable ? 8'd127 : total_exponent),
+    .range_check_i(valid_q[DELAY-1] && (op_q[DELAY-1] == FEAT_IMBALANCE) && !total_unusable),
+    .result_o     (scaled)
   );
 
   always_comb begin
     value_o   = direct_q[DELAY-1];
     missing_o = missing_q[DELAY-1];
     unique case (op_q[DELAY-1])
-      FEAT_DELTA:     value_o = difference;
+      FEAT_DELTA: value_o = difference;
       FEAT_IMBALANCE: begin
         value_o   = scaled;
         missing_o = missing_q[DELAY-1] || total_unusable;
       end
-      default: ;
+      default:    ;
     endcase
     if (missing_o) begin
       value_o = '0;

@@ -33,7 +33,7 @@ package sgb_feature_pkg;
   localparam int unsigned UPDATE_CTRL_W = $bits(update_ctrl_t);
   localparam int unsigned UPDATE_COEF_W = $bits(update_coef_t);
   localparam int unsigned UPDATE_ENTRIES = TYPES * STATE_WORDS;
-  localparam int unsigned UPDATE_WORDS   = 2 * UPDATE_ENTRIES;
+  localparam int unsigned UPDATE_WORDS = 2 * UPDATE_ENTRIES;
 
   // ===========================================================================
   // Feature program
@@ -67,8 +67,8 @@ package sgb_feature_pkg;
   } pick_e;
 
   // Features computed by the shared lanes, one per lane in each of four passes
-  localparam int unsigned FEATURE_LANES  = 16;
+  localparam int unsigned FEATURE_LANES = 16;
   localparam int unsigned FEATURE_PASSES = FEATURES / FEATURE_LANES;
-  localparam int unsigned PASS_W         = $clog2(FEATURE_PASSES);
+  localparam int unsigned PASS_W = $clog2(FEATURE_PASSES);
 
 endpackage

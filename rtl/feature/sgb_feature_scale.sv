@@ -5,27 +5,27 @@
 module sgb_feature_scale
   import sgb_pkg::*;
 (
-  input  fp32_t      value_i,
-  input  logic [7:0] exponent_i,
-  input  logic       range_check_i,
-  output fp32_t      result_o
+  input  fp32_t       value_i,
+  input  logic  [7:0] exponent_i,
+  input  logic        range_check_i,
+  output fp32_t       result_o
 );
 
   `include "sgb_assert.svh"
 
   localparam int unsigned FRAC_W = 23;
-  localparam int unsigned EXP_W  = 10;
+  localparam int unsigned EXP_W = 10;
 
-  localparam logic signed [EXP_W-1:0] BIAS    = 10'sd127;
+  localparam logic signed [EXP_W-1:0] BIAS = 10'sd127;
   localparam logic signed [EXP_W-1:0] EXP_MAX = 10'sd254;
   localparam logic signed [EXP_W-1:0] EXP_MIN = 10'sd1;
 
-  logic                     sign;
-  logic [7:0]               exponent;
-  logic [FRAC_W-1:0]        fraction;
-  logic                     is_nan;
-  logic                     is_inf;
-  logic                     is_zero;
+  logic              sign;
+  logic [       7:0] exponent;
+  logic [FRAC_W-1:0] fraction;
+  logic              is_nan;
+  logic              is_inf;
+  logic              is_zero;
 
   assign sign     = value_i[31];
   assign exponent = value_i[30:23];
@@ -38,17 +38,17 @@ module sgb_feature_scale
   // Normalize
   // ===========================================================================
 
-  logic [4:0]               leading_zeros;
-  logic [FRAC_W-1:0]        norm_fraction;
-  logic signed [EXP_W-1:0]  norm_exponent;
-  logic signed [EXP_W-1:0]  scaled_exponent;
+  logic        [       4:0] leading_zeros;
+  logic        [FRAC_W-1:0] norm_fraction;
+  logic signed [ EXP_W-1:0] norm_exponent;
+  logic signed [ EXP_W-1:0] scaled_exponent;
 
   sgb_fp_lzc #(
-    .WIDTH   (FRAC_W),
-    .COUNT_W (5)
+    .WIDTH  (FRAC_W),
+    .COUNT_W(5)
   ) u_lzc (
-    .value_i (fraction),
-    .count_o (leading_zeros)
+    .value_i(fraction),
+    .count_o(leading_zeros)
   );
 
   always_comb begin
@@ -86,8 +86,11 @@ module sgb_feature_scale
 
 `ifndef SYNTHESIS
   always_comb begin
-    if (range_check_i && !$isunknown(value_i) && !$isunknown(exponent_i)
-        && !is_nan && !is_inf && !is_zero) begin
+    if (range_check_i && !$isunknown(
+        value_i
+      ) && !$isunknown(
+        exponent_i
+      ) && !is_nan && !is_inf && !is_zero) begin
       assert ((scaled_exponent >= EXP_MIN) && (scaled_exponent <= EXP_MAX))
       else $error("%m: scaled product leaves the normal range");
     end

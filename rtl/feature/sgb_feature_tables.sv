@@ -6,26 +6,26 @@ module sgb_feature_tables
   import sgb_pkg::*;
   import sgb_feature_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  reg_req_t                              reg_req_i,
-  output reg_rsp_t                              reg_rsp_o,
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o,
 
-  input  logic                                  use_i,
-  input  logic [TYPE_W-1:0]                     use_type_i,
-  input  pkt_id_t                               use_pkt_id_i,
-  output update_ctrl_t [STATE_WORDS-1:0]        update_ctrl_o,
-  output update_coef_t [STATE_WORDS-1:0]        update_coef_o,
-  output feature_ctrl_t [FEATURES-1:0]          feature_o,
-  output logic                                  use_ue_o,
-  output logic                                  bad_o,
+  input  logic                            use_i,
+  input  logic          [     TYPE_W-1:0] use_type_i,
+  input  pkt_id_t                         use_pkt_id_i,
+  output update_ctrl_t  [STATE_WORDS-1:0] update_ctrl_o,
+  output update_coef_t  [STATE_WORDS-1:0] update_coef_o,
+  output feature_ctrl_t [   FEATURES-1:0] feature_o,
+  output logic                            use_ue_o,
+  output logic                            bad_o,
 
-  output fault_t                                fault_o,
-  input  scrub_cfg_t                            scrub_cfg_i,
-  input  ecc_inject_t                           ecc_inject_i,
-  output logic                                  inject_done_o,
-  output logic [ARRAYS-1:0]                     scrub_wrap_o
+  output fault_t                   fault_o,
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -38,7 +38,7 @@ module sgb_feature_tables
   localparam int unsigned COEF_CODE_W = UPDATE_COEF_W + secded_check_w(UPDATE_COEF_W);
   localparam int unsigned FEAT_CODE_W = FEATURE_CTRL_W + secded_check_w(FEATURE_CTRL_W);
   localparam int unsigned ENTRY_IDX_W = $clog2(UPDATE_ENTRIES);
-  localparam int unsigned UPD_ADDR_W  = $clog2(UPDATE_WORDS);
+  localparam int unsigned UPD_ADDR_W = $clog2(UPDATE_WORDS);
 
   typedef logic [CTRL_CODE_W-1:0] ctrl_code_t;
   typedef logic [COEF_CODE_W-1:0] coef_code_t;
@@ -51,10 +51,10 @@ module sgb_feature_tables
   // The all-zero codeword is valid, so reset leaves every word initialized.
   ctrl_code_t [UPDATE_ENTRIES-1:0] ctrl_q;
   coef_code_t [UPDATE_ENTRIES-1:0] coef_q;
-  feat_code_t [FEATURES-1:0]       feat_q;
-  logic [UPDATE_ENTRIES-1:0]       ctrl_bad_q;
-  logic [UPDATE_ENTRIES-1:0]       coef_bad_q;
-  logic [FEATURES-1:0]             feat_bad_q;
+  feat_code_t [      FEATURES-1:0] feat_q;
+  logic       [UPDATE_ENTRIES-1:0] ctrl_bad_q;
+  logic       [UPDATE_ENTRIES-1:0] coef_bad_q;
+  logic       [      FEATURES-1:0] feat_bad_q;
 
   assign bad_o = |{ctrl_bad_q, coef_bad_q, feat_bad_q};
 
@@ -67,39 +67,39 @@ module sgb_feature_tables
   logic [STATE_WORDS-1:0]                  ctrl_use_ue;
   logic [STATE_WORDS-1:0]                  coef_use_ce;
   logic [STATE_WORDS-1:0]                  coef_use_ue;
-  logic [FEATURES-1:0]                     feat_use_ce;
-  logic [FEATURES-1:0]                     feat_use_ue;
+  logic [   FEATURES-1:0]                  feat_use_ce;
+  logic [   FEATURES-1:0]                  feat_use_ue;
 
   for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update_use
     assign use_entry[w] = {use_type_i, 4'(w)};
 
     sgb_secded_dec #(
-      .DATA_W (UPDATE_CTRL_W)
+      .DATA_W(UPDATE_CTRL_W)
     ) u_ctrl_dec (
-      .code_i (ctrl_q[use_entry[w]]),
-      .data_o (update_ctrl_o[w]),
-      .ce_o   (ctrl_use_ce[w]),
-      .ue_o   (ctrl_use_ue[w])
+      .code_i(ctrl_q[use_entry[w]]),
+      .data_o(update_ctrl_o[w]),
+      .ce_o  (ctrl_use_ce[w]),
+      .ue_o  (ctrl_use_ue[w])
     );
 
     sgb_secded_dec #(
-      .DATA_W (UPDATE_COEF_W)
+      .DATA_W(UPDATE_COEF_W)
     ) u_coef_dec (
-      .code_i (coef_q[use_entry[w]]),
-      .data_o (update_coef_o[w]),
-      .ce_o   (coef_use_ce[w]),
-      .ue_o   (coef_use_ue[w])
+      .code_i(coef_q[use_entry[w]]),
+      .data_o(update_coef_o[w]),
+      .ce_o  (coef_use_ce[w]),
+      .ue_o  (coef_use_ue[w])
     );
   end
 
   for (genvar j = 0; j < FEATURES; j++) begin : g_feature_use
     sgb_secded_dec #(
-      .DATA_W (FEATURE_CTRL_W)
+      .DATA_W(FEATURE_CTRL_W)
     ) u_feat_dec (
-      .code_i (feat_q[j]),
-      .data_o (feature_o[j]),
-      .ce_o   (feat_use_ce[j]),
-      .ue_o   (feat_use_ue[j])
+      .code_i(feat_q[j]),
+      .data_o(feature_o[j]),
+      .ce_o  (feat_use_ce[j]),
+      .ue_o  (feat_use_ue[j])
     );
   end
 
@@ -113,10 +113,10 @@ module sgb_feature_tables
   // and reported. An uncorrectable word that is not yet marked bad comes first.
   pick_e                 ue_pick;
   pick_e                 ce_pick;
-  logic [FIELD_W-1:0]    ue_word;
-  logic [FIELD_W-1:0]    ce_word;
-  logic [FEATURE_W-1:0]  ue_feature;
-  logic [FEATURE_W-1:0]  ce_feature;
+  logic  [  FIELD_W-1:0] ue_word;
+  logic  [  FIELD_W-1:0] ce_word;
+  logic  [FEATURE_W-1:0] ue_feature;
+  logic  [FEATURE_W-1:0] ce_feature;
 
   always_comb begin
     ue_pick    = PICK_NONE;
@@ -163,33 +163,33 @@ module sgb_feature_tables
   // Single word port
   // ===========================================================================
 
-  reg_rsp_t                 rsp_q;
-  logic                     host_active;
-  logic                     host_update;
-  logic                     host_write;
-  logic                     upd_scrub_req;
-  logic [UPD_ADDR_W-1:0]    upd_scrub_addr;
-  logic                     upd_scrub_wrap;
-  logic                     feat_scrub_req;
-  logic [FEATURE_W-1:0]     feat_scrub_addr;
-  logic                     feat_scrub_wrap;
-  logic                     upd_idle;
-  logic                     feat_idle;
+  reg_rsp_t                        rsp_q;
+  logic                            host_active;
+  logic                            host_update;
+  logic                            host_write;
+  logic                            upd_scrub_req;
+  logic          [ UPD_ADDR_W-1:0] upd_scrub_addr;
+  logic                            upd_scrub_wrap;
+  logic                            feat_scrub_req;
+  logic          [  FEATURE_W-1:0] feat_scrub_addr;
+  logic                            feat_scrub_wrap;
+  logic                            upd_idle;
+  logic                            feat_idle;
 
-  logic [ENTRY_IDX_W-1:0]   upd_port_entry;
-  logic [FEATURE_W-1:0]     feat_port_addr;
-  update_ctrl_t             ctrl_port_data;
-  update_coef_t             coef_port_data;
-  feature_ctrl_t            feat_port_data;
-  logic                     ctrl_port_ce;
-  logic                     ctrl_port_ue;
-  logic                     coef_port_ce;
-  logic                     coef_port_ue;
-  logic                     feat_port_ce;
-  logic                     feat_port_ue;
-  ctrl_code_t               ctrl_port_fix;
-  coef_code_t               coef_port_fix;
-  feat_code_t               feat_port_fix;
+  logic          [ENTRY_IDX_W-1:0] upd_port_entry;
+  logic          [  FEATURE_W-1:0] feat_port_addr;
+  update_ctrl_t                    ctrl_port_data;
+  update_coef_t                    coef_port_data;
+  feature_ctrl_t                   feat_port_data;
+  logic                            ctrl_port_ce;
+  logic                            ctrl_port_ue;
+  logic                            coef_port_ce;
+  logic                            coef_port_ue;
+  logic                            feat_port_ce;
+  logic                            feat_port_ue;
+  ctrl_code_t                      ctrl_port_fix;
+  coef_code_t                      coef_port_fix;
+  feat_code_t                      feat_port_fix;
 
   // A host access waits while a message reads the tables, so the port is free
   // for that message's write-back.
@@ -198,31 +198,31 @@ module sgb_feature_tables
   assign host_update = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
   assign host_write  = host_active && reg_req_i.write;
 
-  assign upd_idle  = !use_i && !host_active;
-  assign feat_idle = upd_idle && !upd_scrub_req;
+  assign upd_idle    = !use_i && !host_active;
+  assign feat_idle   = upd_idle && !upd_scrub_req;
 
   sgb_scrub_walker #(
-    .DEPTH  (UPDATE_WORDS)
+    .DEPTH(UPDATE_WORDS)
   ) u_update_scrub (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .cfg_i  (scrub_cfg_i),
-    .idle_i (upd_idle),
-    .req_o  (upd_scrub_req),
-    .addr_o (upd_scrub_addr),
-    .wrap_o (upd_scrub_wrap)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(upd_idle),
+    .req_o (upd_scrub_req),
+    .addr_o(upd_scrub_addr),
+    .wrap_o(upd_scrub_wrap)
   );
 
   sgb_scrub_walker #(
-    .DEPTH  (FEATURES)
+    .DEPTH(FEATURES)
   ) u_feature_scrub (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .cfg_i  (scrub_cfg_i),
-    .idle_i (feat_idle),
-    .req_o  (feat_scrub_req),
-    .addr_o (feat_scrub_addr),
-    .wrap_o (feat_scrub_wrap)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(feat_idle),
+    .req_o (feat_scrub_req),
+    .addr_o(feat_scrub_addr),
+    .wrap_o(feat_scrub_wrap)
   );
 
   always_comb begin
@@ -245,30 +245,30 @@ module sgb_feature_tables
   end
 
   sgb_secded_dec #(
-    .DATA_W (UPDATE_CTRL_W)
+    .DATA_W(UPDATE_CTRL_W)
   ) u_ctrl_port_dec (
-    .code_i (ctrl_q[upd_port_entry]),
-    .data_o (ctrl_port_data),
-    .ce_o   (ctrl_port_ce),
-    .ue_o   (ctrl_port_ue)
+    .code_i(ctrl_q[upd_port_entry]),
+    .data_o(ctrl_port_data),
+    .ce_o  (ctrl_port_ce),
+    .ue_o  (ctrl_port_ue)
   );
 
   sgb_secded_dec #(
-    .DATA_W (UPDATE_COEF_W)
+    .DATA_W(UPDATE_COEF_W)
   ) u_coef_port_dec (
-    .code_i (coef_q[upd_port_entry]),
-    .data_o (coef_port_data),
-    .ce_o   (coef_port_ce),
-    .ue_o   (coef_port_ue)
+    .code_i(coef_q[upd_port_entry]),
+    .data_o(coef_port_data),
+    .ce_o  (coef_port_ce),
+    .ue_o  (coef_port_ue)
   );
 
   sgb_secded_dec #(
-    .DATA_W (FEATURE_CTRL_W)
+    .DATA_W(FEATURE_CTRL_W)
   ) u_feat_port_dec (
-    .code_i (feat_q[feat_port_addr]),
-    .data_o (feat_port_data),
-    .ce_o   (feat_port_ce),
-    .ue_o   (feat_port_ue)
+    .code_i(feat_q[feat_port_addr]),
+    .data_o(feat_port_data),
+    .ce_o  (feat_port_ce),
+    .ue_o  (feat_port_ue)
   );
 
   // ===========================================================================
@@ -290,8 +290,7 @@ module sgb_feature_tables
                               : (upd_scrub_req && !upd_scrub_addr[0]);
   assign coef_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_COEF))
                               : (upd_scrub_req && upd_scrub_addr[0]);
-  assign feat_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_FEAT))
-                              : feat_scrub_req;
+  assign feat_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_FEAT)) : feat_scrub_req;
 
   assign ctrl_fix = ctrl_checked && ctrl_port_ce;
   assign coef_fix = coef_checked && coef_port_ce;
@@ -324,9 +323,9 @@ module sgb_feature_tables
   assign coef_host_write = host_write && host_update && reg_req_i.addr[2];
   assign feat_host_write = host_write && !host_update;
 
-  assign ctrl_write = ctrl_host_write || ctrl_fix;
-  assign coef_write = coef_host_write || coef_fix;
-  assign feat_write = feat_host_write || feat_fix;
+  assign ctrl_write      = ctrl_host_write || ctrl_fix;
+  assign coef_write      = coef_host_write || coef_fix;
+  assign feat_write      = feat_host_write || feat_fix;
 
   always_comb begin
     ctrl_port_wdata = ctrl_port_data;
@@ -341,24 +340,24 @@ module sgb_feature_tables
   end
 
   sgb_secded_enc #(
-    .DATA_W (UPDATE_CTRL_W)
+    .DATA_W(UPDATE_CTRL_W)
   ) u_ctrl_port_enc (
-    .data_i (ctrl_port_wdata),
-    .code_o (ctrl_port_code)
+    .data_i(ctrl_port_wdata),
+    .code_o(ctrl_port_code)
   );
 
   sgb_secded_enc #(
-    .DATA_W (UPDATE_COEF_W)
+    .DATA_W(UPDATE_COEF_W)
   ) u_coef_port_enc (
-    .data_i (coef_port_wdata),
-    .code_o (coef_port_code)
+    .data_i(coef_port_wdata),
+    .code_o(coef_port_code)
   );
 
   sgb_secded_enc #(
-    .DATA_W (FEATURE_CTRL_W)
+    .DATA_W(FEATURE_CTRL_W)
   ) u_feat_port_enc (
-    .data_i (feat_port_wdata),
-    .code_o (feat_port_code)
+    .data_i(feat_port_wdata),
+    .code_o(feat_port_code)
   );
 
   // Error injection applies to host writes and write-backs alike. The two
@@ -370,7 +369,7 @@ module sgb_feature_tables
   ecc_inject_t update_inject;
 
   always_comb begin
-    update_inject     = ecc_inject_i;
+    update_inject = ecc_inject_i;
     update_inject.arm = ecc_inject_i.arm && !update_inject_used_q && !ctrl_inject_done
                      && !coef_inject_done;
   end
@@ -386,42 +385,42 @@ module sgb_feature_tables
   end
 
   sgb_ecc_inject #(
-    .CODE_W   (CTRL_CODE_W),
-    .ARRAY    (ARR_UPDATE)
+    .CODE_W(CTRL_CODE_W),
+    .ARRAY (ARR_UPDATE)
   ) u_ctrl_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (update_inject),
-    .write_i  (ctrl_write),
-    .code_i   (ctrl_port_code),
-    .code_o   (ctrl_port_fix),
-    .done_o   (ctrl_inject_done)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(update_inject),
+    .write_i (ctrl_write),
+    .code_i  (ctrl_port_code),
+    .code_o  (ctrl_port_fix),
+    .done_o  (ctrl_inject_done)
   );
 
   sgb_ecc_inject #(
-    .CODE_W   (COEF_CODE_W),
-    .ARRAY    (ARR_UPDATE)
+    .CODE_W(COEF_CODE_W),
+    .ARRAY (ARR_UPDATE)
   ) u_coef_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (update_inject),
-    .write_i  (coef_write),
-    .code_i   (coef_port_code),
-    .code_o   (coef_port_fix),
-    .done_o   (coef_inject_done)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(update_inject),
+    .write_i (coef_write),
+    .code_i  (coef_port_code),
+    .code_o  (coef_port_fix),
+    .done_o  (coef_inject_done)
   );
 
   sgb_ecc_inject #(
-    .CODE_W   (FEAT_CODE_W),
-    .ARRAY    (ARR_FEATURE)
+    .CODE_W(FEAT_CODE_W),
+    .ARRAY (ARR_FEATURE)
   ) u_feat_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (ecc_inject_i),
-    .write_i  (feat_write),
-    .code_i   (feat_port_code),
-    .code_o   (feat_port_fix),
-    .done_o   (feat_inject_done)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (feat_write),
+    .code_i  (feat_port_code),
+    .code_o  (feat_port_fix),
+    .done_o  (feat_inject_done)
   );
 
   assign inject_done_o = ctrl_inject_done || coef_inject_done || feat_inject_done;
@@ -558,8 +557,8 @@ module sgb_feature_tables
   `SGB_ASSERT(scrub_not_with_use, (upd_scrub_req || feat_scrub_req) |-> !use_i && !host_active)
   `SGB_ASSERT(one_scrub_at_a_time, !(upd_scrub_req && feat_scrub_req))
   `SGB_ASSERT(ready_is_one_cycle, rsp_q.ready |=> !rsp_q.ready)
-  `SGB_ASSERT(request_window, reg_req_i.valid |-> host_update
-      || (reg_req_i.addr[15:8] == REG_BASE_FEATURE[15:8]))
+  `SGB_ASSERT(request_window,
+              reg_req_i.valid |-> host_update || (reg_req_i.addr[15:8] == REG_BASE_FEATURE[15:8]))
   `SGB_ASSERT(no_host_during_use, !(use_i && host_active))
   `SGB_ASSERT(one_port_write, $onehot0({ctrl_write, coef_write, feat_write}))
   `SGB_ASSERT_KNOWN(use_known, use_i)

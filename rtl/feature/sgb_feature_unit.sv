@@ -6,50 +6,50 @@ module sgb_feature_unit
   import sgb_pkg::*;
   import sgb_feature_pkg::*;
 (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  fld_item_t         fld_i,
-  input  logic              fld_valid_i,
-  output logic              fld_ready_o,
+  input  fld_item_t fld_i,
+  input  logic      fld_valid_i,
+  output logic      fld_ready_o,
 
-  input  ctx_rsp_t          rsp_i,
-  input  logic              rsp_valid_i,
-  output logic              rsp_ready_o,
+  input  ctx_rsp_t rsp_i,
+  input  logic     rsp_valid_i,
+  output logic     rsp_ready_o,
 
-  output ctx_wb_t           wb_o,
-  output logic              wb_valid_o,
+  output ctx_wb_t wb_o,
+  output logic    wb_valid_o,
 
-  output token_t            token_o,
-  output logic              token_valid_o,
-  input  logic              token_ready_i,
+  output token_t token_o,
+  output logic   token_valid_o,
+  input  logic   token_ready_i,
 
-  output eval_item_t        eval_o,
-  output logic              eval_valid_o,
-  input  logic              eval_ready_i,
+  output eval_item_t eval_o,
+  output logic       eval_valid_o,
+  input  logic       eval_ready_i,
 
-  output logic              busy_o,
+  output logic busy_o,
 
-  input  reg_req_t          reg_req_i,
-  output reg_rsp_t          reg_rsp_o,
-  output count_inc_t        count_inc_o,
-  output fault_t            fault_o,
-  input  scrub_cfg_t        scrub_cfg_i,
-  input  ecc_inject_t       ecc_inject_i,
-  output logic              inject_done_o,
-  output logic              init_done_o,
-  output logic [ARRAYS-1:0] scrub_wrap_o
+  input  reg_req_t                 reg_req_i,
+  output reg_rsp_t                 reg_rsp_o,
+  output count_inc_t               count_inc_o,
+  output fault_t                   fault_o,
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic                     init_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
 
   // Stage k holds an item k cycles after it was taken. Updates use the FMA
   // from stage 2 to stage 5, and the shared lanes run passes in stages 1 to 4.
-  localparam int unsigned STAGES      = 6;
+  localparam int unsigned STAGES = 6;
   localparam int unsigned STAGE_PASS0 = 1;
-  localparam int unsigned STAGE_FMA   = 2;
+  localparam int unsigned STAGE_FMA = 2;
   localparam int unsigned STAGE_AFTER = 5;
-  localparam int unsigned STAGE_EVAL  = 6;
+  localparam int unsigned STAGE_EVAL = 6;
 
   typedef logic [STATE_WORDS-1:0][FP_W-1:0] words_t;
 
@@ -57,31 +57,31 @@ module sgb_feature_unit
   // Intake
   // ===========================================================================
 
-  logic [STAGES:1] stage_q;
-  logic            token_valid_q;
-  token_t          token_q;
-  logic            eval_valid_q;
-  logic            eval_token_q;
-  logic            wb_valid_q;
-  logic            table_bad;
+  logic   [STAGES:1] stage_q;
+  logic              token_valid_q;
+  token_t            token_q;
+  logic              eval_valid_q;
+  logic              eval_token_q;
+  logic              wb_valid_q;
+  logic              table_bad;
 
-  logic            token_in;
-  logic            token_held;
-  logic            pipe_empty;
-  logic            spacing_ok;
-  logic            take_token;
-  logic            take_item;
+  logic              token_in;
+  logic              token_held;
+  logic              pipe_empty;
+  logic              spacing_ok;
+  logic              take_token;
+  logic              take_item;
 
-  assign token_in   = fld_i.kind == FLD_TOKEN;
-  assign token_held = token_valid_q || (eval_valid_q && eval_token_q);
-  assign pipe_empty = !(|stage_q) && !eval_valid_q && !wb_valid_q;
+  assign token_in    = fld_i.kind == FLD_TOKEN;
+  assign token_held  = token_valid_q || (eval_valid_q && eval_token_q);
+  assign pipe_empty  = !(|stage_q) && !eval_valid_q && !wb_valid_q;
 
   // One item every four cycles keeps the lanes and the FMA free of overlap
-  assign spacing_ok = !stage_q[1] && !stage_q[2] && !stage_q[3];
+  assign spacing_ok  = !stage_q[1] && !stage_q[2] && !stage_q[3];
 
   // A token waits until every earlier write-back and evaluation has left
-  assign take_token = fld_valid_i && token_in && pipe_empty && !token_held;
-  assign take_item  = fld_valid_i && !token_in && rsp_valid_i && spacing_ok && !token_held;
+  assign take_token  = fld_valid_i && token_in && pipe_empty && !token_held;
+  assign take_item   = fld_valid_i && !token_in && rsp_valid_i && spacing_ok && !token_held;
 
   assign fld_ready_o = take_token || take_item;
   assign rsp_ready_o = take_item;
@@ -98,60 +98,60 @@ module sgb_feature_unit
   // Program tables
   // ===========================================================================
 
-  logic                                 use_tables;
-  update_ctrl_t [STATE_WORDS-1:0]       update_ctrl;
-  update_coef_t [STATE_WORDS-1:0]       update_coef;
-  feature_ctrl_t [FEATURES-1:0]         feature_prog;
-  logic                                 use_ue;
+  logic                            use_tables;
+  update_ctrl_t  [STATE_WORDS-1:0] update_ctrl;
+  update_coef_t  [STATE_WORDS-1:0] update_coef;
+  feature_ctrl_t [   FEATURES-1:0] feature_prog;
+  logic                            use_ue;
 
   assign use_tables = take_item && (fld_i.kind == FLD_MSG) && !rsp_i.skip;
 
   sgb_feature_tables u_tables (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .reg_req_i      (reg_req_i),
-    .reg_rsp_o      (reg_rsp_o),
-    .use_i          (use_tables),
-    .use_type_i     (fld_i.msg_type),
-    .use_pkt_id_i   (fld_i.tag.pkt_id),
-    .update_ctrl_o  (update_ctrl),
-    .update_coef_o  (update_coef),
-    .feature_o      (feature_prog),
-    .use_ue_o       (use_ue),
-    .bad_o          (table_bad),
-    .fault_o        (fault_o),
-    .scrub_cfg_i    (scrub_cfg_i),
-    .ecc_inject_i   (ecc_inject_i),
-    .inject_done_o  (inject_done_o),
-    .scrub_wrap_o   (scrub_wrap_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .reg_req_i    (reg_req_i),
+    .reg_rsp_o    (reg_rsp_o),
+    .use_i        (use_tables),
+    .use_type_i   (fld_i.msg_type),
+    .use_pkt_id_i (fld_i.tag.pkt_id),
+    .update_ctrl_o(update_ctrl),
+    .update_coef_o(update_coef),
+    .feature_o    (feature_prog),
+    .use_ue_o     (use_ue),
+    .bad_o        (table_bad),
+    .fault_o      (fault_o),
+    .scrub_cfg_i  (scrub_cfg_i),
+    .ecc_inject_i (ecc_inject_i),
+    .inject_done_o(inject_done_o),
+    .scrub_wrap_o (scrub_wrap_o)
   );
 
   // ===========================================================================
   // Front registers, stages 1 to 4
   // ===========================================================================
 
-  fld_kind_e                      front_kind_q;
-  logic                           front_snapshot_q;
-  logic                           front_clear_q;
-  logic                           front_skip_q;
-  logic                           front_same_q;
-  logic                           front_stale_q;
-  logic                           front_do_eval_q;
-  logic                           front_suppressed_q;
-  msg_tag_t                       front_tag_q;
-  logic [FIELDS-1:0]              front_present_q;
-  logic [FIELDS-1:0][FP_W-1:0]    front_value_q;
-  logic [SCB_IDX_W-1:0]           front_ctx_id_q;
-  instr_t                         front_instrument_q;
-  logic [SYMBOL_IDX_W-1:0]        front_symbol_q;
-  logic [EPOCH_W-1:0]             front_epoch_eff_q;
-  context_t                       front_ctx_q;
-  update_ctrl_t [STATE_WORDS-1:0] front_ctrl_q;
-  update_coef_t [STATE_WORDS-1:0] front_coef_q;
-  feature_ctrl_t [FEATURES-1:0]   front_prog_q;
+  fld_kind_e                                  front_kind_q;
+  logic                                       front_snapshot_q;
+  logic                                       front_clear_q;
+  logic                                       front_skip_q;
+  logic                                       front_same_q;
+  logic                                       front_stale_q;
+  logic                                       front_do_eval_q;
+  logic                                       front_suppressed_q;
+  msg_tag_t                                   front_tag_q;
+  logic          [      FIELDS-1:0]           front_present_q;
+  logic          [      FIELDS-1:0][FP_W-1:0] front_value_q;
+  logic          [   SCB_IDX_W-1:0]           front_ctx_id_q;
+  instr_t                                     front_instrument_q;
+  logic          [SYMBOL_IDX_W-1:0]           front_symbol_q;
+  logic          [     EPOCH_W-1:0]           front_epoch_eff_q;
+  context_t                                   front_ctx_q;
+  update_ctrl_t  [ STATE_WORDS-1:0]           front_ctrl_q;
+  update_coef_t  [ STATE_WORDS-1:0]           front_coef_q;
+  feature_ctrl_t [    FEATURES-1:0]           front_prog_q;
 
-  logic evaluating;
-  logic suppressed;
+  logic                                       evaluating;
+  logic                                       suppressed;
 
   assign evaluating = (fld_i.kind == FLD_MSG) && !rsp_i.skip && fld_i.evaluate;
   assign suppressed = rsp_i.suppress_eval || table_bad || use_ue;
@@ -199,20 +199,20 @@ module sgb_feature_unit
   // ===========================================================================
 
   // ALPHA times the source field starts as the fields arrive
-  logic [STATE_WORDS-1:0]             product_valid;
-  logic [STATE_WORDS-1:0][FP_W-1:0]   product;
-  fp_flags_t [STATE_WORDS-1:0]        product_flags;
+  logic      [STATE_WORDS-1:0]           product_valid;
+  logic      [STATE_WORDS-1:0][FP_W-1:0] product;
+  fp_flags_t [STATE_WORDS-1:0]           product_flags;
 
   for (genvar w = 0; w < STATE_WORDS; w++) begin : g_product
     sgb_fp_mul_bf16 u_mul (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (take_item),
-      .a_i      (fld_i.value[update_ctrl[w].src]),
-      .b_i      (update_coef[w].alpha),
-      .valid_o  (product_valid[w]),
-      .result_o (product[w]),
-      .flags_o  (product_flags[w])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (take_item),
+      .a_i     (fld_i.value[update_ctrl[w].src]),
+      .b_i     (update_coef[w].alpha),
+      .valid_o (product_valid[w]),
+      .result_o(product[w]),
+      .flags_o (product_flags[w])
     );
   end
 
@@ -220,18 +220,18 @@ module sgb_feature_unit
   // Words before the update, stage 1
   // ===========================================================================
 
-  context_t               latest_q;
-  context_t               after;
-  logic                   back_keep_q;
-  logic                   forward;
-  context_t               prior;
-  logic                   stale;
-  logic                   frozen;
-  logic [STATE_WORDS-1:0] before_missing;
+  context_t                   latest_q;
+  context_t                   after;
+  logic                       back_keep_q;
+  logic                       forward;
+  context_t                   prior;
+  logic                       stale;
+  logic                       frozen;
+  logic     [STATE_WORDS-1:0] before_missing;
 
-  context_t               before_q;
-  logic [STATE_WORDS-1:0] before_missing_q;
-  logic                   frozen_q;
+  context_t                   before_q;
+  logic     [STATE_WORDS-1:0] before_missing_q;
+  logic                       frozen_q;
 
   // The previous item is in stage 5 exactly when it is four cycles ahead, and
   // its words then come straight from the FMA.
@@ -276,15 +276,15 @@ module sgb_feature_unit
   // Update, stage 2
   // ===========================================================================
 
-  logic                   updating;
-  logic                   clearing;
-  logic [STATE_WORDS-1:0] apply;
-  words_t                 new_word;
-  logic [STATE_WORDS-1:0] new_valid;
-  logic [STATE_WORDS-1:0] use_fma;
-  logic [STATE_WORDS-1:0] x_lt_s;
-  words_t                 source_value;
-  logic [STATE_WORDS-1:0] source_present;
+  logic                     updating;
+  logic                     clearing;
+  logic   [STATE_WORDS-1:0] apply;
+  words_t                   new_word;
+  logic   [STATE_WORDS-1:0] new_valid;
+  logic   [STATE_WORDS-1:0] use_fma;
+  logic   [STATE_WORDS-1:0] x_lt_s;
+  words_t                   source_value;
+  logic   [STATE_WORDS-1:0] source_present;
 
   assign updating = (front_kind_q == FLD_MSG) && !front_skip_q && !frozen_q;
   assign clearing = ((front_kind_q == FLD_MSG) && front_snapshot_q) || front_clear_q;
@@ -294,9 +294,9 @@ module sgb_feature_unit
     assign source_present[w] = front_present_q[front_ctrl_q[w].src];
 
     sgb_fp_lt_total u_compare (
-      .a_i  (source_value[w]),
-      .b_i  (before_q.word[w]),
-      .lt_o (x_lt_s[w])
+      .a_i (source_value[w]),
+      .b_i (before_q.word[w]),
+      .lt_o(x_lt_s[w])
     );
   end
 
@@ -305,10 +305,10 @@ module sgb_feature_unit
       logic  known_op;
       fp32_t x;
       fp32_t s;
-      x        = source_value[w];
-      s        = before_q.word[w];
-      known_op = front_ctrl_q[w].op inside {UPD_STORE, UPD_MIN, UPD_MAX, UPD_EWMA};
-      apply[w] = updating && known_op && source_present[w];
+      x            = source_value[w];
+      s            = before_q.word[w];
+      known_op     = front_ctrl_q[w].op inside {UPD_STORE, UPD_MIN, UPD_MAX, UPD_EWMA};
+      apply[w]     = updating && known_op && source_present[w];
 
       use_fma[w]   = 1'b0;
       new_valid[w] = 1'b1;
@@ -317,13 +317,13 @@ module sgb_feature_unit
           new_word[w] = x;
         end else begin
           unique case (front_ctrl_q[w].op)
-            UPD_MIN:  new_word[w] = x_lt_s[w] ? x : s;
-            UPD_MAX:  new_word[w] = x_lt_s[w] ? s : x;
+            UPD_MIN: new_word[w] = x_lt_s[w] ? x : s;
+            UPD_MAX: new_word[w] = x_lt_s[w] ? s : x;
             UPD_EWMA: begin
               new_word[w] = s;
               use_fma[w]  = 1'b1;
             end
-            default:  new_word[w] = x;
+            default: new_word[w] = x;
           endcase
         end
       end else if (clearing) begin
@@ -337,21 +337,21 @@ module sgb_feature_unit
     end
   end
 
-  logic [STATE_WORDS-1:0]           blend_valid;
-  logic [STATE_WORDS-1:0][FP_W-1:0] blend;
-  fp_flags_t [STATE_WORDS-1:0]      blend_flags;
+  logic      [STATE_WORDS-1:0]           blend_valid;
+  logic      [STATE_WORDS-1:0][FP_W-1:0] blend;
+  fp_flags_t [STATE_WORDS-1:0]           blend_flags;
 
   for (genvar w = 0; w < STATE_WORDS; w++) begin : g_blend
     sgb_fp_fma_bf16 u_fma (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (stage_q[STAGE_FMA]),
-      .a_i      (front_coef_q[w].beta),
-      .b_i      (before_q.word[w]),
-      .c_i      (product[w]),
-      .valid_o  (blend_valid[w]),
-      .result_o (blend[w]),
-      .flags_o  (blend_flags[w])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (stage_q[STAGE_FMA]),
+      .a_i     (front_coef_q[w].beta),
+      .b_i     (before_q.word[w]),
+      .c_i     (product[w]),
+      .valid_o (blend_valid[w]),
+      .result_o(blend[w]),
+      .flags_o (blend_flags[w])
     );
   end
 
@@ -359,21 +359,21 @@ module sgb_feature_unit
   // Back registers, stages 3 to 6
   // ===========================================================================
 
-  words_t                  back_word_q;
-  logic [STATE_WORDS-1:0]  back_valid_q;
-  logic [STATE_WORDS-1:0]  back_fma_q;
-  logic [EPOCH_W-1:0]      back_epoch_q;
-  logic                    back_modified_q;
-  logic                    back_wb_q;
-  logic                    back_frozen_q;
-  logic                    back_do_eval_q;
-  logic                    back_suppressed_q;
-  msg_tag_t                back_tag_q;
-  logic [SCB_IDX_W-1:0]    back_ctx_id_q;
-  instr_t                  back_instrument_q;
-  logic [SYMBOL_IDX_W-1:0] back_symbol_q;
-  logic [FEATURES-1:0]     back_after_copy_q;
-  logic [FEATURES-1:0][3:0] back_after_word_q;
+  words_t                           back_word_q;
+  logic     [ STATE_WORDS-1:0]      back_valid_q;
+  logic     [ STATE_WORDS-1:0]      back_fma_q;
+  logic     [     EPOCH_W-1:0]      back_epoch_q;
+  logic                             back_modified_q;
+  logic                             back_wb_q;
+  logic                             back_frozen_q;
+  logic                             back_do_eval_q;
+  logic                             back_suppressed_q;
+  msg_tag_t                         back_tag_q;
+  logic     [   SCB_IDX_W-1:0]      back_ctx_id_q;
+  instr_t                           back_instrument_q;
+  logic     [SYMBOL_IDX_W-1:0]      back_symbol_q;
+  logic     [    FEATURES-1:0]      back_after_copy_q;
+  logic     [    FEATURES-1:0][3:0] back_after_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,9 +413,9 @@ module sgb_feature_unit
   // Words after the update, stage 5
   // ===========================================================================
 
-  words_t                 after_word_q;
-  logic [STATE_WORDS-1:0] after_missing_q;
-  ctx_wb_t                wb_q;
+  words_t                    after_word_q;
+  logic    [STATE_WORDS-1:0] after_missing_q;
+  ctx_wb_t                   wb_q;
 
   always_comb begin
     after.valid = back_valid_q;
@@ -456,14 +456,14 @@ module sgb_feature_unit
   // Shared feature lanes, stages 1 to 6
   // ===========================================================================
 
-  logic                                pass_valid;
-  logic [PASS_W-1:0]                   pass;
-  words_t                              lane_word;
-  logic [STATE_WORDS-1:0]              lane_word_missing;
-  logic [FEATURE_LANES-1:0]            lane_valid;
-  logic [FEATURE_LANES-1:0][PASS_W-1:0] lane_pass;
-  logic [FEATURE_LANES-1:0][FP_W-1:0]  lane_value;
-  logic [FEATURE_LANES-1:0]            lane_missing;
+  logic                                   pass_valid;
+  logic   [       PASS_W-1:0]             pass;
+  words_t                                 lane_word;
+  logic   [  STATE_WORDS-1:0]             lane_word_missing;
+  logic   [FEATURE_LANES-1:0]             lane_valid;
+  logic   [FEATURE_LANES-1:0][PASS_W-1:0] lane_pass;
+  logic   [FEATURE_LANES-1:0][  FP_W-1:0] lane_value;
+  logic   [FEATURE_LANES-1:0]             lane_missing;
 
   assign pass_valid = |stage_q[4:1];
 
@@ -482,19 +482,19 @@ module sgb_feature_unit
 
   for (genvar l = 0; l < FEATURE_LANES; l++) begin : g_lane
     sgb_feature_lane u_lane (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (pass_valid),
-      .pass_i          (pass),
-      .program_i       (front_prog_q[FEATURE_LANES * pass + l]),
-      .field_i         (front_value_q),
-      .field_missing_i (~front_present_q),
-      .word_i          (lane_word),
-      .word_missing_i  (lane_word_missing),
-      .valid_o         (lane_valid[l]),
-      .pass_o          (lane_pass[l]),
-      .value_o         (lane_value[l]),
-      .missing_o       (lane_missing[l])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (pass_valid),
+      .pass_i         (pass),
+      .program_i      (front_prog_q[FEATURE_LANES*pass+l]),
+      .field_i        (front_value_q),
+      .field_missing_i(~front_present_q),
+      .word_i         (lane_word),
+      .word_missing_i (lane_word_missing),
+      .valid_o        (lane_valid[l]),
+      .pass_o         (lane_pass[l]),
+      .value_o        (lane_value[l]),
+      .missing_o      (lane_missing[l])
     );
   end
 
@@ -502,13 +502,13 @@ module sgb_feature_unit
   // Evaluation output
   // ===========================================================================
 
-  token_t                        eval_token_value_q;
-  eval_tag_t                     eval_tag_q;
-  logic [FEATURES-1:0]           eval_missing_q;
-  logic [FEATURES-1:0][FP_W-1:0] eval_feature_q;
-  count_inc_t                    count_q;
-  logic                          init_done_q;
-  token_t                        token_in_value;
+  token_t                              eval_token_value_q;
+  eval_tag_t                           eval_tag_q;
+  logic       [FEATURES-1:0]           eval_missing_q;
+  logic       [FEATURES-1:0][FP_W-1:0] eval_feature_q;
+  count_inc_t                          count_q;
+  logic                                init_done_q;
+  token_t                              token_in_value;
 
   assign token_in_value.pkt_id    = fld_i.tag.pkt_id;
   assign token_in_value.partition = fld_i.tag.partition;
@@ -550,24 +550,24 @@ module sgb_feature_unit
 
   always_ff @(posedge clk_i) begin
     if (take_token) begin
-      token_q                   <= token_in_value;
-      eval_token_value_q        <= token_in_value;
-      eval_tag_q                <= '0;
-      eval_tag_q.tag            <= fld_i.tag;
+      token_q            <= token_in_value;
+      eval_token_value_q <= token_in_value;
+      eval_tag_q         <= '0;
+      eval_tag_q.tag     <= fld_i.tag;
     end
     if (stage_q[STAGE_EVAL]) begin
-      eval_token_value_q        <= '0;
-      eval_tag_q.tag            <= back_tag_q;
-      eval_tag_q.instrument     <= back_instrument_q;
-      eval_tag_q.symbol         <= back_symbol_q;
-      eval_tag_q.suppress       <= 1'b0;
+      eval_token_value_q    <= '0;
+      eval_tag_q.tag        <= back_tag_q;
+      eval_tag_q.instrument <= back_instrument_q;
+      eval_tag_q.symbol     <= back_symbol_q;
+      eval_tag_q.suppress   <= 1'b0;
     end
 
     // Lane results land in passes, then copies of after words
     for (int unsigned l = 0; l < FEATURE_LANES; l++) begin
       if (lane_valid[l]) begin
-        eval_feature_q[FEATURE_LANES * lane_pass[l] + l] <= lane_value[l];
-        eval_missing_q[FEATURE_LANES * lane_pass[l] + l] <= lane_missing[l];
+        eval_feature_q[FEATURE_LANES*lane_pass[l]+l] <= lane_value[l];
+        eval_missing_q[FEATURE_LANES*lane_pass[l]+l] <= lane_missing[l];
       end
     end
     if (stage_q[STAGE_EVAL]) begin
@@ -588,12 +588,12 @@ module sgb_feature_unit
   assign eval_o.feature  = eval_feature_q;
   assign eval_valid_o    = eval_valid_q;
 
-  assign token_o       = token_q;
-  assign token_valid_o = token_valid_q;
+  assign token_o         = token_q;
+  assign token_valid_o   = token_valid_q;
 
-  assign count_inc_o = count_q;
-  assign init_done_o = init_done_q;
-  assign busy_o      = (|stage_q) || token_valid_q || eval_valid_q || wb_valid_q;
+  assign count_inc_o     = count_q;
+  assign init_done_o     = init_done_q;
+  assign busy_o          = (|stage_q) || token_valid_q || eval_valid_q || wb_valid_q;
 
   // ===========================================================================
   // Assertions
@@ -605,11 +605,11 @@ module sgb_feature_unit
   `SGB_ASSERT(blend_aligned, blend_valid == {STATE_WORDS{stage_q[STAGE_AFTER]}})
   `SGB_ASSERT(evaluation_never_waits, eval_valid_o && !eval_o.is_token |-> eval_ready_i)
   `SGB_ASSERT(eval_held, eval_valid_o && !eval_ready_i |=> eval_valid_o && $stable(eval_o))
-  `SGB_ASSERT(token_held_stable, token_valid_o && !token_ready_i |=> token_valid_o
-      && $stable(token_o))
+  `SGB_ASSERT(token_held_stable, token_valid_o && !token_ready_i |=> token_valid_o && $stable
+                                 (token_o))
   `SGB_ASSERT(token_after_write_backs, token_valid_o |-> !(|stage_q) && !wb_valid_o)
   `SGB_ASSERT(eval_token_after_evals, eval_valid_o && eval_o.is_token |-> !(|stage_q))
-  `SGB_ASSERT(write_backs_spaced, wb_valid_o |=> !wb_valid_o [*3])
+  `SGB_ASSERT(write_backs_spaced, wb_valid_o |=> !wb_valid_o [* 3])
   `SGB_ASSERT(one_count_kind, !(count_q[CNT_EVALUATIONS] && count_q[CNT_EVAL_SUPPRESSED]))
   `SGB_ASSERT_KNOWN(fld_valid_known, fld_valid_i)
   `SGB_ASSERT_KNOWN(rsp_valid_known, rsp_valid_i)

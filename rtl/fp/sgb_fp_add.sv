@@ -5,15 +5,15 @@
 module sgb_fp_add
   import sgb_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      valid_i,
-    input  fp32_t     a_i,
-    input  fp32_t     b_i,
-    input  logic      sub_i,
-    output logic      valid_o,
-    output fp32_t     result_o,
-    output fp_flags_t flags_o
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  logic      valid_i,
+  input  fp32_t     a_i,
+  input  fp32_t     b_i,
+  input  logic      sub_i,
+  output logic      valid_o,
+  output fp32_t     result_o,
+  output fp_flags_t flags_o
 );
 
   `include "sgb_assert.svh"
@@ -155,11 +155,11 @@ module sgb_fp_add
   logic                inexact;
 
   sgb_fp_lzc #(
-      .WIDTH  (SUM_W),
-      .COUNT_W(SHIFT_W)
+    .WIDTH  (SUM_W),
+    .COUNT_W(SHIFT_W)
   ) u_lzc (
-      .value_i(sum_q),
-      .count_o(lead_zeros)
+    .value_i(sum_q),
+    .count_o(lead_zeros)
   );
 
   assign sum_zero   = (sum_q == '0);
@@ -170,17 +170,17 @@ module sgb_fp_add
   assign norm_exp   = EXP_W'(exp_q) + EXP_W'(1) - EXP_W'(norm_shift);
 
   sgb_fp_round #(
-      .SIG_W(SUM_W),
-      .EXP_W(EXP_W)
+    .SIG_W(SUM_W),
+    .EXP_W(EXP_W)
   ) u_round (
-      .sign_i     (sign_q),
-      .exp_i      (norm_exp),
-      .sig_i      (norm_sig),
-      .sticky_i   (1'b0),
-      .result_o   (rounded),
-      .overflow_o (overflow),
-      .underflow_o(underflow),
-      .inexact_o  (inexact)
+    .sign_i     (sign_q),
+    .exp_i      (norm_exp),
+    .sig_i      (norm_sig),
+    .sticky_i   (1'b0),
+    .result_o   (rounded),
+    .overflow_o (overflow),
+    .underflow_o(underflow),
+    .inexact_o  (inexact)
   );
 
   logic      valid_out_q;

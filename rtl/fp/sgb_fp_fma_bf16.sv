@@ -5,15 +5,15 @@
 module sgb_fp_fma_bf16
   import sgb_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      valid_i,
-    input  bf16_t     a_i,
-    input  fp32_t     b_i,
-    input  fp32_t     c_i,
-    output logic      valid_o,
-    output fp32_t     result_o,
-    output fp_flags_t flags_o
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  logic      valid_i,
+  input  bf16_t     a_i,
+  input  fp32_t     b_i,
+  input  fp32_t     c_i,
+  output logic      valid_o,
+  output fp32_t     result_o,
+  output fp_flags_t flags_o
 );
 
   `include "sgb_assert.svh"
@@ -119,19 +119,19 @@ module sgb_fp_fma_bf16
   assign sig_c = {c_i[30:23] != '0, c_i[22:0]};
 
   sgb_fp_lzc #(
-      .WIDTH  (SIG_A_W),
-      .COUNT_W(LZ_A_W)
+    .WIDTH  (SIG_A_W),
+    .COUNT_W(LZ_A_W)
   ) u_lzc_a (
-      .value_i(sig_a),
-      .count_o(lead_zeros_a)
+    .value_i(sig_a),
+    .count_o(lead_zeros_a)
   );
 
   sgb_fp_lzc #(
-      .WIDTH  (SIG_B_W),
-      .COUNT_W(LZ_B_W)
+    .WIDTH  (SIG_B_W),
+    .COUNT_W(LZ_B_W)
   ) u_lzc_b (
-      .value_i(sig_b),
-      .count_o(lead_zeros_b)
+    .value_i(sig_b),
+    .count_o(lead_zeros_b)
   );
 
   assign norm_a  = sig_a << lead_zeros_a;
@@ -245,11 +245,11 @@ module sgb_fp_fma_bf16
   end
 
   sgb_fp_lzc #(
-      .WIDTH  (FRAME_W),
-      .COUNT_W(LZ_W)
+    .WIDTH  (FRAME_W),
+    .COUNT_W(LZ_W)
   ) u_lzc_sum (
-      .value_i(magnitude),
-      .count_o(lead_zeros)
+    .value_i(magnitude),
+    .count_o(lead_zeros)
   );
 
   assign sum_zero = (magnitude == '0);
@@ -333,17 +333,17 @@ module sgb_fp_fma_bf16
   end
 
   sgb_fp_round #(
-      .SIG_W(FRAME_W),
-      .EXP_W(EXP_W)
+    .SIG_W(FRAME_W),
+    .EXP_W(EXP_W)
   ) u_round (
-      .sign_i     (sign_sum_q),
-      .exp_i      (norm_exp_q),
-      .sig_i      (norm_sig),
-      .sticky_i   (norm_sticky),
-      .result_o   (rounded),
-      .overflow_o (overflow),
-      .underflow_o(underflow),
-      .inexact_o  (inexact)
+    .sign_i     (sign_sum_q),
+    .exp_i      (norm_exp_q),
+    .sig_i      (norm_sig),
+    .sticky_i   (norm_sticky),
+    .result_o   (rounded),
+    .overflow_o (overflow),
+    .underflow_o(underflow),
+    .inexact_o  (inexact)
   );
 
   logic      valid_out_q;

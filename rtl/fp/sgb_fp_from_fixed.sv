@@ -5,15 +5,15 @@
 module sgb_fp_from_fixed
   import sgb_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         valid_i,
-    input  logic  [63:0] value_i,
-    input  logic         signed_i,
-    input  logic         wide_i,
-    input  logic  [ 5:0] frac_i,
-    output logic         valid_o,
-    output fp32_t        result_o
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  logic         valid_i,
+  input  logic  [63:0] value_i,
+  input  logic         signed_i,
+  input  logic         wide_i,
+  input  logic  [ 5:0] frac_i,
+  output logic         valid_o,
+  output fp32_t        result_o
 );
 
   `include "sgb_assert.svh"
@@ -49,11 +49,11 @@ module sgb_fp_from_fixed
   assign magnitude = negative ? (~extended + VALUE_W'(1)) : extended;
 
   sgb_fp_lzc #(
-      .WIDTH  (VALUE_W),
-      .COUNT_W(LZ_W)
+    .WIDTH  (VALUE_W),
+    .COUNT_W(LZ_W)
   ) u_lzc (
-      .value_i(magnitude),
-      .count_o(lead_zeros)
+    .value_i(magnitude),
+    .count_o(lead_zeros)
   );
 
   assign zero = (magnitude == '0);

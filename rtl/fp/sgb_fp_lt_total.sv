@@ -5,9 +5,9 @@
 module sgb_fp_lt_total
   import sgb_pkg::*;
 (
-    input  fp32_t a_i,
-    input  fp32_t b_i,
-    output logic  lt_o
+  input  fp32_t a_i,
+  input  fp32_t b_i,
+  output logic  lt_o
 );
 
   // Sign and magnitude order: negative values, NaNs included, reverse the

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module sgb_fp_lzc #(
-    parameter int unsigned WIDTH   = 32,
-    parameter int unsigned COUNT_W = $clog2(WIDTH + 1)
+  parameter int unsigned WIDTH   = 32,
+  parameter int unsigned COUNT_W = $clog2(WIDTH + 1)
 ) (
-    input  logic [  WIDTH-1:0] value_i,
-    output logic [COUNT_W-1:0] count_o
+  input  logic [  WIDTH-1:0] value_i,
+  output logic [COUNT_W-1:0] count_o
 );
 
   // Count equals WIDTH for an all-zero input

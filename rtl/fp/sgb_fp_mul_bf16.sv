@@ -5,14 +5,14 @@
 module sgb_fp_mul_bf16
   import sgb_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      valid_i,
-    input  fp32_t     a_i,
-    input  bf16_t     b_i,
-    output logic      valid_o,
-    output fp32_t     result_o,
-    output fp_flags_t flags_o
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  logic      valid_i,
+  input  fp32_t     a_i,
+  input  bf16_t     b_i,
+  output logic      valid_o,
+  output fp32_t     result_o,
+  output fp_flags_t flags_o
 );
 
   `include "sgb_assert.svh"
@@ -83,30 +83,30 @@ module sgb_fp_mul_bf16
   assign product = PROD_W'(sig_a) * PROD_W'(sig_b);
 
   sgb_fp_lzc #(
-      .WIDTH  (SIG_A_W),
-      .COUNT_W(LZ_A_W)
+    .WIDTH  (SIG_A_W),
+    .COUNT_W(LZ_A_W)
   ) u_lzc_a (
-      .value_i(sig_a),
-      .count_o(lead_zeros_a)
+    .value_i(sig_a),
+    .count_o(lead_zeros_a)
   );
 
   sgb_fp_lzc #(
-      .WIDTH  (SIG_B_W),
-      .COUNT_W(LZ_B_W)
+    .WIDTH  (SIG_B_W),
+    .COUNT_W(LZ_B_W)
   ) u_lzc_b (
-      .value_i(sig_b),
-      .count_o(lead_zeros_b)
+    .value_i(sig_b),
+    .count_o(lead_zeros_b)
   );
 
   // Exponent of the product if its leading one sat in the top bit
-  assign exp_a = (a_i[30:23] == '0) ? EXP_W'(1) : EXP_W'(a_i[30:23]);
-  assign exp_b = (b_i[14:7] == '0) ? EXP_W'(1) : EXP_W'(b_i[14:7]);
-  assign exp_top = exp_a + exp_b - EXP_W'(EXP_BIAS - 1);
+  assign exp_a       = (a_i[30:23] == '0) ? EXP_W'(1) : EXP_W'(a_i[30:23]);
+  assign exp_b       = (b_i[14:7] == '0) ? EXP_W'(1) : EXP_W'(b_i[14:7]);
+  assign exp_top     = exp_a + exp_b - EXP_W'(EXP_BIAS - 1);
 
   // The sum of the operands' leading zero counts equals the product's count
   // or falls one short, so stage 2 shifts by the sum, clamped at the
   // subnormal boundary, then by one more bit if the top bit is still clear.
-  assign lead_zeros = EXP_W'(lead_zeros_a) + EXP_W'(lead_zeros_b);
+  assign lead_zeros  = EXP_W'(lead_zeros_a) + EXP_W'(lead_zeros_b);
   assign first_shift = (lead_zeros < exp_top - EXP_W'(1)) ? lead_zeros : exp_top - EXP_W'(1);
 
   logic                     valid_q;
@@ -157,7 +157,7 @@ module sgb_fp_mul_bf16
 
   assign left_shift = first_shift_q[SHIFT_W-1:0];
   assign right_shift = (first_shift_q < -$signed(
-      EXP_W'(PROD_W)
+    EXP_W'(PROD_W)
   )) ? SHIFT_W'(PROD_W) : SHIFT_W'(-first_shift_q);
   assign right_shifted = {product_q, {PROD_W{1'b0}}} >> right_shift;
 
@@ -184,17 +184,17 @@ module sgb_fp_mul_bf16
   end
 
   sgb_fp_round #(
-      .SIG_W(PROD_W),
-      .EXP_W(EXP_W)
+    .SIG_W(PROD_W),
+    .EXP_W(EXP_W)
   ) u_round (
-      .sign_i     (sign_q),
-      .exp_i      (norm_exp),
-      .sig_i      (norm_sig),
-      .sticky_i   (shifted_sticky),
-      .result_o   (rounded),
-      .overflow_o (overflow),
-      .underflow_o(underflow),
-      .inexact_o  (inexact)
+    .sign_i     (sign_q),
+    .exp_i      (norm_exp),
+    .sig_i      (norm_sig),
+    .sticky_i   (shifted_sticky),
+    .result_o   (rounded),
+    .overflow_o (overflow),
+    .underflow_o(underflow),
+    .inexact_o  (inexact)
   );
 
   logic      valid_out_q;

@@ -5,17 +5,17 @@
 module sgb_fp_round
   import sgb_pkg::*;
 #(
-    parameter int unsigned SIG_W = 28,
-    parameter int unsigned EXP_W = 11
+  parameter int unsigned SIG_W = 28,
+  parameter int unsigned EXP_W = 11
 ) (
-    input  logic              sign_i,
-    input  logic  [EXP_W-1:0] exp_i,
-    input  logic  [SIG_W-1:0] sig_i,
-    input  logic              sticky_i,
-    output fp32_t             result_o,
-    output logic              overflow_o,
-    output logic              underflow_o,
-    output logic              inexact_o
+  input  logic              sign_i,
+  input  logic  [EXP_W-1:0] exp_i,
+  input  logic  [SIG_W-1:0] sig_i,
+  input  logic              sticky_i,
+  output fp32_t             result_o,
+  output logic              overflow_o,
+  output logic              underflow_o,
+  output logic              inexact_o
 );
 
   localparam int unsigned MANT_W = 24;

@@ -5,22 +5,22 @@
 module sgb_error_mgr
   import sgb_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  reg_req_t                      reg_req_i,
-  output reg_rsp_t                      reg_rsp_o,
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o,
 
-  input  fault_t [FAULT_SOURCES-1:0]    fault_i,
-  input  logic                          init_done_units_i,
-  input  logic [ARRAYS-1:0]             scrub_wrap_i,
-  input  logic                          inject_done_i,
+  input fault_t [FAULT_SOURCES-1:0] fault_i,
+  input logic                       init_done_units_i,
+  input logic   [       ARRAYS-1:0] scrub_wrap_i,
+  input logic                       inject_done_i,
 
-  output scrub_cfg_t                    scrub_cfg_o,
-  output ecc_inject_t                   ecc_inject_o,
-  output logic                          init_done_o,
-  output logic                          fault_pending_o,
-  output logic                          fault_overflow_o
+  output scrub_cfg_t  scrub_cfg_o,
+  output ecc_inject_t ecc_inject_o,
+  output logic        init_done_o,
+  output logic        fault_pending_o,
+  output logic        fault_overflow_o
 );
 
   `include "sgb_assert.svh"
@@ -29,25 +29,25 @@ module sgb_error_mgr
   // Constants
   // ===========================================================================
 
-  localparam int unsigned ENTRY_W    = 64;
-  localparam int unsigned CODE_W     = ENTRY_W + secded_check_w(ENTRY_W);
-  localparam int unsigned PTR_W      = $clog2(FAULT_QUEUE_DEPTH);
-  localparam int unsigned OCC_W      = $clog2(FAULT_QUEUE_DEPTH + 1);
-  localparam int unsigned SOURCE_W   = $clog2(FAULT_SOURCES);
-  localparam int unsigned EVENT_W    = $clog2(FAULT_SOURCES + 1);
-  localparam int unsigned ARRAY_W    = $clog2(ARRAYS);
+  localparam int unsigned ENTRY_W = 64;
+  localparam int unsigned CODE_W = ENTRY_W + secded_check_w(ENTRY_W);
+  localparam int unsigned PTR_W = $clog2(FAULT_QUEUE_DEPTH);
+  localparam int unsigned OCC_W = $clog2(FAULT_QUEUE_DEPTH + 1);
+  localparam int unsigned SOURCE_W = $clog2(FAULT_SOURCES);
+  localparam int unsigned EVENT_W = $clog2(FAULT_SOURCES + 1);
+  localparam int unsigned ARRAY_W = $clog2(ARRAYS);
 
   localparam logic [OCC_W-1:0] OCC_FULL = OCC_W'(FAULT_QUEUE_DEPTH);
 
-  localparam logic [7:0] OFF_FAULT_COUNT    = 8'h00;
-  localparam logic [7:0] OFF_FAULT_LO       = 8'h04;
-  localparam logic [7:0] OFF_FAULT_HI       = 8'h08;
-  localparam logic [7:0] OFF_FAULT_FLAGS    = 8'h0C;
+  localparam logic [7:0] OFF_FAULT_COUNT = 8'h00;
+  localparam logic [7:0] OFF_FAULT_LO = 8'h04;
+  localparam logic [7:0] OFF_FAULT_HI = 8'h08;
+  localparam logic [7:0] OFF_FAULT_FLAGS = 8'h0C;
   localparam logic [7:0] OFF_SCRUB_INTERVAL = 8'h10;
-  localparam logic [7:0] OFF_ECC_INJECT     = 8'h14;
-  localparam logic [7:0] OFF_SCRUB_ROUNDS   = 8'h20;
-  localparam logic [7:0] OFF_ECC_COUNTERS   = 8'h40;
-  localparam logic [7:0] OFF_SCRUB_PASSES   = 8'hC0;
+  localparam logic [7:0] OFF_ECC_INJECT = 8'h14;
+  localparam logic [7:0] OFF_SCRUB_ROUNDS = 8'h20;
+  localparam logic [7:0] OFF_ECC_COUNTERS = 8'h40;
+  localparam logic [7:0] OFF_SCRUB_PASSES = 8'hC0;
 
   localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd64;
 
@@ -69,15 +69,15 @@ module sgb_error_mgr
   // when its source's previous fault is still held.
   logic [FAULT_SOURCES-1:0]              hold_valid_q;
   logic [FAULT_SOURCES-1:0][ENTRY_W-1:0] hold_q;
-  logic [SOURCE_W-1:0]                   next_source_q;
+  logic [     SOURCE_W-1:0]              next_source_q;
   logic [FAULT_SOURCES-1:0]              drain;
   logic [FAULT_SOURCES-1:0]              take;
   logic [FAULT_SOURCES-1:0]              dropped;
-  logic [SOURCE_W-1:0]                   grant_source;
+  logic [     SOURCE_W-1:0]              grant_source;
   logic                                  grant;
 
-  logic [OCC_W-1:0]                      occupancy;
-  logic [OCC_W-1:0]                      total;
+  logic [        OCC_W-1:0]              occupancy;
+  logic [        OCC_W-1:0]              total;
 
   assign total = occupancy + OCC_W'($countones(hold_valid_q));
 
@@ -135,8 +135,8 @@ module sgb_error_mgr
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
       if (take[s]) begin
-        hold_q[s] <= pack_entry(fault_i[s].pkt_id, fault_i[s].index, fault_i[s].array,
-                                fault_i[s].code);
+        hold_q[s] <=
+          pack_entry(fault_i[s].pkt_id, fault_i[s].index, fault_i[s].array, fault_i[s].code);
       end
     end
   end
@@ -145,67 +145,67 @@ module sgb_error_mgr
   // Queue storage
   // ===========================================================================
 
-  logic [PTR_W-1:0]   write_ptr_q;
-  logic [PTR_W-1:0]   read_ptr_q;
-  logic [OCC_W-1:0]   stored_q;
-  logic               fetch_q;
-  logic               head_valid_q;
-  logic [ENTRY_W-1:0] head_q;
-  logic               fetch;
-  logic               pop;
+  logic        [  PTR_W-1:0] write_ptr_q;
+  logic        [  PTR_W-1:0] read_ptr_q;
+  logic        [  OCC_W-1:0] stored_q;
+  logic                      fetch_q;
+  logic                      head_valid_q;
+  logic        [ENTRY_W-1:0] head_q;
+  logic                      fetch;
+  logic                      pop;
 
-  logic [CODE_W-1:0]  write_code;
-  logic [CODE_W-1:0]  write_code_injected;
-  logic [CODE_W-1:0]  read_code;
-  logic [ENTRY_W-1:0] read_entry;
-  logic               read_ce;
-  logic               read_ue;
-  logic               own_inject_done;
-  ecc_inject_t        inject_q;
+  logic        [ CODE_W-1:0] write_code;
+  logic        [ CODE_W-1:0] write_code_injected;
+  logic        [ CODE_W-1:0] read_code;
+  logic        [ENTRY_W-1:0] read_entry;
+  logic                      read_ce;
+  logic                      read_ue;
+  logic                      own_inject_done;
+  ecc_inject_t               inject_q;
 
   assign occupancy = stored_q + OCC_W'(fetch_q) + OCC_W'(head_valid_q);
   assign fetch     = (stored_q != '0) && !fetch_q && (!head_valid_q || pop);
 
   sgb_secded_enc #(
-    .DATA_W (ENTRY_W)
+    .DATA_W(ENTRY_W)
   ) u_encode (
-    .data_i (hold_q[grant_source]),
-    .code_o (write_code)
+    .data_i(hold_q[grant_source]),
+    .code_o(write_code)
   );
 
   sgb_ecc_inject #(
-    .CODE_W   (CODE_W),
-    .ARRAY    (ARR_FAULT_QUEUE)
+    .CODE_W(CODE_W),
+    .ARRAY (ARR_FAULT_QUEUE)
   ) u_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (inject_q),
-    .write_i  (grant),
-    .code_i   (write_code),
-    .code_o   (write_code_injected),
-    .done_o   (own_inject_done)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(inject_q),
+    .write_i (grant),
+    .code_i  (write_code),
+    .code_o  (write_code_injected),
+    .done_o  (own_inject_done)
   );
 
   sgb_ram_1r1w #(
-    .WIDTH   (CODE_W),
-    .DEPTH   (FAULT_QUEUE_DEPTH)
+    .WIDTH(CODE_W),
+    .DEPTH(FAULT_QUEUE_DEPTH)
   ) u_queue (
-    .clk_i   (clk_i),
-    .we_i    (grant),
-    .waddr_i (write_ptr_q),
-    .wdata_i (write_code_injected),
-    .re_i    (fetch),
-    .raddr_i (read_ptr_q),
-    .rdata_o (read_code)
+    .clk_i  (clk_i),
+    .we_i   (grant),
+    .waddr_i(write_ptr_q),
+    .wdata_i(write_code_injected),
+    .re_i   (fetch),
+    .raddr_i(read_ptr_q),
+    .rdata_o(read_code)
   );
 
   sgb_secded_dec #(
-    .DATA_W (ENTRY_W)
+    .DATA_W(ENTRY_W)
   ) u_decode (
-    .code_i (read_code),
-    .data_o (read_entry),
-    .ce_o   (read_ce),
-    .ue_o   (read_ue)
+    .code_i(read_code),
+    .data_o(read_entry),
+    .ce_o  (read_ce),
+    .ue_o  (read_ue)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,12 +243,12 @@ module sgb_error_mgr
 
   logic [ARRAYS-1:0][EVENT_W-1:0] corrected_events_q;
   logic [ARRAYS-1:0][EVENT_W-1:0] uncorrected_events_q;
-  logic [ARRAYS-1:0][31:0]        corrected_q;
-  logic [ARRAYS-1:0][31:0]        uncorrected_q;
-  logic [ARRAYS-1:0][31:0]        scrub_passes_q;
+  logic [ARRAYS-1:0][       31:0] corrected_q;
+  logic [ARRAYS-1:0][       31:0] uncorrected_q;
+  logic [ARRAYS-1:0][       31:0] scrub_passes_q;
   logic [ARRAYS-1:0]              round_seen_q;
   logic [ARRAYS-1:0]              round_seen;
-  logic [31:0]                    rounds_q;
+  logic [      31:0]              rounds_q;
   logic                           queue_ce_q;
   logic                           queue_ue_q;
 
@@ -281,18 +281,18 @@ module sgb_error_mgr
         corrected_events_q[a]   <= corrected;
         uncorrected_events_q[a] <= uncorrected;
       end
-      queue_ce_q       <= fetch_q && read_ce;
-      queue_ue_q       <= fetch_q && read_ue;
+      queue_ce_q <= fetch_q && read_ce;
+      queue_ue_q <= fetch_q && read_ue;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corrected_q     <= '0;
-      uncorrected_q   <= '0;
-      scrub_passes_q  <= '0;
-      round_seen_q    <= '0;
-      rounds_q        <= '0;
+      corrected_q    <= '0;
+      uncorrected_q  <= '0;
+      scrub_passes_q <= '0;
+      round_seen_q   <= '0;
+      rounds_q       <= '0;
     end else begin
       for (int unsigned a = 0; a < ARRAYS; a++) begin
         logic own_ce;
@@ -336,34 +336,34 @@ module sgb_error_mgr
   // Register window
   // ===========================================================================
 
-  reg_rsp_t          rsp_q;
-  logic              access;
-  logic              access_wait;
-  logic [7:0]        offset;
-  logic              counter_offset;
-  logic              passes_offset;
-  logic [ARRAY_W-1:0] counter_array;
-  logic [ARRAY_W-1:0] passes_array;
-  logic [31:0]       read_data;
-  logic              write_error;
-  logic              write_flags;
-  logic              write_interval;
-  logic              write_inject;
+  reg_rsp_t               rsp_q;
+  logic                   access;
+  logic                   access_wait;
+  logic     [        7:0] offset;
+  logic                   counter_offset;
+  logic                   passes_offset;
+  logic     [ARRAY_W-1:0] counter_array;
+  logic     [ARRAY_W-1:0] passes_array;
+  logic     [       31:0] read_data;
+  logic                   write_error;
+  logic                   write_flags;
+  logic                   write_interval;
+  logic                   write_inject;
 
   assign reg_rsp_o = rsp_q;
-  assign offset    = reg_req_i.addr[7:0];
+  assign offset = reg_req_i.addr[7:0];
 
   // The head entry may still be held or on its way from the RAM
   assign access_wait = !reg_req_i.write && (offset == OFF_FAULT_LO || offset == OFF_FAULT_HI)
                     && !head_valid_q && (total != '0);
-  assign access      = reg_req_i.valid && !rsp_q.ready && !access_wait;
+  assign access = reg_req_i.valid && !rsp_q.ready && !access_wait;
 
   assign counter_offset = (offset >= OFF_ECC_COUNTERS)
                        && (32'(offset[7:3] - OFF_ECC_COUNTERS[7:3]) < ARRAYS);
-  assign counter_array  = ARRAY_W'(offset[7:3] - OFF_ECC_COUNTERS[7:3]);
+  assign counter_array = ARRAY_W'(offset[7:3] - OFF_ECC_COUNTERS[7:3]);
   assign passes_offset  = (offset >= OFF_SCRUB_PASSES)
                        && (32'(offset[7:2] - OFF_SCRUB_PASSES[7:2]) < ARRAYS);
-  assign passes_array   = ARRAY_W'(offset[7:2] - OFF_SCRUB_PASSES[7:2]);
+  assign passes_array = ARRAY_W'(offset[7:2] - OFF_SCRUB_PASSES[7:2]);
 
   assign pop = access && !reg_req_i.write && (offset == OFF_FAULT_HI) && head_valid_q;
 
@@ -375,15 +375,17 @@ module sgb_error_mgr
       read_data = scrub_passes_q[passes_array];
     end else begin
       unique case (offset)
-        OFF_FAULT_COUNT:    read_data = 32'(total);
-        OFF_FAULT_LO:       read_data = head_valid_q ? head_q[31:0] : '0;
-        OFF_FAULT_HI:       read_data = head_valid_q ? head_q[63:32] : '0;
-        OFF_FAULT_FLAGS:    read_data = {31'd0, overflow_q};
+        OFF_FAULT_COUNT: read_data = 32'(total);
+        OFF_FAULT_LO: read_data = head_valid_q ? head_q[31:0] : '0;
+        OFF_FAULT_HI: read_data = head_valid_q ? head_q[63:32] : '0;
+        OFF_FAULT_FLAGS: read_data = {31'd0, overflow_q};
         OFF_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_q};
-        OFF_ECC_INJECT:     read_data = {9'd0, inject_q.double_bit, inject_q.bit_b,
-                                         inject_q.bit_a, inject_q.array, inject_q.arm};
-        OFF_SCRUB_ROUNDS:   read_data = rounds_q;
-        default:            read_data = '0;
+        OFF_ECC_INJECT:
+        read_data = {
+          9'd0, inject_q.double_bit, inject_q.bit_b, inject_q.bit_a, inject_q.array, inject_q.arm
+        };
+        OFF_SCRUB_ROUNDS: read_data = rounds_q;
+        default: read_data = '0;
       endcase
     end
   end

@@ -16,8 +16,8 @@ package sgb_host_pkg;
   } target_e;
 
   typedef struct packed {
-    target_e              target;
-    logic [CLIENT_W-1:0]  client;
+    target_e             target;
+    logic [CLIENT_W-1:0] client;
   } decode_t;
 
   typedef enum logic [1:0] {

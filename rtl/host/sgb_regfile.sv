@@ -6,48 +6,48 @@ module sgb_regfile
   import sgb_pkg::*;
   import sgb_host_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [REG_ADDR_W-1:0]          s_axil_awaddr_i,
-  input  logic [2:0]                     s_axil_awprot_i,
-  input  logic                           s_axil_awvalid_i,
-  output logic                           s_axil_awready_o,
-  input  logic [REG_DATA_W-1:0]          s_axil_wdata_i,
-  input  logic [3:0]                     s_axil_wstrb_i,
-  input  logic                           s_axil_wvalid_i,
-  output logic                           s_axil_wready_o,
-  output logic [1:0]                     s_axil_bresp_o,
-  output logic                           s_axil_bvalid_o,
-  input  logic                           s_axil_bready_i,
-  input  logic [REG_ADDR_W-1:0]          s_axil_araddr_i,
-  input  logic [2:0]                     s_axil_arprot_i,
-  input  logic                           s_axil_arvalid_i,
-  output logic                           s_axil_arready_o,
-  output logic [REG_DATA_W-1:0]          s_axil_rdata_o,
-  output logic [1:0]                     s_axil_rresp_o,
-  output logic                           s_axil_rvalid_o,
-  input  logic                           s_axil_rready_i,
+  input  logic [REG_ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [           2:0] s_axil_awprot_i,
+  input  logic                  s_axil_awvalid_i,
+  output logic                  s_axil_awready_o,
+  input  logic [REG_DATA_W-1:0] s_axil_wdata_i,
+  input  logic [           3:0] s_axil_wstrb_i,
+  input  logic                  s_axil_wvalid_i,
+  output logic                  s_axil_wready_o,
+  output logic [           1:0] s_axil_bresp_o,
+  output logic                  s_axil_bvalid_o,
+  input  logic                  s_axil_bready_i,
+  input  logic [REG_ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [           2:0] s_axil_arprot_i,
+  input  logic                  s_axil_arvalid_i,
+  output logic                  s_axil_arready_o,
+  output logic [REG_DATA_W-1:0] s_axil_rdata_o,
+  output logic [           1:0] s_axil_rresp_o,
+  output logic                  s_axil_rvalid_o,
+  input  logic                  s_axil_rready_i,
 
-  output reg_req_t [REG_CLIENTS-1:0]     reg_req_o,
-  input  reg_rsp_t [REG_CLIENTS-1:0]     reg_rsp_i,
+  output reg_req_t [REG_CLIENTS-1:0] reg_req_o,
+  input  reg_rsp_t [REG_CLIENTS-1:0] reg_rsp_i,
 
-  input  count_inc_t                     count_inc_i,
-  input  logic                           init_done_i,
-  input  logic                           pipeline_busy_i,
-  output logic                           enable_o,
+  input  count_inc_t count_inc_i,
+  input  logic       init_done_i,
+  input  logic       pipeline_busy_i,
+  output logic       enable_o,
 
-  output host_state_op_t                 host_op_o,
-  output logic                           host_op_valid_o,
-  input  logic                           host_op_ready_i,
-  input  logic                           host_op_done_i,
+  output host_state_op_t host_op_o,
+  output logic           host_op_valid_o,
+  input  logic           host_op_ready_i,
+  input  logic           host_op_done_i,
 
-  input  logic                           fault_pending_i,
-  input  logic                           fault_overflow_i,
-  input  logic                           gap_event_i,
-  input  logic                           retired_event_i,
-  input  logic                           verify_done_i,
-  output logic                           irq_o
+  input  logic fault_pending_i,
+  input  logic fault_overflow_i,
+  input  logic gap_event_i,
+  input  logic retired_event_i,
+  input  logic verify_done_i,
+  output logic irq_o
 );
 
   `include "sgb_assert.svh"
@@ -56,34 +56,34 @@ module sgb_regfile
   // Constants
   // ===========================================================================
 
-  localparam logic [1:0] RESP_OKAY   = 2'd0;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam logic [1:0] RESP_DECERR = 2'd3;
 
-  localparam logic [REG_DATA_W-1:0] ID_VALUE      = 32'h5347_4244;
+  localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h5347_4244;
   localparam logic [REG_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
 
-  localparam logic [7:0] OFF_ID             = 8'h00;
-  localparam logic [7:0] OFF_VERSION        = 8'h04;
-  localparam logic [7:0] OFF_CTRL           = 8'h08;
-  localparam logic [7:0] OFF_STATUS         = 8'h0C;
-  localparam logic [7:0] OFF_IRQ_STATUS     = 8'h10;
-  localparam logic [7:0] OFF_IRQ_ENABLE     = 8'h14;
-  localparam logic [7:0] OFF_COMMAND        = 8'h18;
-  localparam logic [7:0] OFF_COMMAND_ARG    = 8'h1C;
+  localparam logic [7:0] OFF_ID = 8'h00;
+  localparam logic [7:0] OFF_VERSION = 8'h04;
+  localparam logic [7:0] OFF_CTRL = 8'h08;
+  localparam logic [7:0] OFF_STATUS = 8'h0C;
+  localparam logic [7:0] OFF_IRQ_STATUS = 8'h10;
+  localparam logic [7:0] OFF_IRQ_ENABLE = 8'h14;
+  localparam logic [7:0] OFF_COMMAND = 8'h18;
+  localparam logic [7:0] OFF_COMMAND_ARG = 8'h1C;
   localparam logic [7:0] OFF_COMMAND_STATUS = 8'h20;
 
   localparam logic [7:0] CMD_STATS_SNAPSHOT = 8'd1;
-  localparam logic [7:0] CMD_HOST_CLEAR     = 8'd2;
-  localparam logic [7:0] CMD_HOST_READ      = 8'd3;
+  localparam logic [7:0] CMD_HOST_CLEAR = 8'd2;
+  localparam logic [7:0] CMD_HOST_READ = 8'd3;
 
-  localparam int unsigned IRQ_BITS        = 6;
-  localparam int unsigned IRQ_FAULT       = 0;
-  localparam int unsigned IRQ_OVERFLOW    = 1;
-  localparam int unsigned IRQ_GAP         = 2;
-  localparam int unsigned IRQ_RETIRED     = 3;
+  localparam int unsigned IRQ_BITS = 6;
+  localparam int unsigned IRQ_FAULT = 0;
+  localparam int unsigned IRQ_OVERFLOW = 1;
+  localparam int unsigned IRQ_GAP = 2;
+  localparam int unsigned IRQ_RETIRED = 3;
   localparam int unsigned IRQ_VERIFY_DONE = 4;
-  localparam int unsigned IRQ_INIT_DONE   = 5;
+  localparam int unsigned IRQ_INIT_DONE = 5;
 
   localparam int unsigned USED_COUNTERS = 32'(CNT_EVAL_SUPPRESSED_ECC) + 1;
   localparam int unsigned COUNTER_IDX_W = $clog2(COUNTERS);
@@ -97,19 +97,19 @@ module sgb_regfile
     result.target = TARGET_CLIENT;
     result.client = '0;
     unique casez (page)
-      8'h00:         result.target = TARGET_GLOBAL;
-      8'h01:         result.target = TARGET_COUNTER;
-      8'h02:         result.client = CLIENT_W'(REG_CLIENT_PARSER);
-      8'h03:         result.client = CLIENT_W'(REG_CLIENT_FRAMER);
-      8'h04:         result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
-      8'b0000_10??:  result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
-      8'h0C:         result.client = CLIENT_W'(REG_CLIENT_CONTEXT);
-      8'b0001_0???:  result.client = CLIENT_W'(REG_CLIENT_FEATURE);
-      8'h18:         result.client = CLIENT_W'(REG_CLIENT_FEATURE);
-      8'h20:         result.client = CLIENT_W'(REG_CLIENT_MODEL);
-      8'h21:         result.client = CLIENT_W'(REG_CLIENT_DECISION);
-      8'h22:         result.client = CLIENT_W'(REG_CLIENT_ERROR);
-      default:       result.target = TARGET_NONE;
+      8'h00:        result.target = TARGET_GLOBAL;
+      8'h01:        result.target = TARGET_COUNTER;
+      8'h02:        result.client = CLIENT_W'(REG_CLIENT_PARSER);
+      8'h03:        result.client = CLIENT_W'(REG_CLIENT_FRAMER);
+      8'h04:        result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
+      8'b0000_10??: result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
+      8'h0C:        result.client = CLIENT_W'(REG_CLIENT_CONTEXT);
+      8'b0001_0???: result.client = CLIENT_W'(REG_CLIENT_FEATURE);
+      8'h18:        result.client = CLIENT_W'(REG_CLIENT_FEATURE);
+      8'h20:        result.client = CLIENT_W'(REG_CLIENT_MODEL);
+      8'h21:        result.client = CLIENT_W'(REG_CLIENT_DECISION);
+      8'h22:        result.client = CLIENT_W'(REG_CLIENT_ERROR);
+      default:      result.target = TARGET_NONE;
     endcase
     return result;
   endfunction
@@ -133,14 +133,14 @@ module sgb_regfile
   logic [REG_ADDR_W-1:0] aw_addr_q;
   logic                  w_valid_q;
   logic [REG_DATA_W-1:0] w_data_q;
-  logic [3:0]            w_strb_q;
+  logic [           3:0] w_strb_q;
   logic                  b_valid_q;
-  logic [1:0]            b_resp_q;
+  logic [           1:0] b_resp_q;
 
   logic                  ar_valid_q;
   logic [REG_ADDR_W-1:0] ar_addr_q;
   logic                  r_valid_q;
-  logic [1:0]            r_resp_q;
+  logic [           1:0] r_resp_q;
   logic [REG_DATA_W-1:0] r_data_q;
 
   logic                  aw_take;
@@ -160,34 +160,34 @@ module sgb_regfile
   assign s_axil_rresp_o   = r_resp_q;
   assign s_axil_rdata_o   = r_data_q;
 
-  assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
-  assign w_take  = s_axil_wvalid_i && s_axil_wready_o;
-  assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
-  assign b_done  = b_valid_q && s_axil_bready_i;
-  assign r_done  = r_valid_q && s_axil_rready_i;
+  assign aw_take          = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_take           = s_axil_wvalid_i && s_axil_wready_o;
+  assign ar_take          = s_axil_arvalid_i && s_axil_arready_o;
+  assign b_done           = b_valid_q && s_axil_bready_i;
+  assign r_done           = r_valid_q && s_axil_rready_i;
 
   // ===========================================================================
   // Global state
   // ===========================================================================
 
-  logic                          ctrl_enable_q;
-  logic [IRQ_BITS-1:0]           irq_sticky_q;
-  logic [IRQ_BITS-1:0]           irq_enable_q;
-  logic [REG_DATA_W-1:0]         command_arg_q;
-  logic                          command_busy_q;
-  logic                          host_op_valid_q;
-  host_op_e                      host_op_kind_q;
-  logic                          init_done_seen_q;
-  logic                          irq_q;
+  logic                               ctrl_enable_q;
+  logic     [     IRQ_BITS-1:0]       irq_sticky_q;
+  logic     [     IRQ_BITS-1:0]       irq_enable_q;
+  logic     [   REG_DATA_W-1:0]       command_arg_q;
+  logic                               command_busy_q;
+  logic                               host_op_valid_q;
+  host_op_e                           host_op_kind_q;
+  logic                               init_done_seen_q;
+  logic                               irq_q;
 
-  logic [USED_COUNTERS-1:0][31:0] live_q;
-  logic [USED_COUNTERS-1:0][31:0] shadow_q;
+  logic     [USED_COUNTERS-1:0][31:0] live_q;
+  logic     [USED_COUNTERS-1:0][31:0] shadow_q;
 
-  logic                          idle;
-  logic [IRQ_BITS-1:0]           irq_status;
-  logic [IRQ_BITS-1:0]           irq_set;
+  logic                               idle;
+  logic     [     IRQ_BITS-1:0]       irq_status;
+  logic     [     IRQ_BITS-1:0]       irq_set;
 
-  assign idle = !ctrl_enable_q && !pipeline_busy_i;
+  assign idle                     = !ctrl_enable_q && !pipeline_busy_i;
 
   assign irq_set[IRQ_FAULT]       = 1'b0;
   assign irq_set[IRQ_OVERFLOW]    = fault_overflow_i;
@@ -201,11 +201,11 @@ module sgb_regfile
     irq_status[IRQ_FAULT] = fault_pending_i;
   end
 
-  assign enable_o               = ctrl_enable_q;
-  assign host_op_valid_o        = host_op_valid_q;
-  assign host_op_o.op           = host_op_kind_q;
-  assign host_op_o.symbol       = command_arg_q;
-  assign irq_o                  = irq_q;
+  assign enable_o         = ctrl_enable_q;
+  assign host_op_valid_o  = host_op_valid_q;
+  assign host_op_o.op     = host_op_kind_q;
+  assign host_op_o.symbol = command_arg_q;
+  assign irq_o            = irq_q;
 
   // ===========================================================================
   // Access engine
@@ -213,32 +213,32 @@ module sgb_regfile
 
   // Reads and writes share one engine, so at most one client request is open.
   // The two directions alternate when both are waiting.
-  engine_e               engine_q;
-  logic                  engine_write_q;
-  logic [CLIENT_W-1:0]   engine_client_q;
-  logic                  prefer_read_q;
-  reg_req_t              request_q;
+  engine_e                   engine_q;
+  logic                      engine_write_q;
+  logic     [  CLIENT_W-1:0] engine_client_q;
+  logic                      prefer_read_q;
+  reg_req_t                  request_q;
 
-  logic                  write_pending;
-  logic                  read_pending;
-  logic                  write_waits;
-  logic                  read_waits;
-  logic                  start_write;
-  logic                  start_read;
-  logic                  client_done;
-  reg_rsp_t              client_rsp;
+  logic                      write_pending;
+  logic                      read_pending;
+  logic                      write_waits;
+  logic                      read_waits;
+  logic                      start_write;
+  logic                      start_read;
+  logic                      client_done;
+  reg_rsp_t                  client_rsp;
 
-  decode_t               write_decode;
-  decode_t               read_decode;
-  logic [7:0]            write_offset;
-  logic [7:0]            read_offset;
-  logic                  write_refused;
-  logic                  write_local_error;
-  logic [REG_DATA_W-1:0] read_local_data;
-  logic                  write_global;
-  logic                  snapshot;
-  logic                  command_start;
-  logic [IRQ_BITS-1:0]   irq_clear;
+  decode_t                   write_decode;
+  decode_t                   read_decode;
+  logic     [           7:0] write_offset;
+  logic     [           7:0] read_offset;
+  logic                      write_refused;
+  logic                      write_local_error;
+  logic     [REG_DATA_W-1:0] read_local_data;
+  logic                      write_global;
+  logic                      snapshot;
+  logic                      command_start;
+  logic     [  IRQ_BITS-1:0] irq_clear;
 
   assign write_pending = aw_valid_q && w_valid_q && !b_valid_q && !write_waits;
   assign read_pending  = ar_valid_q && !r_valid_q && !read_waits;
@@ -258,32 +258,35 @@ module sgb_regfile
   end
 
   assign write_decode = decode(aw_addr_q[15:8]);
-  assign read_decode  = decode(ar_addr_q[15:8]);
+  assign read_decode = decode(ar_addr_q[15:8]);
   assign write_offset = aw_addr_q[7:0];
-  assign read_offset  = ar_addr_q[7:0];
+  assign read_offset = ar_addr_q[7:0];
 
-  assign client_rsp  = reg_rsp_i[engine_client_q];
+  assign client_rsp = reg_rsp_i[engine_client_q];
   assign client_done = (engine_q == ENG_CLIENT) && client_rsp.ready;
 
   // Write refusals checked before any client sees the request
-  assign write_refused = (w_strb_q != 4'hF) || (aw_addr_q[1:0] != 2'b00)
-                      || (is_table(aw_addr_q[15:8]) && !idle);
+  assign write_refused = (w_strb_q != 4'hF) || (aw_addr_q[1:0] != 2'b00) || (is_table(
+    aw_addr_q[15:8]
+  ) && !idle);
 
   // Accesses that reach an array, and the host state commands, wait for the
   // arrays to be initialized. Refused accesses are answered at once.
   assign write_waits = !init_done_i && (write_decode.target != TARGET_NONE) && !write_refused
-                    && (((write_decode.target == TARGET_CLIENT) && reaches_array(write_decode.client))
-                     || ((write_decode.target == TARGET_GLOBAL) && (write_offset == OFF_COMMAND)
-                      && ((w_data_q[7:0] == CMD_HOST_CLEAR) || (w_data_q[7:0] == CMD_HOST_READ))));
+                    && (((write_decode.target == TARGET_CLIENT) && reaches_array(
+    write_decode.client
+  )) || ((write_decode.target == TARGET_GLOBAL) && (write_offset == OFF_COMMAND) &&
+         ((w_data_q[7:0] == CMD_HOST_CLEAR) || (w_data_q[7:0] == CMD_HOST_READ))));
   assign read_waits  = !init_done_i && (read_decode.target == TARGET_CLIENT)
-                    && (ar_addr_q[1:0] == 2'b00) && reaches_array(read_decode.client);
+                    && (ar_addr_q[1:0] == 2'b00) && reaches_array(
+    read_decode.client
+  );
 
   // ===========================================================================
   // Local writes
   // ===========================================================================
 
-  assign write_global = start_write && !write_refused
-                     && (write_decode.target == TARGET_GLOBAL);
+  assign write_global = start_write && !write_refused && (write_decode.target == TARGET_GLOBAL);
 
   always_comb begin
     write_local_error = 1'b0;
@@ -291,9 +294,9 @@ module sgb_regfile
     command_start     = 1'b0;
     irq_clear         = '0;
     unique case (write_offset)
-      OFF_CTRL: ;
+      OFF_CTRL:        ;
       OFF_IRQ_STATUS:  irq_clear = w_data_q[IRQ_BITS-1:0];
-      OFF_IRQ_ENABLE: ;
+      OFF_IRQ_ENABLE:  ;
       OFF_COMMAND_ARG: ;
       OFF_COMMAND: begin
         unique case (w_data_q[7:0])
@@ -302,10 +305,10 @@ module sgb_regfile
             write_local_error = command_busy_q;
             command_start     = !command_busy_q;
           end
-          default: write_local_error = 1'b1;
+          default:            write_local_error = 1'b1;
         endcase
       end
-      default: write_local_error = 1'b1;
+      default:         write_local_error = 1'b1;
     endcase
     irq_clear[IRQ_FAULT] = 1'b0;
     if (!write_global) begin
@@ -327,16 +330,15 @@ module sgb_regfile
       end
     end else begin
       unique case (read_offset)
-        OFF_ID:             read_local_data = ID_VALUE;
-        OFF_VERSION:        read_local_data = VERSION_VALUE;
-        OFF_CTRL:           read_local_data = {31'd0, ctrl_enable_q};
-        OFF_STATUS:         read_local_data = {29'd0, ctrl_enable_q && init_done_i, idle,
-                                               init_done_i};
-        OFF_IRQ_STATUS:     read_local_data = 32'(irq_status);
-        OFF_IRQ_ENABLE:     read_local_data = 32'(irq_enable_q);
-        OFF_COMMAND_ARG:    read_local_data = command_arg_q;
+        OFF_ID: read_local_data = ID_VALUE;
+        OFF_VERSION: read_local_data = VERSION_VALUE;
+        OFF_CTRL: read_local_data = {31'd0, ctrl_enable_q};
+        OFF_STATUS: read_local_data = {29'd0, ctrl_enable_q && init_done_i, idle, init_done_i};
+        OFF_IRQ_STATUS: read_local_data = 32'(irq_status);
+        OFF_IRQ_ENABLE: read_local_data = 32'(irq_enable_q);
+        OFF_COMMAND_ARG: read_local_data = command_arg_q;
         OFF_COMMAND_STATUS: read_local_data = {31'd0, command_busy_q};
-        default:            read_local_data = '0;
+        default: read_local_data = '0;
       endcase
     end
   end
@@ -404,13 +406,13 @@ module sgb_regfile
           b_valid_q <= 1'b1;
           b_resp_q  <= write_local_error ? RESP_SLVERR : RESP_OKAY;
         end else begin
-          engine_q          <= ENG_CLIENT;
-          engine_write_q    <= 1'b1;
-          engine_client_q   <= write_decode.client;
-          request_q.valid   <= 1'b1;
-          request_q.write   <= 1'b1;
-          request_q.addr    <= aw_addr_q;
-          request_q.wdata   <= w_data_q;
+          engine_q        <= ENG_CLIENT;
+          engine_write_q  <= 1'b1;
+          engine_client_q <= write_decode.client;
+          request_q.valid <= 1'b1;
+          request_q.write <= 1'b1;
+          request_q.addr  <= aw_addr_q;
+          request_q.wdata <= w_data_q;
         end
       end
 
@@ -430,13 +432,13 @@ module sgb_regfile
           r_resp_q  <= RESP_OKAY;
           r_data_q  <= read_local_data;
         end else begin
-          engine_q          <= ENG_CLIENT;
-          engine_write_q    <= 1'b0;
-          engine_client_q   <= read_decode.client;
-          request_q.valid   <= 1'b1;
-          request_q.write   <= 1'b0;
-          request_q.addr    <= ar_addr_q;
-          request_q.wdata   <= '0;
+          engine_q        <= ENG_CLIENT;
+          engine_write_q  <= 1'b0;
+          engine_client_q <= read_decode.client;
+          request_q.valid <= 1'b1;
+          request_q.write <= 1'b0;
+          request_q.addr  <= ar_addr_q;
+          request_q.wdata <= '0;
         end
       end
 
@@ -488,7 +490,7 @@ module sgb_regfile
       irq_q            <= |(irq_status & irq_enable_q);
 
       // Event bits win over a clear in the same cycle
-      irq_sticky_q <= (irq_sticky_q & ~irq_clear) | irq_set;
+      irq_sticky_q     <= (irq_sticky_q & ~irq_clear) | irq_set;
 
       if (write_global && (write_offset == OFF_CTRL)) begin
         ctrl_enable_q <= w_data_q[0];
@@ -540,18 +542,18 @@ module sgb_regfile
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(bvalid_stable, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o
-      && $stable(s_axil_bresp_o))
-  `SGB_ASSERT(rvalid_stable, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o
-      && $stable(s_axil_rresp_o) && $stable(s_axil_rdata_o))
+  `SGB_ASSERT(bvalid_stable, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable
+                             (s_axil_bresp_o))
+  `SGB_ASSERT(rvalid_stable, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
+                             (s_axil_rresp_o) && $stable(s_axil_rdata_o))
   `SGB_ASSERT(bvalid_after_aw_w, s_axil_bvalid_o |-> aw_valid_q && w_valid_q)
   `SGB_ASSERT(rvalid_after_ar, s_axil_rvalid_o |-> ar_valid_q)
-  `SGB_ASSERT(request_held, reg_req_o[engine_client_q].valid && !client_rsp.ready
-      |=> $stable(request_q) && (engine_q == ENG_CLIENT))
+  `SGB_ASSERT(request_held, reg_req_o[engine_client_q].valid && !client_rsp.ready |=> $stable
+                            (request_q) && (engine_q == ENG_CLIENT))
   `SGB_ASSERT(one_request_open, $onehot0(request_valid))
   `SGB_ASSERT(no_global_client, !reg_req_o[REG_CLIENT_GLOBAL].valid)
-  `SGB_ASSERT(host_op_held, host_op_valid_o && !host_op_ready_i |=> host_op_valid_o
-      && $stable(host_op_o))
+  `SGB_ASSERT(host_op_held, host_op_valid_o && !host_op_ready_i |=> host_op_valid_o && $stable
+                            (host_op_o))
   `SGB_ASSERT(host_op_done_when_busy, host_op_done_i |-> command_busy_q)
   `SGB_ASSERT(host_op_valid_implies_busy, host_op_valid_o |-> command_busy_q)
   `SGB_ASSERT(no_unsolicited_ready, (engine_q == ENG_IDLE) |-> !reg_rsp_i[engine_client_q].ready)

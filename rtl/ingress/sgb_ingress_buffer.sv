@@ -5,18 +5,18 @@
 module sgb_ingress_buffer
   import sgb_pkg::*;
 (
-  input  logic        clk_i,
+  input logic clk_i,
   // The assertion disable counts as a synchronous reset use in lint
   /* verilator lint_off SYNCASYNCNET */
-  input  logic        rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
-  input  pay_beat_t   beat_i,
-  input  logic        beat_valid_i,
+  input pay_beat_t beat_i,
+  input logic      beat_valid_i,
 
-  output pay_beat_t   beat_o,
-  output logic        beat_valid_o,
-  input  logic        beat_ready_i,
+  output pay_beat_t beat_o,
+  output logic      beat_valid_o,
+  input  logic      beat_ready_i,
 
   output logic        overrun_o,
   output logic        busy_o,
@@ -33,10 +33,10 @@ module sgb_ingress_buffer
   // ===========================================================================
 
   localparam int unsigned BUF_DEPTH = INGRESS_BEATS;
-  localparam int unsigned ADDR_W    = $clog2(BUF_DEPTH);
-  localparam int unsigned COUNT_W   = ADDR_W + 1;
-  localparam int unsigned COPIES    = 4;
-  localparam int unsigned SKID      = 2;
+  localparam int unsigned ADDR_W = $clog2(BUF_DEPTH);
+  localparam int unsigned COUNT_W = ADDR_W + 1;
+  localparam int unsigned COPIES = 4;
+  localparam int unsigned SKID = 2;
 
   // sop and eop are stored five times, so a double-bit error that the code
   // cannot correct still leaves the packet boundary known by majority. The
@@ -57,7 +57,7 @@ module sgb_ingress_buffer
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
-  localparam int unsigned CODE_W  = ENTRY_W + secded_check_w(ENTRY_W);
+  localparam int unsigned CODE_W = ENTRY_W + secded_check_w(ENTRY_W);
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -74,14 +74,14 @@ module sgb_ingress_buffer
   // Occupancy
   // ===========================================================================
 
-  count_t               ram_count_q;
-  logic [ADDR_W-1:0]    write_ptr_q;
-  logic [ADDR_W-1:0]    read_ptr_q;
-  logic                 inflight_q;
-  logic [ADDR_W-1:0]    inflight_addr_q;
-  logic [1:0]           skid_count_q;
-  pay_beat_t [SKID-1:0] skid_q;
-  logic                 store_empty;
+  count_t                 ram_count_q;
+  logic      [ADDR_W-1:0] write_ptr_q;
+  logic      [ADDR_W-1:0] read_ptr_q;
+  logic                   inflight_q;
+  logic      [ADDR_W-1:0] inflight_addr_q;
+  logic      [       1:0] skid_count_q;
+  pay_beat_t [  SKID-1:0] skid_q;
+  logic                   store_empty;
 
   assign store_empty = (ram_count_q == '0) && !inflight_q && (skid_count_q == '0);
 
@@ -100,10 +100,10 @@ module sgb_ingress_buffer
   // Candidate beat
   // ===========================================================================
 
-  logic      candidate_valid;
-  logic      candidate_synth;
-  pay_beat_t candidate;
-  pay_beat_t synth;
+  logic        candidate_valid;
+  logic        candidate_synth;
+  pay_beat_t   candidate;
+  pay_beat_t   synth;
 
   always_comb begin
     synth                  = overrun_beat_q;
@@ -137,19 +137,19 @@ module sgb_ingress_buffer
   logic       loss;
   logic [1:0] skid_after_pop;
 
-  assign pop_skid       = (skid_count_q != '0) && beat_ready_i;
-  assign land           = inflight_q;
+  assign pop_skid = (skid_count_q != '0) && beat_ready_i;
+  assign land = inflight_q;
   assign skid_after_pop = skid_count_q - 2'(pop_skid);
-  assign route_bypass   = store_empty;
+  assign route_bypass = store_empty;
   assign route_skid     = !store_empty && (ram_count_q == '0) && !inflight_q
                        && (skid_after_pop < 2'(SKID));
-  assign ram_room       = ram_count_q != count_t'(BUF_DEPTH);
-  assign pop_bypass     = candidate_valid && route_bypass && beat_ready_i;
-  assign push_direct    = candidate_valid && ((route_bypass && !beat_ready_i) || route_skid);
-  assign ram_write      = candidate_valid && !route_bypass && !route_skid && ram_room;
-  assign stored         = pop_bypass || push_direct || ram_write;
-  assign loss           = candidate_valid && !candidate_synth && !stored;
-  assign ram_read       = (ram_count_q != '0) && (skid_after_pop + 2'(land) <= 2'd1);
+  assign ram_room = ram_count_q != count_t'(BUF_DEPTH);
+  assign pop_bypass = candidate_valid && route_bypass && beat_ready_i;
+  assign push_direct = candidate_valid && ((route_bypass && !beat_ready_i) || route_skid);
+  assign ram_write = candidate_valid && !route_bypass && !route_skid && ram_room;
+  assign stored = pop_bypass || push_direct || ram_write;
+  assign loss = candidate_valid && !candidate_synth && !stored;
+  assign ram_read = (ram_count_q != '0) && (skid_after_pop + 2'(land) <= 2'd1);
 
   assign overrun_o = overrun_q || loss;
 
@@ -157,13 +157,13 @@ module sgb_ingress_buffer
   // RAM
   // ===========================================================================
 
-  entry_t            write_entry;
-  logic [CODE_W-1:0] write_code;
-  logic [CODE_W-1:0] write_code_injected;
-  logic [CODE_W-1:0] read_code;
-  entry_t            read_entry;
-  logic              read_ce;
-  logic              read_ue;
+  entry_t              write_entry;
+  logic   [CODE_W-1:0] write_code;
+  logic   [CODE_W-1:0] write_code_injected;
+  logic   [CODE_W-1:0] read_code;
+  entry_t              read_entry;
+  logic                read_ce;
+  logic                read_ue;
 
   always_comb begin
     write_entry              = '0;
@@ -182,45 +182,45 @@ module sgb_ingress_buffer
   end
 
   sgb_secded_enc #(
-    .DATA_W (ENTRY_W)
+    .DATA_W(ENTRY_W)
   ) u_enc (
-    .data_i (write_entry),
-    .code_o (write_code)
+    .data_i(write_entry),
+    .code_o(write_code)
   );
 
   sgb_ecc_inject #(
-    .CODE_W   (CODE_W),
-    .ARRAY    (ARR_INGRESS_BUF)
+    .CODE_W(CODE_W),
+    .ARRAY (ARR_INGRESS_BUF)
   ) u_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (ecc_inject_i),
-    .write_i  (ram_write),
-    .code_i   (write_code),
-    .code_o   (write_code_injected),
-    .done_o   (inject_done_o)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (ram_write),
+    .code_i  (write_code),
+    .code_o  (write_code_injected),
+    .done_o  (inject_done_o)
   );
 
   sgb_ram_1r1w #(
-    .WIDTH   (CODE_W),
-    .DEPTH   (BUF_DEPTH)
+    .WIDTH(CODE_W),
+    .DEPTH(BUF_DEPTH)
   ) u_ram (
-    .clk_i   (clk_i),
-    .we_i    (ram_write),
-    .waddr_i (write_ptr_q),
-    .wdata_i (write_code_injected),
-    .re_i    (ram_read),
-    .raddr_i (read_ptr_q),
-    .rdata_o (read_code)
+    .clk_i  (clk_i),
+    .we_i   (ram_write),
+    .waddr_i(write_ptr_q),
+    .wdata_i(write_code_injected),
+    .re_i   (ram_read),
+    .raddr_i(read_ptr_q),
+    .rdata_o(read_code)
   );
 
   sgb_secded_dec #(
-    .DATA_W (ENTRY_W)
+    .DATA_W(ENTRY_W)
   ) u_dec (
-    .code_i (read_code),
-    .data_o (read_entry),
-    .ce_o   (read_ce),
-    .ue_o   (read_ue)
+    .code_i(read_code),
+    .data_o(read_entry),
+    .ce_o  (read_ce),
+    .ue_o  (read_ue)
   );
 
   // ===========================================================================
@@ -390,7 +390,7 @@ module sgb_ingress_buffer
       count_q[CNT_PKT_OVERRUN]    <= loss;
       count_q[CNT_PKT_BUFFER_ECC] <= land_ue && !ecc_pkt_q;
 
-      fault_q <= '0;
+      fault_q                     <= '0;
       if (ecc_fault) begin
         fault_q.valid <= 1'b1;
         fault_q.code  <= land_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;

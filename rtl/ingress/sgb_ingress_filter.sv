@@ -5,22 +5,22 @@
 module sgb_ingress_filter
   import sgb_pkg::*;
 (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic              lookup_i,
-  input  logic [31:0]       lookup_addr_i,
-  input  logic [15:0]       lookup_port_i,
-  output logic              hit_o,
+  input  logic        lookup_i,
+  input  logic [31:0] lookup_addr_i,
+  input  logic [15:0] lookup_port_i,
+  output logic        hit_o,
 
-  input  reg_req_t          reg_req_i,
-  output reg_rsp_t          reg_rsp_o,
-  output fault_t            fault_o,
-  input  scrub_cfg_t        scrub_cfg_i,
-  input  ecc_inject_t       ecc_inject_i,
-  output logic              inject_done_o,
-  output logic              init_done_o,
-  output logic              scrub_wrap_o
+  input  reg_req_t    reg_req_i,
+  output reg_rsp_t    reg_rsp_o,
+  output fault_t      fault_o,
+  input  scrub_cfg_t  scrub_cfg_i,
+  input  ecc_inject_t ecc_inject_i,
+  output logic        inject_done_o,
+  output logic        init_done_o,
+  output logic        scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -29,14 +29,14 @@ module sgb_ingress_filter
   // Geometry
   // ===========================================================================
 
-  localparam int unsigned ENTRIES        = 16;
-  localparam int unsigned WORDS          = 2 * ENTRIES;
-  localparam int unsigned WORD_W         = 32;
-  localparam int unsigned CODE_W         = WORD_W + secded_check_w(WORD_W);
-  localparam int unsigned WORD_IDX_W     = $clog2(WORDS);
+  localparam int unsigned ENTRIES = 16;
+  localparam int unsigned WORDS = 2 * ENTRIES;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned CODE_W = WORD_W + secded_check_w(WORD_W);
+  localparam int unsigned WORD_IDX_W = $clog2(WORDS);
   localparam int unsigned PORT_VALID_BIT = 16;
-  localparam int unsigned REG_VALID_BIT  = 31;
-  localparam logic [7:0]  WINDOW_USED    = 8'h80;
+  localparam int unsigned REG_VALID_BIT = 31;
+  localparam logic [7:0] WINDOW_USED = 8'h80;
 
   // Word 2i holds FILTER_ADDR[i], word 2i+1 holds {VALID, port} of FILTER_PORT[i]
   logic [WORDS-1:0][CODE_W-1:0] code_q;
@@ -47,12 +47,12 @@ module sgb_ingress_filter
 
   for (genvar w = 0; w < WORDS; w++) begin : g_decode
     sgb_secded_dec #(
-      .DATA_W (WORD_W)
+      .DATA_W(WORD_W)
     ) u_dec (
-      .code_i (code_q[w]),
-      .data_o (word[w]),
-      .ce_o   (word_ce[w]),
-      .ue_o   (word_ue[w])
+      .code_i(code_q[w]),
+      .data_o(word[w]),
+      .ce_o  (word_ce[w]),
+      .ue_o  (word_ue[w])
     );
   end
 
@@ -96,13 +96,13 @@ module sgb_ingress_filter
   // Host access
   // ===========================================================================
 
-  logic                  reg_hit;
-  logic                  reg_offset_used;
-  logic                  reg_aligned;
-  logic [WORD_IDX_W-1:0] reg_word;
-  logic                  host_write;
-  logic [WORD_W-1:0]     host_wdata;
-  reg_rsp_t              rsp_q;
+  logic                      reg_hit;
+  logic                      reg_offset_used;
+  logic                      reg_aligned;
+  logic     [WORD_IDX_W-1:0] reg_word;
+  logic                      host_write;
+  logic     [    WORD_W-1:0] host_wdata;
+  reg_rsp_t                  rsp_q;
 
   assign reg_hit         = reg_req_i.valid && !rsp_q.ready && init_done_q;
   assign reg_offset_used = reg_req_i.addr[7:0] < WINDOW_USED;
@@ -153,7 +153,7 @@ module sgb_ingress_filter
   logic                  scrub_req;
   logic [WORD_IDX_W-1:0] scrub_word;
   logic                  scrub_wrap;
-  logic [WORDS-1:0]      use_event;
+  logic [     WORDS-1:0] use_event;
   logic                  check_valid;
   logic [WORD_IDX_W-1:0] check_word;
   logic                  check_ce;
@@ -162,15 +162,15 @@ module sgb_ingress_filter
   assign scrub_idle = init_done_q && !lookup_i && !host_write;
 
   sgb_scrub_walker #(
-    .DEPTH  (WORDS)
+    .DEPTH(WORDS)
   ) u_scrub (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .cfg_i  (scrub_cfg_i),
-    .idle_i (scrub_idle),
-    .req_o  (scrub_req),
-    .addr_o (scrub_word),
-    .wrap_o (scrub_wrap)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(scrub_idle),
+    .req_o (scrub_req),
+    .addr_o(scrub_word),
+    .wrap_o(scrub_wrap)
   );
 
   assign scrub_wrap_o = scrub_wrap;
@@ -202,9 +202,9 @@ module sgb_ingress_filter
 
   logic                  write_en;
   logic [WORD_IDX_W-1:0] write_word;
-  logic [WORD_W-1:0]     write_data;
-  logic [CODE_W-1:0]     write_code;
-  logic [CODE_W-1:0]     write_code_injected;
+  logic [    WORD_W-1:0] write_data;
+  logic [    CODE_W-1:0] write_code;
+  logic [    CODE_W-1:0] write_code_injected;
 
   // Initialization, then host writes, then corrected write-backs. A write-back
   // that loses the port is dropped, and the next check of the word repeats it.
@@ -227,23 +227,23 @@ module sgb_ingress_filter
   end
 
   sgb_secded_enc #(
-    .DATA_W (WORD_W)
+    .DATA_W(WORD_W)
   ) u_enc (
-    .data_i (write_data),
-    .code_o (write_code)
+    .data_i(write_data),
+    .code_o(write_code)
   );
 
   sgb_ecc_inject #(
-    .CODE_W   (CODE_W),
-    .ARRAY    (ARR_FILTER)
+    .CODE_W(CODE_W),
+    .ARRAY (ARR_FILTER)
   ) u_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (ecc_inject_i),
-    .write_i  (write_en && init_done_q),
-    .code_i   (write_code),
-    .code_o   (write_code_injected),
-    .done_o   (inject_done_o)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (write_en && init_done_q),
+    .code_i  (write_code),
+    .code_o  (write_code_injected),
+    .done_o  (inject_done_o)
   );
 
   always_ff @(posedge clk_i) begin

@@ -5,10 +5,10 @@
 module sgb_ingress_parser
   import sgb_pkg::*;
 (
-  input  logic              clk_i,
+  input logic clk_i,
   // The assertion disable counts as a synchronous reset use in lint
   /* verilator lint_off SYNCASYNCNET */
-  input  logic              rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
   input  logic [DATA_W-1:0] s_axis_tdata_i,
@@ -18,24 +18,24 @@ module sgb_ingress_parser
   input  logic              s_axis_tuser_i,
   output logic              s_axis_tready_o,
 
-  input  logic              accept_i,
-  input  logic              buffer_overrun_i,
-  input  logic              frame_slot_i,
-  output logic              frame_start_o,
+  input  logic accept_i,
+  input  logic buffer_overrun_i,
+  input  logic frame_slot_i,
+  output logic frame_start_o,
 
-  output pay_beat_t         beat_o,
-  output logic              beat_valid_o,
-  output logic              busy_o,
+  output pay_beat_t beat_o,
+  output logic      beat_valid_o,
+  output logic      busy_o,
 
-  input  reg_req_t          reg_req_i,
-  output reg_rsp_t          reg_rsp_o,
-  output count_inc_t        count_inc_o,
-  output fault_t            fault_o,
-  input  scrub_cfg_t        scrub_cfg_i,
-  input  ecc_inject_t       ecc_inject_i,
-  output logic              inject_done_o,
-  output logic              init_done_o,
-  output logic [ARRAYS-1:0] scrub_wrap_o
+  input  reg_req_t                 reg_req_i,
+  output reg_rsp_t                 reg_rsp_o,
+  output count_inc_t               count_inc_o,
+  output fault_t                   fault_o,
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic                     init_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -44,24 +44,24 @@ module sgb_ingress_parser
   // Frame layout
   // ===========================================================================
 
-  localparam int unsigned BEAT_IDX_W     = 8;
-  localparam int unsigned FRAME_POS_W    = BEAT_IDX_W + 4;
-  localparam int unsigned HDR_FIRST      = 12;
-  localparam int unsigned HDR_LAST       = 39;
-  localparam int unsigned DECISION_BEAT  = 5;
+  localparam int unsigned BEAT_IDX_W = 8;
+  localparam int unsigned FRAME_POS_W = BEAT_IDX_W + 4;
+  localparam int unsigned HDR_FIRST = 12;
+  localparam int unsigned HDR_LAST = 39;
+  localparam int unsigned DECISION_BEAT = 5;
   localparam int unsigned IP_START_PLAIN = 14;
-  localparam int unsigned IP_START_VLAN  = 18;
-  localparam int unsigned IP_HDR_BYTES   = 20;
-  localparam int unsigned UDP_HDR_BYTES  = 8;
-  localparam int unsigned IP_TOTAL_MIN   = IP_HDR_BYTES + UDP_HDR_BYTES + PKT_HDR_BYTES;
-  localparam logic [15:0] TPID_VLAN      = 16'h8100;
+  localparam int unsigned IP_START_VLAN = 18;
+  localparam int unsigned IP_HDR_BYTES = 20;
+  localparam int unsigned UDP_HDR_BYTES = 8;
+  localparam int unsigned IP_TOTAL_MIN = IP_HDR_BYTES + UDP_HDR_BYTES + PKT_HDR_BYTES;
+  localparam logic [15:0] TPID_VLAN = 16'h8100;
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
-  localparam logic [7:0]  IP_VERSION_IHL = 8'h45;
-  localparam logic [7:0]  IP_PROTO_UDP   = 8'd17;
-  localparam logic [15:0] FRAGMENT_MASK  = 16'h3FFF;
-  localparam int unsigned FILTER_WRAP    = int'(ARR_FILTER);
+  localparam logic [7:0] IP_VERSION_IHL = 8'h45;
+  localparam logic [7:0] IP_PROTO_UDP = 8'd17;
+  localparam logic [15:0] FRAGMENT_MASK = 16'h3FFF;
+  localparam int unsigned FILTER_WRAP = int'(ARR_FILTER);
 
-  typedef logic [BEAT_IDX_W-1:0]  beat_idx_t;
+  typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
   typedef logic [FRAME_POS_W-1:0] frame_pos_t;
 
   // ===========================================================================
@@ -112,7 +112,7 @@ module sgb_ingress_parser
     if (beat) begin
       for (int unsigned b = HDR_FIRST; b <= HDR_LAST; b++) begin
         if (beat_idx_q == beat_idx_t'(b / KEEP_W)) begin
-          hdr_q[b] <= lane[b % KEEP_W];
+          hdr_q[b] <= lane[b%KEEP_W];
         end
       end
     end
@@ -123,7 +123,7 @@ module sgb_ingress_parser
                                           input logic [HDR_LAST:HDR_FIRST][7:0] hdr,
                                           input logic [KEEP_W-1:0][7:0] now);
     if (pos > HDR_LAST) begin
-      return now[pos % KEEP_W];
+      return now[pos%KEEP_W];
     end
     return hdr[pos];
   endfunction
@@ -143,8 +143,7 @@ module sgb_ingress_parser
   logic [19:0] checksum_q;
   logic [19:0] checksum_beat;
 
-  assign tagged_now = (beat_idx_q == beat_idx_t'(1)) ? ({lane[4], lane[5]} == TPID_VLAN)
-                                                     : tagged_q;
+  assign tagged_now = (beat_idx_q == beat_idx_t'(1)) ? ({lane[4], lane[5]} == TPID_VLAN) : tagged_q;
 
   always_comb begin
     int unsigned ip_start;
@@ -191,76 +190,78 @@ module sgb_ingress_parser
     REASON_FILTER
   } reason_e;
 
-  logic        not_ready_q;
-  logic        not_ready_now;
-  logic        decided_q;
-  logic        accepted_q;
-  logic        decision_beat;
-  logic        early_end;
-  logic        udp_complete;
-  logic [16:0] checksum_fold1;
-  logic [15:0] checksum_fold2;
-  logic [15:0] ethertype;
-  logic [7:0]  ip_version_ihl;
-  logic [15:0] ip_total;
-  logic [15:0] ip_fragment;
-  logic [7:0]  ip_protocol;
-  logic [31:0] ip_dest;
-  logic [15:0] udp_dest;
-  logic [15:0] udp_length;
-  logic        filter_hit;
-  reason_e     reason;
-  logic        decide;
-  logic        accept;
-  frame_pos_t  payload_last;
+  logic              not_ready_q;
+  logic              not_ready_now;
+  logic              decided_q;
+  logic              accepted_q;
+  logic              decision_beat;
+  logic              early_end;
+  logic              udp_complete;
+  logic       [16:0] checksum_fold1;
+  logic       [15:0] checksum_fold2;
+  logic       [15:0] ethertype;
+  logic       [ 7:0] ip_version_ihl;
+  logic       [15:0] ip_total;
+  logic       [15:0] ip_fragment;
+  logic       [ 7:0] ip_protocol;
+  logic       [31:0] ip_dest;
+  logic       [15:0] udp_dest;
+  logic       [15:0] udp_length;
+  logic              filter_hit;
+  reason_e           reason;
+  logic              decide;
+  logic              accept;
+  frame_pos_t        payload_last;
 
-  assign not_ready_now = first_beat ? (!accept_i || buffer_overrun_i) : not_ready_q;
-  assign decision_beat = beat && !decided_q && (beat_idx_q == beat_idx_t'(DECISION_BEAT));
-  assign early_end     = last_beat && !decided_q && (beat_idx_q < beat_idx_t'(DECISION_BEAT));
-  assign udp_complete  = tagged_q ? s_axis_tkeep_i[5] : s_axis_tkeep_i[1];
+  assign not_ready_now  = first_beat ? (!accept_i || buffer_overrun_i) : not_ready_q;
+  assign decision_beat  = beat && !decided_q && (beat_idx_q == beat_idx_t'(DECISION_BEAT));
+  assign early_end      = last_beat && !decided_q && (beat_idx_q < beat_idx_t'(DECISION_BEAT));
+  assign udp_complete   = tagged_q ? s_axis_tkeep_i[5] : s_axis_tkeep_i[1];
 
   assign checksum_fold1 = {1'b0, checksum_q[15:0]} + 17'(checksum_q[19:16]);
   assign checksum_fold2 = checksum_fold1[15:0] + 16'(checksum_fold1[16]);
 
   always_comb begin
     if (tagged_q) begin
-      ethertype      = hdr_word(16, hdr_q, lane);
+      ethertype = hdr_word(16, hdr_q, lane);
       ip_version_ihl = hdr_byte(IP_START_VLAN, hdr_q, lane);
-      ip_total       = hdr_word(IP_START_VLAN + 2, hdr_q, lane);
-      ip_fragment    = hdr_word(IP_START_VLAN + 6, hdr_q, lane);
-      ip_protocol    = hdr_byte(IP_START_VLAN + 9, hdr_q, lane);
-      ip_dest        = {hdr_word(IP_START_VLAN + 16, hdr_q, lane),
-                        hdr_word(IP_START_VLAN + 18, hdr_q, lane)};
-      udp_dest   = hdr_word(IP_START_VLAN + IP_HDR_BYTES + 2, hdr_q, lane);
+      ip_total = hdr_word(IP_START_VLAN + 2, hdr_q, lane);
+      ip_fragment = hdr_word(IP_START_VLAN + 6, hdr_q, lane);
+      ip_protocol = hdr_byte(IP_START_VLAN + 9, hdr_q, lane);
+      ip_dest = {
+        hdr_word(IP_START_VLAN + 16, hdr_q, lane), hdr_word(IP_START_VLAN + 18, hdr_q, lane)
+      };
+      udp_dest = hdr_word(IP_START_VLAN + IP_HDR_BYTES + 2, hdr_q, lane);
       udp_length = hdr_word(IP_START_VLAN + IP_HDR_BYTES + 4, hdr_q, lane);
     end else begin
-      ethertype      = hdr_word(12, hdr_q, lane);
+      ethertype = hdr_word(12, hdr_q, lane);
       ip_version_ihl = hdr_byte(IP_START_PLAIN, hdr_q, lane);
-      ip_total       = hdr_word(IP_START_PLAIN + 2, hdr_q, lane);
-      ip_fragment    = hdr_word(IP_START_PLAIN + 6, hdr_q, lane);
-      ip_protocol    = hdr_byte(IP_START_PLAIN + 9, hdr_q, lane);
-      ip_dest        = {hdr_word(IP_START_PLAIN + 16, hdr_q, lane),
-                        hdr_word(IP_START_PLAIN + 18, hdr_q, lane)};
-      udp_dest   = hdr_word(IP_START_PLAIN + IP_HDR_BYTES + 2, hdr_q, lane);
+      ip_total = hdr_word(IP_START_PLAIN + 2, hdr_q, lane);
+      ip_fragment = hdr_word(IP_START_PLAIN + 6, hdr_q, lane);
+      ip_protocol = hdr_byte(IP_START_PLAIN + 9, hdr_q, lane);
+      ip_dest = {
+        hdr_word(IP_START_PLAIN + 16, hdr_q, lane), hdr_word(IP_START_PLAIN + 18, hdr_q, lane)
+      };
+      udp_dest = hdr_word(IP_START_PLAIN + IP_HDR_BYTES + 2, hdr_q, lane);
       udp_length = hdr_word(IP_START_PLAIN + IP_HDR_BYTES + 4, hdr_q, lane);
     end
   end
 
   sgb_ingress_filter u_filter (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .lookup_i      (decision_beat),
-    .lookup_addr_i (ip_dest),
-    .lookup_port_i (udp_dest),
-    .hit_o         (filter_hit),
-    .reg_req_i     (reg_req_i),
-    .reg_rsp_o     (reg_rsp_o),
-    .fault_o       (fault_o),
-    .scrub_cfg_i   (scrub_cfg_i),
-    .ecc_inject_i  (ecc_inject_i),
-    .inject_done_o (inject_done_o),
-    .init_done_o   (init_done_o),
-    .scrub_wrap_o  (scrub_wrap_o[FILTER_WRAP])
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .lookup_i     (decision_beat),
+    .lookup_addr_i(ip_dest),
+    .lookup_port_i(udp_dest),
+    .hit_o        (filter_hit),
+    .reg_req_i    (reg_req_i),
+    .reg_rsp_o    (reg_rsp_o),
+    .fault_o      (fault_o),
+    .scrub_cfg_i  (scrub_cfg_i),
+    .ecc_inject_i (ecc_inject_i),
+    .inject_done_o(inject_done_o),
+    .init_done_o  (init_done_o),
+    .scrub_wrap_o (scrub_wrap_o[FILTER_WRAP])
   );
 
   for (genvar a = 0; a < ARRAYS; a++) begin : g_wrap_unused
@@ -305,11 +306,11 @@ module sgb_ingress_parser
   // Packet state
   // ===========================================================================
 
-  pkt_id_t              next_id_q;
-  pkt_id_t              pkt_id_q;
-  logic                 slot_q;
-  frame_pos_t           payload_last_q;
-  logic [PAY_LEN_W-1:0] pay_len_q;
+  pkt_id_t                    next_id_q;
+  pkt_id_t                    pkt_id_q;
+  logic                       slot_q;
+  frame_pos_t                 payload_last_q;
+  logic       [PAY_LEN_W-1:0] pay_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,16 +348,16 @@ module sgb_ingress_parser
   // Payload beats
   // ===========================================================================
 
-  frame_pos_t        last_pos;
-  frame_pos_t        beat_pos;
-  logic [KEEP_W-1:0] sop_mask;
-  logic [KEEP_W-1:0] end_mask;
-  logic [KEEP_W-1:0] keep;
-  logic              carrying;
-  logic              short_frame;
-  pay_beat_t         beat_d;
-  pay_beat_t         beat_q;
-  logic              beat_valid_q;
+  frame_pos_t              last_pos;
+  frame_pos_t              beat_pos;
+  logic       [KEEP_W-1:0] sop_mask;
+  logic       [KEEP_W-1:0] end_mask;
+  logic       [KEEP_W-1:0] keep;
+  logic                    carrying;
+  logic                    short_frame;
+  pay_beat_t               beat_d;
+  pay_beat_t               beat_q;
+  logic                    beat_valid_q;
 
   assign last_pos = accept ? payload_last : payload_last_q;
   assign beat_pos = frame_pos_t'({beat_idx_q, 3'b000});
@@ -369,8 +370,8 @@ module sgb_ingress_parser
     end
   end
 
-  assign keep        = s_axis_tkeep_i & end_mask & (accept ? sop_mask : '1);
-  assign carrying    = accept || (beat && accepted_q && (|keep || s_axis_tlast_i));
+  assign keep = s_axis_tkeep_i & end_mask & (accept ? sop_mask : '1);
+  assign carrying = accept || (beat && accepted_q && (|keep || s_axis_tlast_i));
   assign short_frame = (beat_pos + frame_pos_t'(KEEP_W) <= last_pos)
                     || (!s_axis_tkeep_i[last_pos[2:0]] && (beat_pos <= last_pos));
 

@@ -5,31 +5,31 @@
 module sgb_msg_framer
   import sgb_pkg::*;
 (
-  input  logic           clk_i,
+  input logic clk_i,
   // The assertion disable counts as a synchronous reset use in lint
   /* verilator lint_off SYNCASYNCNET */
-  input  logic           rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
-  input  pay_beat_t      beat_i,
-  input  logic           beat_valid_i,
-  output logic           beat_ready_o,
+  input  pay_beat_t beat_i,
+  input  logic      beat_valid_i,
+  output logic      beat_ready_o,
 
   input  host_state_op_t host_op_i,
   input  logic           host_op_valid_i,
   output logic           host_op_ready_o,
 
-  output frm_item_t      item_o,
-  output logic           item_valid_o,
-  input  logic           item_ready_i,
+  output frm_item_t item_o,
+  output logic      item_valid_o,
+  input  logic      item_ready_i,
 
-  output logic           gap_event_o,
-  output logic           busy_o,
+  output logic gap_event_o,
+  output logic busy_o,
 
-  input  reg_req_t       reg_req_i,
-  output reg_rsp_t       reg_rsp_o,
-  output count_inc_t     count_inc_o,
-  output fault_t         fault_o
+  input  reg_req_t   reg_req_i,
+  output reg_rsp_t   reg_rsp_o,
+  output count_inc_t count_inc_o,
+  output fault_t     fault_o
 );
 
   `include "sgb_assert.svh"
@@ -40,18 +40,18 @@ module sgb_msg_framer
 
   // A position counts bytes from lane 0 of the packet's first beat, so the
   // byte at position f always sits in lane f mod 8 of beat f div 8.
-  localparam int unsigned POS_W          = 12;
-  localparam int unsigned BEAT_W         = POS_W - 3;
-  localparam int unsigned COUNT_W        = 16;
-  localparam int unsigned LEN_W          = 7;
-  localparam int unsigned WINDOW         = 2 * KEEP_W;
+  localparam int unsigned POS_W = 12;
+  localparam int unsigned BEAT_W = POS_W - 3;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned LEN_W = 7;
+  localparam int unsigned WINDOW = 2 * KEEP_W;
   localparam int unsigned PARTITION_BYTE = 0;
-  localparam int unsigned FLAG_BYTE      = 1;
-  localparam int unsigned COUNT_LO       = 2;
-  localparam int unsigned SEQ_LO         = 8;
+  localparam int unsigned FLAG_BYTE = 1;
+  localparam int unsigned COUNT_LO = 2;
+  localparam int unsigned SEQ_LO = 8;
 
-  typedef logic [POS_W-1:0]   pos_t;
-  typedef logic [BEAT_W-1:0]  beat_idx_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [BEAT_W-1:0] beat_idx_t;
   typedef logic [COUNT_W-1:0] count_t;
 
   function automatic pos_t beat_base(input beat_idx_t j);
@@ -66,65 +66,64 @@ module sgb_msg_framer
   // Processing stage registers
   // ===========================================================================
 
-  logic              stage_valid_q;
-  logic              stage_host_q;
-  logic [DATA_W-1:0] stage_data_q;
-  logic              stage_eop_q;
-  pkt_status_t       stage_status_q;
-  host_state_op_t    stage_host_op_q;
-  beat_idx_t         stage_beat_q;
-  logic [1:0]        step_q;
-  logic [DATA_W-1:0] prev_data_q;
-  logic              in_pkt_q;
+  logic                                    stage_valid_q;
+  logic                                    stage_host_q;
+  logic           [       DATA_W-1:0]      stage_data_q;
+  logic                                    stage_eop_q;
+  pkt_status_t                             stage_status_q;
+  host_state_op_t                          stage_host_op_q;
+  beat_idx_t                               stage_beat_q;
+  logic           [              1:0]      step_q;
+  logic           [       DATA_W-1:0]      prev_data_q;
+  logic                                    in_pkt_q;
 
   // Packet
-  logic [2:0]                    sop_lane_q;
-  pos_t                          payload_end_q;
-  logic [PAY_LEN_W-1:0]          payload_len_q;
-  pkt_id_t                       pkt_id_q;
-  logic                          slot_q;
-  logic [7:0]                    partition_q;
-  logic [SEQ_W-1:0]              expected_sel_q;
-  logic                          synced_sel_q;
-  logic [PKT_HDR_BYTES-1:0][7:0] hdr_q;
+  logic           [              2:0]      sop_lane_q;
+  pos_t                                    payload_end_q;
+  logic           [    PAY_LEN_W-1:0]      payload_len_q;
+  pkt_id_t                                 pkt_id_q;
+  logic                                    slot_q;
+  logic           [              7:0]      partition_q;
+  logic           [        SEQ_W-1:0]      expected_sel_q;
+  logic                                    synced_sel_q;
+  logic           [PKT_HDR_BYTES-1:0][7:0] hdr_q;
 
   // Classification
-  logic             classified_q;
-  logic             dup_q;
-  logic             gapped_q;
-  count_t           skip_q;
-  count_t           hdr_count_q;
-  logic [SEQ_W-1:0] next_expected_q;
+  logic                                    classified_q;
+  logic                                    dup_q;
+  logic                                    gapped_q;
+  count_t                                  skip_q;
+  count_t                                  hdr_count_q;
+  logic           [        SEQ_W-1:0]      next_expected_q;
 
   // Current message
-  pos_t             msg_start_q;
-  logic             msg_len_valid_q;
-  logic [LEN_W-1:0] msg_len_q;
-  logic [2:0]       msg_beat_q;
-  count_t           msg_count_q;
-  pos_t             next_start_q;
-  logic             next_done_q;
-  logic             next_bad_q;
+  pos_t                                    msg_start_q;
+  logic                                    msg_len_valid_q;
+  logic           [        LEN_W-1:0]      msg_len_q;
+  logic           [              2:0]      msg_beat_q;
+  count_t                                  msg_count_q;
+  pos_t                                    next_start_q;
+  logic                                    next_done_q;
+  logic                                    next_bad_q;
 
   // Outcome
-  logic format_q;
-  logic failed_q;
-  logic done_q;
+  logic                                    format_q;
+  logic                                    failed_q;
+  logic                                    done_q;
 
   // ===========================================================================
   // Window over the previous and the current beat
   // ===========================================================================
 
-  logic [WINDOW-1:0][7:0] window;
-  logic [KEEP_W-1:0][7:0] cur_lane;
-  pos_t                   cur_base;
+  logic           [       WINDOW-1:0][7:0] window;
+  logic           [       KEEP_W-1:0][7:0] cur_lane;
+  pos_t                                    cur_base;
 
   assign window   = {stage_data_q, prev_data_q};
   assign cur_lane = stage_data_q;
   assign cur_base = beat_base(stage_beat_q);
 
-  function automatic logic [7:0] window_byte(input pos_t pos,
-                                             input pos_t base,
+  function automatic logic [7:0] window_byte(input pos_t pos, input pos_t base,
                                              input logic [WINDOW-1:0][7:0] win);
     logic [3:0] offset;
     offset = 4'(pos + pos_t'(KEEP_W) - base);
@@ -135,8 +134,8 @@ module sgb_msg_framer
   // Packet header
   // ===========================================================================
 
-  logic [PKT_HDR_BYTES-1:0][7:0] hdr_now;
-  beat_idx_t                     hdr_beat;
+  logic      [PKT_HDR_BYTES-1:0][7:0] hdr_now;
+  beat_idx_t                          hdr_beat;
 
   always_comb begin
     pos_t pos;
@@ -157,48 +156,47 @@ module sgb_msg_framer
   logic fail_now;
   logic beat_ok;
 
-  assign is_beat  = stage_valid_q && !stage_host_q;
-  assign is_eop   = is_beat && stage_eop_q;
+  assign is_beat = stage_valid_q && !stage_host_q;
+  assign is_eop = is_beat && stage_eop_q;
   assign fail_now = is_beat && (stage_status_q.ecc_error
                  || (stage_eop_q && (stage_status_q.overrun || stage_status_q.length_error)));
-  assign beat_ok  = is_beat && !fail_now && !failed_q;
+  assign beat_ok = is_beat && !fail_now && !failed_q;
 
   // ===========================================================================
   // Sequence classification
   // ===========================================================================
 
-  logic [SEQ_W-1:0] sel_expected;
-  logic             sel_synced;
-  logic             partition_bad;
-  logic             classify_now;
-  logic [SEQ_W-1:0] hdr_seq;
-  count_t           hdr_count;
-  logic             hdr_restart;
-  logic [SEQ_W-1:0] seq_delta;
-  logic [SEQ_W-1:0] seq_delta_end;
-  logic             class_dup;
-  logic             class_partial;
-  logic             class_gapped;
-  logic             class_format;
-  logic             class_done;
+  logic   [SEQ_W-1:0] sel_expected;
+  logic               sel_synced;
+  logic               partition_bad;
+  logic               classify_now;
+  logic   [SEQ_W-1:0] hdr_seq;
+  count_t             hdr_count;
+  logic               hdr_restart;
+  logic   [SEQ_W-1:0] seq_delta;
+  logic   [SEQ_W-1:0] seq_delta_end;
+  logic               class_dup;
+  logic               class_partial;
+  logic               class_gapped;
+  logic               class_format;
+  logic               class_done;
 
   assign partition_bad = beat_ok && (stage_beat_q == '0)
                       && (hdr_now[PARTITION_BYTE] >= 8'(PARTITIONS));
-  assign classify_now  = beat_ok && !classified_q && !format_q && (stage_beat_q == hdr_beat);
+  assign classify_now = beat_ok && !classified_q && !format_q && (stage_beat_q == hdr_beat);
 
-  assign hdr_seq     = hdr_now[SEQ_LO +: 8];
-  assign hdr_count   = hdr_now[COUNT_LO +: 2];
+  assign hdr_seq = hdr_now[SEQ_LO+:8];
+  assign hdr_count = hdr_now[COUNT_LO+:2];
   assign hdr_restart = hdr_now[FLAG_BYTE][0];
 
-  assign seq_delta     = hdr_seq - expected_sel_q;
+  assign seq_delta = hdr_seq - expected_sel_q;
   assign seq_delta_end = seq_delta + SEQ_W'(hdr_count);
 
   always_comb begin
     logic ordinary;
-    ordinary      = synced_sel_q && !hdr_restart;
-    class_gapped  = hdr_restart || (ordinary && !seq_delta[SEQ_W-1] && (seq_delta != '0));
-    class_dup     = ordinary && seq_delta[SEQ_W-1]
-                 && (seq_delta_end[SEQ_W-1] || (seq_delta_end == '0));
+    ordinary = synced_sel_q && !hdr_restart;
+    class_gapped = hdr_restart || (ordinary && !seq_delta[SEQ_W-1] && (seq_delta != '0));
+    class_dup = ordinary && seq_delta[SEQ_W-1] && (seq_delta_end[SEQ_W-1] || (seq_delta_end == '0));
     class_partial = ordinary && seq_delta[SEQ_W-1] && !class_dup;
   end
 
@@ -224,12 +222,12 @@ module sgb_msg_framer
   logic             msg_en;
   logic             skipped;
   logic             len_ready;
-  logic [15:0]      len_field;
+  logic [     15:0] len_field;
   logic             len_new;
   logic             len_bad;
   logic             msg_ok;
   logic [LEN_W-1:0] msg_len;
-  logic [2:0]       last_beat;
+  logic [      2:0] last_beat;
   pos_t             msg_last;
   pos_t             beat_start;
   pos_t             beat_end;
@@ -243,30 +241,33 @@ module sgb_msg_framer
 
   // A length that arrived in the good beat before a failing one is still
   // checked and counted, though no beat of its message leaves
-  assign msg_open   = is_beat && !failed_q && classified_q && !dup_q && !format_q && !done_q;
-  assign msg_en     = msg_open && !fail_now;
-  assign skipped    = msg_count_q < skip_q;
-  assign len_ready  = beat_of(msg_start_q + 1'b1) <= stage_beat_q;
-  assign len_field  = {window_byte(msg_start_q + 1'b1, cur_base, window),
-                       window_byte(msg_start_q, cur_base, window)};
-  assign len_new    = msg_open && !msg_len_valid_q
-                   && (fail_now ? (beat_of(msg_start_q + 1'b1) < stage_beat_q) : len_ready);
+  assign msg_open = is_beat && !failed_q && classified_q && !dup_q && !format_q && !done_q;
+  assign msg_en = msg_open && !fail_now;
+  assign skipped = msg_count_q < skip_q;
+  assign len_ready = beat_of(msg_start_q + 1'b1) <= stage_beat_q;
+  assign len_field = {
+    window_byte(msg_start_q + 1'b1, cur_base, window), window_byte(msg_start_q, cur_base, window)
+  };
+  assign len_new = msg_open && !msg_len_valid_q && (fail_now ? (beat_of(
+    msg_start_q + 1'b1
+  ) < stage_beat_q) : len_ready);
   assign len_bad    = len_new && (len_field < 16'(MSG_MIN_BYTES) || len_field > 16'(MSG_MAX_BYTES)
                    || (msg_start_q + pos_t'(len_field) > payload_end_q));
-  assign msg_ok     = msg_en && (msg_len_valid_q || (len_new && !len_bad));
-  assign msg_len    = msg_len_valid_q ? msg_len_q : len_field[LEN_W-1:0];
-  assign last_beat  = 3'((msg_len - 1'b1) >> 3);
-  assign msg_last   = msg_start_q + pos_t'(msg_len) - 1'b1;
+  assign msg_ok = msg_en && (msg_len_valid_q || (len_new && !len_bad));
+  assign msg_len = msg_len_valid_q ? msg_len_q : len_field[LEN_W-1:0];
+  assign last_beat = 3'((msg_len - 1'b1) >> 3);
+  assign msg_last = msg_start_q + pos_t'(msg_len) - 1'b1;
   assign beat_start = msg_start_q + pos_t'({msg_beat_q, 3'b000});
-  assign beat_last  = msg_beat_q == last_beat;
-  assign beat_end   = beat_last ? msg_last : beat_start + pos_t'(KEEP_W - 1);
-  assign beat_due   = msg_ok && (beat_of(beat_end) <= stage_beat_q);
-  assign tail_due   = beat_due && !beat_last && (msg_beat_q + 1'b1 == last_beat)
-                   && (beat_of(msg_last) <= stage_beat_q);
-  assign msg_end    = beat_due && (beat_last || tail_due);
-  assign started    = !skipped && (msg_beat_q != '0);
+  assign beat_last = msg_beat_q == last_beat;
+  assign beat_end = beat_last ? msg_last : beat_start + pos_t'(KEEP_W - 1);
+  assign beat_due = msg_ok && (beat_of(beat_end) <= stage_beat_q);
+  assign tail_due = beat_due && !beat_last && (msg_beat_q + 1'b1 == last_beat) && (beat_of(
+    msg_last
+  ) <= stage_beat_q);
+  assign msg_end = beat_due && (beat_last || tail_due);
+  assign started = !skipped && (msg_beat_q != '0);
 
-  assign next_start    = msg_start_q + pos_t'(len_field);
+  assign next_start = msg_start_q + pos_t'(len_field);
   assign last_of_count = msg_count_q + 1'b1 == hdr_count_q;
 
   // ===========================================================================
@@ -282,24 +283,24 @@ module sgb_msg_framer
     SEL_HOST
   } item_sel_e;
 
-  logic       emit_beat;
-  logic       emit_tail;
-  logic       emit_close;
-  logic       emit_token;
-  logic       token_wait;
-  logic       done_after;
-  logic       incomplete;
-  logic       header_open;
-  logic       format_new;
-  logic       format_any;
-  logic [1:0] item_total;
-  item_sel_e  item_sel;
-  logic       out_can_load;
-  logic       item_load;
-  logic       beat_done;
+  logic            emit_beat;
+  logic            emit_tail;
+  logic            emit_close;
+  logic            emit_token;
+  logic            token_wait;
+  logic            done_after;
+  logic            incomplete;
+  logic            header_open;
+  logic            format_new;
+  logic            format_any;
+  logic      [1:0] item_total;
+  item_sel_e       item_sel;
+  logic            out_can_load;
+  logic            item_load;
+  logic            beat_done;
 
-  assign emit_beat  = beat_due && !skipped;
-  assign emit_tail  = tail_due && !skipped;
+  assign emit_beat = beat_due && !skipped;
+  assign emit_tail = tail_due && !skipped;
   assign done_after = done_q || (msg_end && next_done_q);
 
   // A good last beat must close the structure. Anything still open is a
@@ -310,7 +311,7 @@ module sgb_msg_framer
                     && !classify_now;
   assign format_new  = partition_bad || len_bad || (msg_end && next_bad_q) || incomplete
                     || header_open || (classify_now && class_format && !class_dup);
-  assign format_any  = format_q || format_new;
+  assign format_any = format_q || format_new;
 
   assign emit_close = is_beat && !failed_q && !skipped && !msg_end
                    && ((fail_now && started) || (is_eop && !fail_now && (started || beat_due)));
@@ -406,8 +407,8 @@ module sgb_msg_framer
         item_d.first = index == '0;
         item_d.last  = index == last_beat;
         for (int unsigned i = 0; i < KEEP_W; i++) begin
-          item_d.data[8*i +: 8] = (32'(offset) + i < WINDOW) ? window[offset + 4'(i)] : 8'h00;
-          item_d.keep[i]        = pos_t'(i) < remain;
+          item_d.data[8*i+:8] = (32'(offset) + i < WINDOW) ? window[offset+4'(i)] : 8'h00;
+          item_d.keep[i]      = pos_t'(i) < remain;
         end
       end
       SEL_CLOSE: begin
@@ -644,17 +645,17 @@ module sgb_msg_framer
   // ===========================================================================
 
   sgb_msg_sequence u_sequence (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .sel_partition_i    (hdr_now[PARTITION_BYTE][PART_W-1:0]),
-    .sel_expected_o     (sel_expected),
-    .sel_synced_o       (sel_synced),
-    .commit_i           (seq_commit),
-    .commit_partition_i (partition_q[PART_W-1:0]),
-    .commit_expected_i  (next_expected_q),
-    .commit_gapped_i    (gapped_q),
-    .reg_req_i          (reg_req_i),
-    .reg_rsp_o          (reg_rsp_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .sel_partition_i   (hdr_now[PARTITION_BYTE][PART_W-1:0]),
+    .sel_expected_o    (sel_expected),
+    .sel_synced_o      (sel_synced),
+    .commit_i          (seq_commit),
+    .commit_partition_i(partition_q[PART_W-1:0]),
+    .commit_expected_i (next_expected_q),
+    .commit_gapped_i   (gapped_q),
+    .reg_req_i         (reg_req_i),
+    .reg_rsp_o         (reg_rsp_o)
   );
 
   // ===========================================================================
@@ -672,7 +673,7 @@ module sgb_msg_framer
   assign length_cut = is_eop && stage_status_q.length_error && !(classified_q && dup_q);
   assign format_set = !format_q && ((classify_now && class_format && !class_dup)
                                  || (beat_done && (format_new || length_cut)));
-  assign token_out  = item_load && (item_sel == SEL_TOKEN);
+  assign token_out = item_load && (item_sel == SEL_TOKEN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -689,9 +690,9 @@ module sgb_msg_framer
       count_q[CNT_GAPS]                  <= seq_commit && gapped_q;
       count_q[CNT_MESSAGES]              <= beat_done && len_new && !len_bad && !skipped;
 
-      gap_q <= seq_commit && gapped_q;
+      gap_q                              <= seq_commit && gapped_q;
 
-      fault_q <= '0;
+      fault_q                            <= '0;
       if (format_set) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= FAULT_FORMAT;

@@ -5,36 +5,36 @@
 module sgb_msg_sequence
   import sgb_pkg::*;
 (
-  input  logic               clk_i,
+  input logic clk_i,
   // The assertion disable counts as a synchronous reset use in lint
   /* verilator lint_off SYNCASYNCNET */
-  input  logic               rst_ni,
+  input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
-  input  logic [PART_W-1:0]  sel_partition_i,
-  output logic [SEQ_W-1:0]   sel_expected_o,
-  output logic               sel_synced_o,
+  input  logic [PART_W-1:0] sel_partition_i,
+  output logic [ SEQ_W-1:0] sel_expected_o,
+  output logic              sel_synced_o,
 
-  input  logic               commit_i,
-  input  logic [PART_W-1:0]  commit_partition_i,
-  input  logic [SEQ_W-1:0]   commit_expected_i,
-  input  logic               commit_gapped_i,
+  input logic              commit_i,
+  input logic [PART_W-1:0] commit_partition_i,
+  input logic [ SEQ_W-1:0] commit_expected_i,
+  input logic              commit_gapped_i,
 
-  input  reg_req_t           reg_req_i,
-  output reg_rsp_t           reg_rsp_o
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o
 );
 
   `include "sgb_assert.svh"
 
   localparam int unsigned REG_EXPECTED_LO = 0;
   localparam int unsigned REG_EXPECTED_HI = 1;
-  localparam int unsigned REG_EPOCH       = 2;
+  localparam int unsigned REG_EPOCH = 2;
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  logic [PARTITIONS-1:0][SEQ_W-1:0]   expected_q;
+  logic [PARTITIONS-1:0][  SEQ_W-1:0] expected_q;
   logic [PARTITIONS-1:0]              synced_q;
   logic [PARTITIONS-1:0][EPOCH_W-1:0] epoch_q;
 
@@ -59,12 +59,12 @@ module sgb_msg_sequence
   // Register window (read only)
   // ===========================================================================
 
-  logic [PART_W-1:0] reg_partition;
-  logic [1:0]        reg_field;
-  reg_rsp_t          rsp_q;
-  logic              unused_wdata;
+  logic     [PART_W-1:0] reg_partition;
+  logic     [       1:0] reg_field;
+  reg_rsp_t              rsp_q;
+  logic                  unused_wdata;
 
-  assign unused_wdata = ^reg_req_i.wdata;
+  assign unused_wdata  = ^reg_req_i.wdata;
 
   assign reg_partition = reg_req_i.addr[7:4];
   assign reg_field     = reg_req_i.addr[3:2];

@@ -7,33 +7,33 @@ module sgb_model_store
 #(
   parameter int unsigned LANES = 16
 ) (
-  input  logic            clk_i,
-  input  logic            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  reg_req_t        reg_req_i,
-  output reg_rsp_t        reg_rsp_o,
+  input  reg_req_t reg_req_i,
+  output reg_rsp_t reg_rsp_o,
 
-  input  logic            frame_start_i,
-  output logic            frame_slot_o,
-  output model_state_t    model_state_o,
+  input  logic         frame_start_i,
+  output logic         frame_slot_o,
+  output model_state_t model_state_o,
 
-  output node_bank_req_t  node_req_o,
-  input  logic            node_req_ready_i,
-  input  node_bank_rsp_t  node_rsp_i,
-  output leaf_bank_req_t  leaf_req_o,
-  input  logic            leaf_req_ready_i,
-  input  leaf_bank_rsp_t  leaf_rsp_i,
+  output node_bank_req_t node_req_o,
+  input  logic           node_req_ready_i,
+  input  node_bank_rsp_t node_rsp_i,
+  output leaf_bank_req_t leaf_req_o,
+  input  logic           leaf_req_ready_i,
+  input  leaf_bank_rsp_t leaf_rsp_i,
 
-  input  logic [1:0]      slot_inflight_i,
-  input  logic            node_ue_event_i,
-  input  logic            node_ue_slot_i,
-  input  logic            leaf_ue_event_i,
-  input  logic            leaf_ue_slot_i,
+  input logic [1:0] slot_inflight_i,
+  input logic       node_ue_event_i,
+  input logic       node_ue_slot_i,
+  input logic       leaf_ue_event_i,
+  input logic       leaf_ue_slot_i,
 
-  output logic            retired_event_o,
-  output logic            verify_done_o,
-  output count_inc_t      count_inc_o,
-  output fault_t          fault_o
+  output logic       retired_event_o,
+  output logic       verify_done_o,
+  output count_inc_t count_inc_o,
+  output fault_t     fault_o
 );
 
   `include "sgb_assert.svh"
@@ -42,26 +42,26 @@ module sgb_model_store
   // Sizes and register offsets
   // ===========================================================================
 
-  localparam int unsigned LANE_W      = $clog2(LANES);
-  localparam int unsigned SLOT_W      = $clog2(TREES / LANES);
-  localparam int unsigned TREE_PAIRS  = LEAVES_PER_TREE / 2;
-  localparam int unsigned STEPS       = TREES * (1 + (NODES_PER_TREE - 1) / 2 + TREE_PAIRS);
-  localparam int unsigned STEP_W      = $clog2(STEPS);
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned SLOT_W = $clog2(TREES / LANES);
+  localparam int unsigned TREE_PAIRS = LEAVES_PER_TREE / 2;
+  localparam int unsigned STEPS = TREES * (1 + (NODES_PER_TREE - 1) / 2 + TREE_PAIRS);
+  localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned TREE_STEP_W = STEP_W - TREE_W;
 
-  localparam logic [7:0] OFF_ADDR       = 8'h00;
-  localparam logic [7:0] OFF_DATA0      = 8'h04;
-  localparam logic [7:0] OFF_DATA1      = 8'h08;
-  localparam logic [7:0] OFF_CMD        = 8'h0C;
-  localparam logic [7:0] OFF_STATUS     = 8'h10;
-  localparam logic [7:0] OFF_CRC        = 8'h14;
+  localparam logic [7:0] OFF_ADDR = 8'h00;
+  localparam logic [7:0] OFF_DATA0 = 8'h04;
+  localparam logic [7:0] OFF_DATA1 = 8'h08;
+  localparam logic [7:0] OFF_CMD = 8'h0C;
+  localparam logic [7:0] OFF_STATUS = 8'h10;
+  localparam logic [7:0] OFF_CRC = 8'h14;
   localparam logic [7:0] OFF_CRC_RESULT = 8'h18;
 
-  localparam logic [7:0] CMD_WRITE    = 8'd1;
-  localparam logic [7:0] CMD_READ     = 8'd2;
-  localparam logic [7:0] CMD_VERIFY   = 8'd3;
+  localparam logic [7:0] CMD_WRITE = 8'd1;
+  localparam logic [7:0] CMD_READ = 8'd2;
+  localparam logic [7:0] CMD_VERIFY = 8'd3;
   localparam logic [7:0] CMD_ACTIVATE = 8'd4;
-  localparam logic [7:0] CMD_REVERT   = 8'd5;
+  localparam logic [7:0] CMD_REVERT = 8'd5;
 
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
@@ -77,8 +77,7 @@ module sgb_model_store
 
   // Level k >= 1 holds 2^(k-1) pairs per tree, so pair q of level k of the
   // tree in issue slot s sits at s * 2^(k-1) + q. The root has a word alone.
-  function automatic logic [BANK_ADDR_W-1:0] node_addr(logic [SLOT_W-1:0] slot,
-                                                       logic [2:0] level,
+  function automatic logic [BANK_ADDR_W-1:0] node_addr(logic [SLOT_W-1:0] slot, logic [2:0] level,
                                                        logic [DEPTH-2:0] pair);
     logic [BANK_ADDR_W-1:0] addr;
     addr = BANK_ADDR_W'(slot);
@@ -112,23 +111,23 @@ module sgb_model_store
   // Slot state
   // ===========================================================================
 
-  logic        active_q;
-  logic [1:0]  verified_q;
-  logic        retired_q;
-  logic        pending_q;
-  logic        verify_done_q;
-  logic        verify_pass_q;
-  logic        refused_q;
-  logic        read_ue_q;
+  logic       active_q;
+  logic [1:0] verified_q;
+  logic       retired_q;
+  logic       pending_q;
+  logic       verify_done_q;
+  logic       verify_pass_q;
+  logic       refused_q;
+  logic       read_ue_q;
 
-  logic        inactive;
-  logic        swap;
-  logic        active_next;
+  logic       inactive;
+  logic       swap;
+  logic       active_next;
 
-  assign inactive     = !active_q;
-  assign swap         = frame_start_i && pending_q && verified_q[inactive];
-  assign active_next  = swap ? inactive : active_q;
-  assign frame_slot_o = (pending_q && verified_q[inactive]) ? inactive : active_q;
+  assign inactive                  = !active_q;
+  assign swap                      = frame_start_i && pending_q && verified_q[inactive];
+  assign active_next               = swap ? inactive : active_q;
+  assign frame_slot_o              = (pending_q && verified_q[inactive]) ? inactive : active_q;
 
   assign model_state_o.active_slot = active_q;
   assign model_state_o.usable      = verified_q;
@@ -137,21 +136,21 @@ module sgb_model_store
   // Register decode
   // ===========================================================================
 
-  logic [14:0]  model_addr_q;
-  logic [31:0]  data0_q;
-  logic [31:0]  data1_q;
-  logic [31:0]  crc_expected_q;
-  logic [31:0]  crc_result_q;
-  reg_rsp_t     rsp_q;
+  logic     [          14:0] model_addr_q;
+  logic     [          31:0] data0_q;
+  logic     [          31:0] data1_q;
+  logic     [          31:0] crc_expected_q;
+  logic     [          31:0] crc_result_q;
+  reg_rsp_t                  rsp_q;
 
-  logic [7:0]   offset;
-  logic [7:0]   command;
-  logic         request_new;
-  logic         target_slot;
-  logic         target_leaf;
-  logic [TREE_W-1:0]     target_tree;
-  logic [LEAF_IDX_W-1:0] target_index;
-  logic         bad_index;
+  logic     [           7:0] offset;
+  logic     [           7:0] command;
+  logic                      request_new;
+  logic                      target_slot;
+  logic                      target_leaf;
+  logic     [    TREE_W-1:0] target_tree;
+  logic     [LEAF_IDX_W-1:0] target_index;
+  logic                      bad_index;
 
   typedef enum logic [2:0] {
     ENG_IDLE   = 3'd0,
@@ -161,8 +160,8 @@ module sgb_model_store
     ENG_WRITE  = 3'd4
   } engine_e;
 
-  engine_e      engine_q;
-  logic         host_op_q;
+  engine_e engine_q;
+  logic    host_op_q;
 
   assign offset       = reg_req_i.addr[7:0];
   assign command      = reg_req_i.wdata[7:0];
@@ -191,13 +190,13 @@ module sgb_model_store
 
   logic                   walk_active_q;
   logic                   walk_slot_q;
-  logic [STEP_W-1:0]      walk_step_q;
-  logic [31:0]            crc_q;
+  logic [     STEP_W-1:0] walk_step_q;
+  logic [           31:0] crc_q;
 
   logic                   eng_leaf_q;
   logic                   eng_slot_q;
-  logic [2:0]             eng_level_q;
-  logic [LANE_W-1:0]      eng_lane_q;
+  logic [            2:0] eng_level_q;
+  logic [     LANE_W-1:0] eng_lane_q;
   logic [BANK_ADDR_W-1:0] eng_addr_q;
   logic                   eng_half_q;
   logic                   eng_write_q;
@@ -234,27 +233,28 @@ module sgb_model_store
 
   // Walk step: 0 the root, 1..31 the node pairs in heap order, 32..63 the
   // leaf pairs, then the next tree.
-  logic [TREE_W-1:0]     walk_tree;
+  logic [    TREE_W-1:0] walk_tree;
   logic [LEAF_IDX_W-1:0] walk_index;
-  logic [2:0]            walk_level;
+  logic [           2:0] walk_level;
 
   assign walk_tree  = walk_step_q[STEP_W-1-:TREE_W];
   assign walk_index = walk_step_q[LEAF_IDX_W-1:0];
   assign walk_level = (walk_index == '0) ? 3'd0 : top_bit(walk_index) + 3'd1;
 
   // CRC input: one node as {CTRL, THRESHOLD}, or a leaf pair as stored
-  logic [63:0] crc_data;
-  logic [31:0] crc_next;
+  logic [      63:0] crc_data;
+  logic [      31:0] crc_next;
   logic [NODE_W-1:0] crc_node;
 
   assign crc_node = (engine_q == ENG_SECOND) ? node_of(second_q, 1'b1) : node_of(rsp_data, 1'b0);
-  assign crc_data = (eng_leaf_q && engine_q != ENG_SECOND) ? rsp_data[63:0]
-                                                           : {ctrl_of(crc_node), crc_node[FP_W-1:0]};
+  assign crc_data = (eng_leaf_q && engine_q != ENG_SECOND) ? rsp_data[63:0] : {ctrl_of(
+    crc_node
+  ), crc_node[FP_W-1:0]};
 
   sgb_crc32 u_crc32 (
-    .crc_i  (crc_q),
-    .data_i (crc_data),
-    .crc_o  (crc_next)
+    .crc_i (crc_q),
+    .data_i(crc_data),
+    .crc_o (crc_next)
   );
 
   // ===========================================================================
@@ -286,9 +286,9 @@ module sgb_model_store
     end
   end
 
-  assign spoiled     = ue_hit | write_hit;
-  assign retire      = ue_hit[active_next] && !retired_q;
-  assign walk_ue     = walk_active_q && !host_op_q && (engine_q == ENG_WAIT) && rsp_valid && rsp_ue;
+  assign spoiled = ue_hit | write_hit;
+  assign retire = ue_hit[active_next] && !retired_q;
+  assign walk_ue = walk_active_q && !host_op_q && (engine_q == ENG_WAIT) && rsp_valid && rsp_ue;
   assign walk_cancel = walk_active_q && (spoiled[walk_slot_q] || walk_ue);
 
   // A node pair takes a second cycle for its odd node, except at the root
@@ -299,8 +299,8 @@ module sgb_model_store
                           && (((engine_q == ENG_WAIT) && rsp_valid && !rsp_ue
                                && (eng_leaf_q || (eng_level_q == '0)))
                               || (engine_q == ENG_SECOND));
-  assign walk_finish    = walk_step_done && (walk_step_q == LAST_STEP) && !walk_cancel;
-  assign walk_pass      = ~crc_next == crc_expected_q;
+  assign walk_finish = walk_step_done && (walk_step_q == LAST_STEP) && !walk_cancel;
+  assign walk_pass = ~crc_next == crc_expected_q;
 
   // ===========================================================================
   // Sequencing
@@ -379,8 +379,18 @@ module sgb_model_store
           end
           OFF_STATUS: begin
             rsp_q.error <= reg_req_i.write;
-            rsp_q.rdata <= {22'd0, read_ue_q, refused_q, pending_q, verify_pass_q, verify_done_q,
-                            walk_active_q, retired_q, verified_q, active_q};
+            rsp_q.rdata <= {
+              22'd0,
+              read_ue_q,
+              refused_q,
+              pending_q,
+              verify_pass_q,
+              verify_done_q,
+              walk_active_q,
+              retired_q,
+              verified_q,
+              active_q
+            };
           end
           OFF_CRC: begin
             rsp_q.rdata <= crc_expected_q;
@@ -415,17 +425,19 @@ module sgb_model_store
               eng_lane_q  <= target_tree[LANE_W-1:0];
               if (target_leaf) begin
                 eng_level_q <= '0;
-                eng_addr_q  <= BANK_ADDR_W'({target_tree[TREE_W-1:LANE_W],
-                                             target_index[LEAF_IDX_W-1:1]});
-                eng_half_q  <= target_index[0];
+                eng_addr_q <= BANK_ADDR_W'({
+                  target_tree[TREE_W-1:LANE_W], target_index[LEAF_IDX_W-1:1]
+                });
+                eng_half_q <= target_index[0];
               end else begin
                 automatic logic [LEAF_IDX_W-1:0] number = target_index + 1'b1;
-                automatic logic [2:0]            level  = top_bit(number);
-                automatic logic [LEAF_IDX_W-1:0] place  = number & ~(LEAF_IDX_W'(1) << level);
+                automatic logic [           2:0] level = top_bit(number);
+                automatic logic [LEAF_IDX_W-1:0] place = number & ~(LEAF_IDX_W'(1) << level);
                 eng_level_q <= level;
-                eng_addr_q  <= node_addr(target_tree[TREE_W-1:LANE_W], level,
-                                         (DEPTH - 1)'(place >> 1));
-                eng_half_q  <= place[0];
+                eng_addr_q <= node_addr(
+                  target_tree[TREE_W-1:LANE_W], level, (DEPTH - 1)'(place >> 1)
+                );
+                eng_half_q <= place[0];
                 // The root word has no sibling, so it is written without a read
                 if ((level == '0) && (command == CMD_WRITE)) begin
                   engine_q    <= ENG_WRITE;
@@ -477,12 +489,13 @@ module sgb_model_store
         eng_level_q <= walk_index[LEAF_IDX_W-1] ? 3'd0 : walk_level;
         eng_half_q  <= 1'b0;
         if (walk_index[LEAF_IDX_W-1]) begin
-          eng_addr_q <= BANK_ADDR_W'({walk_tree[TREE_W-1:LANE_W],
-                                      walk_index[LEAF_IDX_W-2:0]});
+          eng_addr_q <= BANK_ADDR_W'({walk_tree[TREE_W-1:LANE_W], walk_index[LEAF_IDX_W-2:0]});
         end else begin
-          eng_addr_q <= node_addr(walk_tree[TREE_W-1:LANE_W], walk_level,
-                                  (DEPTH - 1)'(walk_index & ~(LEAF_IDX_W'(1)
-                                                              << (walk_level - 3'd1))));
+          eng_addr_q <= node_addr(
+            walk_tree[TREE_W-1:LANE_W],
+            walk_level,
+            (DEPTH - 1)'(walk_index & ~(LEAF_IDX_W'(1) << (walk_level - 3'd1)))
+          );
         end
       end
 
@@ -501,10 +514,12 @@ module sgb_model_store
               eng_wdata_q <= rsp_data;
               if (eng_leaf_q) begin
                 if (eng_half_q) eng_wdata_q[LEAF_PAIR_W-1:FP_W] <= data0_q;
-                else            eng_wdata_q[FP_W-1:0]           <= data0_q;
+                else eng_wdata_q[FP_W-1:0] <= data0_q;
               end else begin
                 if (eng_half_q) begin
-                  eng_wdata_q[NODE_PAIR_W-1:NODE_W] <= {data1_q[8], data1_q[FEATURE_W-1:0], data0_q};
+                  eng_wdata_q[NODE_PAIR_W-1:NODE_W] <= {
+                    data1_q[8], data1_q[FEATURE_W-1:0], data0_q
+                  };
                 end else begin
                   eng_wdata_q[NODE_W-1:0] <= {data1_q[8], data1_q[FEATURE_W-1:0], data0_q};
                 end
@@ -517,7 +532,7 @@ module sgb_model_store
                 data0_q <= eng_half_q ? rsp_data[LEAF_PAIR_W-1:FP_W] : rsp_data[FP_W-1:0];
                 data1_q <= '0;
               end else begin
-                data0_q <= node_of(rsp_data, eng_half_q)[FP_W-1:0];
+                data0_q <= node_of(rsp_data, eng_half_q) [FP_W-1:0];
                 data1_q <= ctrl_of(node_of(rsp_data, eng_half_q));
               end
             end else if (!eng_leaf_q && (eng_level_q != '0) && !rsp_ue) begin
@@ -548,10 +563,10 @@ module sgb_model_store
         walk_step_q <= walk_step_q + 1'b1;
       end
       if (walk_finish) begin
-        walk_active_q     <= 1'b0;
-        verify_done_q     <= 1'b1;
-        verify_pass_q     <= walk_pass;
-        crc_result_q      <= ~crc_next;
+        walk_active_q           <= 1'b0;
+        verify_done_q           <= 1'b1;
+        verify_pass_q           <= walk_pass;
+        crc_result_q            <= ~crc_next;
         verified_q[walk_slot_q] <= walk_pass && !spoiled[walk_slot_q];
       end
       if (walk_cancel) begin
@@ -605,14 +620,16 @@ module sgb_model_store
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(never_write_active, (node_req_o.valid && node_req_o.write)
-              || (leaf_req_o.valid && leaf_req_o.write) |-> eng_slot_q != active_q)
-  `SGB_ASSERT(write_slot_drained, (node_req_o.valid && node_req_o.write)
-              || (leaf_req_o.valid && leaf_req_o.write) |-> !slot_inflight_i[eng_slot_q])
-  `SGB_ASSERT(node_request_held, node_req_o.valid && !node_req_ready_i |=> node_req_o.valid
-              && $stable(node_req_o))
-  `SGB_ASSERT(leaf_request_held, leaf_req_o.valid && !leaf_req_ready_i |=> leaf_req_o.valid
-              && $stable(leaf_req_o))
+  `SGB_ASSERT(
+    never_write_active,
+    (node_req_o.valid && node_req_o.write) || (leaf_req_o.valid && leaf_req_o.write) |-> eng_slot_q != active_q)
+  `SGB_ASSERT(
+    write_slot_drained,
+    (node_req_o.valid && node_req_o.write) || (leaf_req_o.valid && leaf_req_o.write) |-> !slot_inflight_i[eng_slot_q])
+  `SGB_ASSERT(node_request_held,
+              node_req_o.valid && !node_req_ready_i |=> node_req_o.valid && $stable(node_req_o))
+  `SGB_ASSERT(leaf_request_held,
+              leaf_req_o.valid && !leaf_req_ready_i |=> leaf_req_o.valid && $stable(leaf_req_o))
   `SGB_ASSERT(one_request_kind, !(node_req_o.valid && leaf_req_o.valid))
   `SGB_ASSERT(swap_only_verified, swap |-> verified_q[inactive])
   `SGB_ASSERT(response_one_cycle, rsp_q.ready |=> !rsp_q.ready)

@@ -7,28 +7,28 @@ module sgb_decision
 #(
   parameter int unsigned INSTRUMENTS = 1024
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  score_t              score_i,
-  input  thr_prefetch_t       prefetch_i,
+  input score_t        score_i,
+  input thr_prefetch_t prefetch_i,
 
-  output logic [DATA_W-1:0]   m_axis_tdata_o,
-  output logic [KEEP_W-1:0]   m_axis_tkeep_o,
-  output logic                m_axis_tvalid_o,
-  output logic                m_axis_tlast_o,
-  input  logic                m_axis_tready_i,
+  output logic [DATA_W-1:0] m_axis_tdata_o,
+  output logic [KEEP_W-1:0] m_axis_tkeep_o,
+  output logic              m_axis_tvalid_o,
+  output logic              m_axis_tlast_o,
+  input  logic              m_axis_tready_i,
 
-  output logic                busy_o,
-  input  reg_req_t            reg_req_i,
-  output reg_rsp_t            reg_rsp_o,
-  output count_inc_t          count_inc_o,
-  output fault_t              fault_o,
-  input  scrub_cfg_t          scrub_cfg_i,
-  input  ecc_inject_t         ecc_inject_i,
-  output logic                inject_done_o,
-  output logic                init_done_o,
-  output logic [ARRAYS-1:0]   scrub_wrap_o
+  output logic                     busy_o,
+  input  reg_req_t                 reg_req_i,
+  output reg_rsp_t                 reg_rsp_o,
+  output count_inc_t               count_inc_o,
+  output fault_t                   fault_o,
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic                     init_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -37,17 +37,17 @@ module sgb_decision
   // Sizes and register offsets
   // ===========================================================================
 
-  localparam int unsigned ADDR_W      = $clog2(INSTRUMENTS);
-  localparam int unsigned THR_W       = 2 * FP_W;
-  localparam int unsigned CODE_W      = THR_W + secded_check_w(THR_W);
-  localparam int unsigned PENDING     = 8;
-  localparam int unsigned PENDING_W   = 1 + INSTR_W + THR_W;
-  localparam int unsigned OCC_W       = $clog2(OUT_FIFO_RECORDS + 1);
+  localparam int unsigned ADDR_W = $clog2(INSTRUMENTS);
+  localparam int unsigned THR_W = 2 * FP_W;
+  localparam int unsigned CODE_W = THR_W + secded_check_w(THR_W);
+  localparam int unsigned PENDING = 8;
+  localparam int unsigned PENDING_W = 1 + INSTR_W + THR_W;
+  localparam int unsigned OCC_W = $clog2(OUT_FIFO_RECORDS + 1);
 
-  localparam logic [7:0] OFF_UPPER    = 8'h00;
-  localparam logic [7:0] OFF_LOWER    = 8'h04;
-  localparam logic [7:0] OFF_INSTR    = 8'h08;
-  localparam logic [7:0] OFF_STATUS   = 8'h0C;
+  localparam logic [7:0] OFF_UPPER = 8'h00;
+  localparam logic [7:0] OFF_LOWER = 8'h04;
+  localparam logic [7:0] OFF_INSTR = 8'h08;
+  localparam logic [7:0] OFF_STATUS = 8'h0C;
   localparam logic [7:0] OFF_UPPER_RB = 8'h10;
   localparam logic [7:0] OFF_LOWER_RB = 8'h14;
 
@@ -66,7 +66,9 @@ module sgb_decision
 
   function automatic logic fp_less(fp32_t a, fp32_t b);
     logic result;
-    unique case ({a[31], b[31]})
+    unique case ({
+      a[31], b[31]
+    })
       2'b00:   result = a[30:0] < b[30:0];
       2'b11:   result = a[30:0] > b[30:0];
       2'b10:   result = 1'b1;
@@ -83,35 +85,35 @@ module sgb_decision
   // Threshold RAM port
   // ===========================================================================
 
-  logic               init_done_q;
-  logic [ADDR_W-1:0]  init_addr_q;
+  logic              init_done_q;
+  logic [ADDR_W-1:0] init_addr_q;
 
   // Host operation waiting for the port
-  logic               host_pending_q;
-  logic               host_write_q;
-  logic [ADDR_W-1:0]  host_addr_q;
-  logic [THR_W-1:0]   host_data;
-  logic               host_go;
+  logic              host_pending_q;
+  logic              host_write_q;
+  logic [ADDR_W-1:0] host_addr_q;
+  logic [ THR_W-1:0] host_data;
+  logic              host_go;
 
   // Write-back of a corrected pair or rewrite of the safe pair
-  logic               fix_valid_q;
-  logic [ADDR_W-1:0]  fix_addr_q;
-  logic [THR_W-1:0]   fix_data_q;
-  logic               fix_go;
+  logic              fix_valid_q;
+  logic [ADDR_W-1:0] fix_addr_q;
+  logic [ THR_W-1:0] fix_data_q;
+  logic              fix_go;
 
-  logic               scrub_idle;
-  logic               scrub_go;
-  logic [ADDR_W-1:0]  scrub_addr;
-  logic               scrub_wrap;
+  logic              scrub_idle;
+  logic              scrub_go;
+  logic [ADDR_W-1:0] scrub_addr;
+  logic              scrub_wrap;
 
-  logic               port_req;
-  logic               port_we;
-  logic [ADDR_W-1:0]  port_addr;
-  logic [THR_W-1:0]   port_wdata;
-  logic [CODE_W-1:0]  port_code;
-  logic [CODE_W-1:0]  port_code_injected;
-  logic [CODE_W-1:0]  ram_rdata;
-  logic               thr_inject_done;
+  logic              port_req;
+  logic              port_we;
+  logic [ADDR_W-1:0] port_addr;
+  logic [ THR_W-1:0] port_wdata;
+  logic [CODE_W-1:0] port_code;
+  logic [CODE_W-1:0] port_code_injected;
+  logic [CODE_W-1:0] ram_rdata;
+  logic              thr_inject_done;
 
   // The prefetch never waits. Host, repair and scrub take the cycles between.
   assign host_go    = init_done_q && host_pending_q && !prefetch_i.valid;
@@ -142,15 +144,15 @@ module sgb_decision
   end
 
   sgb_scrub_walker #(
-    .DEPTH   (INSTRUMENTS)
+    .DEPTH(INSTRUMENTS)
   ) u_scrub_walker (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .cfg_i   (scrub_cfg_i),
-    .idle_i  (scrub_idle),
-    .req_o   (scrub_go),
-    .addr_o  (scrub_addr),
-    .wrap_o  (scrub_wrap)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(scrub_idle),
+    .req_o (scrub_go),
+    .addr_o(scrub_addr),
+    .wrap_o(scrub_wrap)
   );
 
   always_comb begin
@@ -159,35 +161,35 @@ module sgb_decision
   end
 
   sgb_secded_enc #(
-    .DATA_W  (THR_W)
+    .DATA_W(THR_W)
   ) u_enc (
-    .data_i  (port_wdata),
-    .code_o  (port_code)
+    .data_i(port_wdata),
+    .code_o(port_code)
   );
 
   sgb_ecc_inject #(
-    .CODE_W   (CODE_W),
-    .ARRAY    (ARR_THRESHOLD)
+    .CODE_W(CODE_W),
+    .ARRAY (ARR_THRESHOLD)
   ) u_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (ecc_inject_i),
-    .write_i  (port_req && port_we),
-    .code_i   (port_code),
-    .code_o   (port_code_injected),
-    .done_o   (thr_inject_done)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (port_req && port_we),
+    .code_i  (port_code),
+    .code_o  (port_code_injected),
+    .done_o  (thr_inject_done)
   );
 
   sgb_ram_1rw #(
-    .WIDTH   (CODE_W),
-    .DEPTH   (INSTRUMENTS)
+    .WIDTH(CODE_W),
+    .DEPTH(INSTRUMENTS)
   ) u_thresholds (
-    .clk_i   (clk_i),
-    .req_i   (port_req),
-    .we_i    (port_we),
-    .addr_i  (port_addr),
-    .wdata_i (port_code_injected),
-    .rdata_o (ram_rdata)
+    .clk_i  (clk_i),
+    .req_i  (port_req),
+    .we_i   (port_we),
+    .addr_i (port_addr),
+    .wdata_i(port_code_injected),
+    .rdata_o(ram_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,15 +217,15 @@ module sgb_decision
     READ_SCRUB    = 2'd3
   } read_kind_e;
 
-  read_kind_e         read_kind_q;
-  logic [ADDR_W-1:0]  read_addr_q;
-  instr_t             read_instr_q;
-  logic [THR_W-1:0]   read_pair;
-  logic               read_ce_raw;
-  logic               read_ue_raw;
-  logic               read_ce;
-  logic               read_ue;
-  logic [THR_W-1:0]   checked_pair;
+  read_kind_e              read_kind_q;
+  logic       [ADDR_W-1:0] read_addr_q;
+  instr_t                  read_instr_q;
+  logic       [ THR_W-1:0] read_pair;
+  logic                    read_ce_raw;
+  logic                    read_ue_raw;
+  logic                    read_ce;
+  logic                    read_ue;
+  logic       [ THR_W-1:0] checked_pair;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,12 +249,12 @@ module sgb_decision
   end
 
   sgb_secded_dec #(
-    .DATA_W  (THR_W)
+    .DATA_W(THR_W)
   ) u_dec (
-    .code_i  (ram_rdata),
-    .data_o  (read_pair),
-    .ce_o    (read_ce_raw),
-    .ue_o    (read_ue_raw)
+    .code_i(ram_rdata),
+    .data_o(read_pair),
+    .ce_o  (read_ce_raw),
+    .ue_o  (read_ue_raw)
   );
 
   assign read_ce      = (read_kind_q != READ_NONE) && read_ce_raw;
@@ -265,7 +267,7 @@ module sgb_decision
   logic fix_clash;
 
   assign host_commit = host_go && host_write_q;
-  assign fix_clash   = host_commit && (host_addr_q == fix_addr_q);
+  assign fix_clash = host_commit && (host_addr_q == fix_addr_q);
   assign fix_load    = (read_ce || read_ue) && !(host_commit && (host_addr_q == read_addr_q))
                        && (!fix_valid_q || fix_go || fix_clash);
 
@@ -291,72 +293,71 @@ module sgb_decision
   // ===========================================================================
 
   // One entry per issued evaluation, taken by its score in the same order
-  logic [PENDING_W-1:0] pending_in;
-  logic [PENDING_W-1:0] pending_head;
-  logic                 pending_valid;
-  logic                 pending_ready;
-  logic                 pending_pop;
-  logic [$clog2(PENDING+1)-1:0] pending_count;
+  logic   [        PENDING_W-1:0] pending_in;
+  logic   [        PENDING_W-1:0] pending_head;
+  logic                           pending_valid;
+  logic                           pending_ready;
+  logic                           pending_pop;
+  logic   [$clog2(PENDING+1)-1:0] pending_count;
 
-  logic                 head_ue;
-  instr_t               head_instr;
-  fp32_t                head_upper;
-  fp32_t                head_lower;
+  logic                           head_ue;
+  instr_t                         head_instr;
+  fp32_t                          head_upper;
+  fp32_t                          head_lower;
 
-  assign pending_in = {read_ue, read_instr_q, checked_pair};
+  assign pending_in                                    = {read_ue, read_instr_q, checked_pair};
   assign {head_ue, head_instr, head_lower, head_upper} = pending_head;
 
   sgb_fifo #(
-    .WIDTH       (PENDING_W),
-    .DEPTH       (PENDING)
+    .WIDTH(PENDING_W),
+    .DEPTH(PENDING)
   ) u_pending (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_i        (pending_in),
-    .in_valid_i  (read_kind_q == READ_PREFETCH),
-    .in_ready_o  (pending_ready),
-    .out_o       (pending_head),
-    .out_valid_o (pending_valid),
-    .out_ready_i (pending_pop),
-    .count_o     (pending_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_i       (pending_in),
+    .in_valid_i (read_kind_q == READ_PREFETCH),
+    .in_ready_o (pending_ready),
+    .out_o      (pending_head),
+    .out_valid_o(pending_valid),
+    .out_ready_i(pending_pop),
+    .count_o    (pending_count)
   );
 
   // ===========================================================================
   // Signal rule and admission
   // ===========================================================================
 
-  logic               is_score;
-  logic               is_token;
-  logic               suppressed;
-  logic               nan_score;
-  logic               high;
-  logic               low;
-  logic               signal;
-  logic               admit;
-  logic               close;
-  logic [OCC_W-1:0]   occupancy;
-  logic [OCC_W:0]     room;
+  logic                is_score;
+  logic                is_token;
+  logic                suppressed;
+  logic                nan_score;
+  logic                high;
+  logic                low;
+  logic                signal;
+  logic                admit;
+  logic                close;
+  logic    [OCC_W-1:0] occupancy;
+  logic    [  OCC_W:0] room;
 
-  logic               open_q;
-  pkt_id_t            open_pkt_q;
-  logic [7:0]         signal_count_q;
-  logic               dropped_q;
-  logic               token_seen_q;
-  pkt_id_t            token_pkt_q;
+  logic                open_q;
+  pkt_id_t             open_pkt_q;
+  logic    [      7:0] signal_count_q;
+  logic                dropped_q;
+  logic                token_seen_q;
+  pkt_id_t             token_pkt_q;
 
-  assign is_score    = score_i.valid && !score_i.is_token;
-  assign is_token    = score_i.valid && score_i.is_token;
+  assign is_score = score_i.valid && !score_i.is_token;
+  assign is_token = score_i.valid && score_i.is_token;
   assign pending_pop = is_score;
 
-  assign suppressed  = score_i.ue || head_ue || score_i.etag.suppress;
-  assign nan_score   = is_nan(score_i.score[30:0]);
-  assign high        = fp_less(head_upper, score_i.score);
-  assign low         = !high && fp_less(score_i.score, head_lower);
-  assign signal      = is_score && !suppressed && (high || low);
+  assign suppressed = score_i.ue || head_ue || score_i.etag.suppress;
+  assign nan_score = is_nan(score_i.score[30:0]);
+  assign high = fp_less(head_upper, score_i.score);
+  assign low = !high && fp_less(score_i.score, head_lower);
+  assign signal = is_score && !suppressed && (high || low);
 
   // Free entries beyond the one held for the open packet's confirm or retract
-  assign room  = (OCC_W + 1)'(OUT_FIFO_RECORDS) - (OCC_W + 1)'(occupancy)
-                 - (OCC_W + 1)'(open_q);
+  assign room = (OCC_W + 1)'(OUT_FIFO_RECORDS) - (OCC_W + 1)'(occupancy) - (OCC_W + 1)'(open_q);
   assign admit = signal && (room >= (open_q ? (OCC_W + 1)'(1) : (OCC_W + 1)'(2)));
   assign close = is_token && open_q;
 
@@ -364,14 +365,14 @@ module sgb_decision
   // Records
   // ===========================================================================
 
-  record_beat0_t                        beat0;
-  signal_beat1_t                        beat1;
-  logic [RECORD_BEATS-1:0][DATA_W-1:0]  record;
+  record_beat0_t                                beat0;
+  signal_beat1_t                                beat1;
+  logic          [RECORD_BEATS-1:0][DATA_W-1:0] record;
 
   always_comb begin
-    beat0          = '0;
-    beat1          = '0;
-    beat0.dropped  = dropped_q;
+    beat0         = '0;
+    beat1         = '0;
+    beat0.dropped = dropped_q;
     if (close) begin
       beat0.kind   = score_i.token.commit ? REC_CONFIRM : REC_RETRACT;
       beat0.pkt_id = score_i.token.pkt_id;
@@ -425,21 +426,21 @@ module sgb_decision
   logic                                out_inject_done;
 
   sgb_output_fifo u_output_fifo (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .record_i        (record),
-    .record_valid_i  (admit || close),
-    .occupancy_o     (occupancy),
-    .m_axis_tdata_o  (m_axis_tdata_o),
-    .m_axis_tkeep_o  (m_axis_tkeep_o),
-    .m_axis_tvalid_o (m_axis_tvalid_o),
-    .m_axis_tlast_o  (m_axis_tlast_o),
-    .m_axis_tready_i (m_axis_tready_i),
-    .ecc_inject_i    (ecc_inject_i),
-    .inject_done_o   (out_inject_done),
-    .ecc_ce_o        (out_ce),
-    .ecc_ue_o        (out_ue),
-    .ecc_entry_o     (out_entry)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .record_i       (record),
+    .record_valid_i (admit || close),
+    .occupancy_o    (occupancy),
+    .m_axis_tdata_o (m_axis_tdata_o),
+    .m_axis_tkeep_o (m_axis_tkeep_o),
+    .m_axis_tvalid_o(m_axis_tvalid_o),
+    .m_axis_tlast_o (m_axis_tlast_o),
+    .m_axis_tready_i(m_axis_tready_i),
+    .ecc_inject_i   (ecc_inject_i),
+    .inject_done_o  (out_inject_done),
+    .ecc_ce_o       (out_ce),
+    .ecc_ue_o       (out_ue),
+    .ecc_entry_o    (out_entry)
   );
 
   assign inject_done_o = thr_inject_done || out_inject_done;
@@ -449,12 +450,12 @@ module sgb_decision
   // ===========================================================================
 
   always_comb begin
-    count_inc_o                              = '0;
-    count_inc_o[int'(CNT_SIGNALS)]           = admit;
-    count_inc_o[int'(CNT_RECORDS_DROPPED)]   = signal && !admit;
-    count_inc_o[int'(CNT_CONFIRMS)]          = close && score_i.token.commit;
-    count_inc_o[int'(CNT_RETRACTS)]          = close && !score_i.token.commit;
-    count_inc_o[int'(CNT_NAN_SCORES)]        = is_score && !suppressed && nan_score;
+    count_inc_o = '0;
+    count_inc_o[int'(CNT_SIGNALS)] = admit;
+    count_inc_o[int'(CNT_RECORDS_DROPPED)] = signal && !admit;
+    count_inc_o[int'(CNT_CONFIRMS)] = close && score_i.token.commit;
+    count_inc_o[int'(CNT_RETRACTS)] = close && !score_i.token.commit;
+    count_inc_o[int'(CNT_NAN_SCORES)] = is_score && !suppressed && nan_score;
     count_inc_o[int'(CNT_EVAL_SUPPRESSED_ECC)] = is_score && !score_i.etag.suppress
                                                && (score_i.ue || head_ue);
   end
@@ -507,15 +508,15 @@ module sgb_decision
   // Registers
   // ===========================================================================
 
-  fp32_t       upper_q;
-  fp32_t       lower_q;
-  instr_t      instr_q;
-  fp32_t       upper_rb_q;
-  fp32_t       lower_rb_q;
-  reg_rsp_t    rsp_q;
-  logic        reg_idle;
-  logic        reg_new;
-  logic [7:0]  offset;
+  fp32_t          upper_q;
+  fp32_t          lower_q;
+  instr_t         instr_q;
+  fp32_t          upper_rb_q;
+  fp32_t          lower_rb_q;
+  reg_rsp_t       rsp_q;
+  logic           reg_idle;
+  logic           reg_new;
+  logic     [7:0] offset;
 
   assign offset    = reg_req_i.addr[7:0];
   assign reg_idle  = !host_pending_q && !rsp_q.ready && (read_kind_q != READ_HOST);
@@ -614,8 +615,8 @@ module sgb_decision
   // ===========================================================================
 
   `SGB_ASSERT(reserve_bound, 32'(occupancy) + 32'(open_q) <= OUT_FIFO_RECORDS)
-  `SGB_ASSERT(no_score_after_token, is_score && token_seen_q
-              |-> score_i.etag.tag.pkt_id != token_pkt_q)
+  `SGB_ASSERT(no_score_after_token,
+              is_score && token_seen_q |-> score_i.etag.tag.pkt_id != token_pkt_q)
   `SGB_ASSERT(score_of_open_packet, is_score && open_q |-> score_i.etag.tag.pkt_id == open_pkt_q)
   `SGB_ASSERT(token_of_open_packet, close |-> score_i.token.pkt_id == open_pkt_q)
   `SGB_ASSERT(pair_waits_for_score, is_score |-> pending_valid)

@@ -7,31 +7,31 @@ module sgb_leaf_banks
 #(
   parameter int unsigned LANES = 16
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // Evaluation reads
-  input  leaf_slot_t                       leaf_slot_i,
-  input  logic [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx_i,
-  output leaf_slot_t                       fetch_slot_o,
-  output logic [LANES-1:0][FP_W-1:0]       fetch_leaf_o,
+  input  leaf_slot_t                             leaf_slot_i,
+  input  logic       [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx_i,
+  output leaf_slot_t                             fetch_slot_o,
+  output logic       [LANES-1:0][      FP_W-1:0] fetch_leaf_o,
 
   // Host and CRC walk
-  input  leaf_bank_req_t                   leaf_req_i,
-  output logic                             leaf_req_ready_o,
-  output leaf_bank_rsp_t                   leaf_rsp_o,
+  input  leaf_bank_req_t leaf_req_i,
+  output logic           leaf_req_ready_o,
+  output leaf_bank_rsp_t leaf_rsp_o,
 
   // Errors
-  output logic                             ue_event_o,
-  output logic                             ue_slot_o,
-  output fault_t                           fault_o,
+  output logic   ue_event_o,
+  output logic   ue_slot_o,
+  output fault_t fault_o,
 
   // Scrub, injection and initialization
-  input  scrub_cfg_t                       scrub_cfg_i,
-  input  ecc_inject_t                      ecc_inject_i,
-  output logic                             inject_done_o,
-  output logic                             init_done_o,
-  output logic                             scrub_wrap_o
+  input  scrub_cfg_t  scrub_cfg_i,
+  input  ecc_inject_t ecc_inject_i,
+  output logic        inject_done_o,
+  output logic        init_done_o,
+  output logic        scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -40,17 +40,17 @@ module sgb_leaf_banks
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned SLOTS       = TREES / LANES;
-  localparam int unsigned SLOT_W      = $clog2(SLOTS);
-  localparam int unsigned LANE_W      = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int unsigned TREE_PAIRS  = LEAVES_PER_TREE / 2;
-  localparam int unsigned PAIR_W      = $clog2(TREE_PAIRS);
-  localparam int unsigned BANK_WORDS  = SLOTS * TREE_PAIRS;
-  localparam int unsigned WORD_W      = $clog2(BANK_WORDS);
-  localparam int unsigned CODE_W      = LEAF_PAIR_W + secded_check_w(LEAF_PAIR_W);
+  localparam int unsigned SLOTS = TREES / LANES;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned TREE_PAIRS = LEAVES_PER_TREE / 2;
+  localparam int unsigned PAIR_W = $clog2(TREE_PAIRS);
+  localparam int unsigned BANK_WORDS = SLOTS * TREE_PAIRS;
+  localparam int unsigned WORD_W = $clog2(BANK_WORDS);
+  localparam int unsigned CODE_W = LEAF_PAIR_W + secded_check_w(LEAF_PAIR_W);
   localparam int unsigned MODEL_SLOTS = 2;
   localparam int unsigned SCRUB_WORDS = MODEL_SLOTS * LANES * BANK_WORDS;
-  localparam int unsigned SCRUB_W     = $clog2(SCRUB_WORDS);
+  localparam int unsigned SCRUB_W = $clog2(SCRUB_WORDS);
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(BANK_WORDS - 1);
 
@@ -58,35 +58,35 @@ module sgb_leaf_banks
   // Port owners
   // ===========================================================================
 
-  logic                    init_done_q;
-  logic [WORD_W-1:0]       init_addr_q;
+  logic                   init_done_q;
+  logic [     WORD_W-1:0] init_addr_q;
 
-  logic [MODEL_SLOTS-1:0]  eval_busy;
-  logic                    host_go;
-  logic                    host_write;
+  logic [MODEL_SLOTS-1:0] eval_busy;
+  logic                   host_go;
+  logic                   host_write;
 
-  logic                    wb_valid_q;
-  logic                    wb_slot_q;
-  logic [LANE_W-1:0]       wb_lane_q;
-  logic [WORD_W-1:0]       wb_word_q;
-  logic [LEAF_PAIR_W-1:0]  wb_data_q;
-  logic                    wb_go;
+  logic                   wb_valid_q;
+  logic                   wb_slot_q;
+  logic [     LANE_W-1:0] wb_lane_q;
+  logic [     WORD_W-1:0] wb_word_q;
+  logic [LEAF_PAIR_W-1:0] wb_data_q;
+  logic                   wb_go;
 
-  logic                    scrub_idle;
-  logic                    scrub_go;
-  logic [SCRUB_W-1:0]      scrub_addr;
-  logic                    scrub_slot;
-  logic [LANE_W-1:0]       scrub_lane;
-  logic [WORD_W-1:0]       scrub_word;
+  logic                   scrub_idle;
+  logic                   scrub_go;
+  logic [    SCRUB_W-1:0] scrub_addr;
+  logic                   scrub_slot;
+  logic [     LANE_W-1:0] scrub_lane;
+  logic [     WORD_W-1:0] scrub_word;
 
-  logic                    side_go;
-  logic                    side_we;
-  logic                    side_slot;
-  logic [LANE_W-1:0]       side_lane;
-  logic [WORD_W-1:0]       side_word;
-  logic [LEAF_PAIR_W-1:0]  side_wdata;
-  logic [CODE_W-1:0]       side_code;
-  logic [CODE_W-1:0]       side_code_injected;
+  logic                   side_go;
+  logic                   side_we;
+  logic                   side_slot;
+  logic [     LANE_W-1:0] side_lane;
+  logic [     WORD_W-1:0] side_word;
+  logic [LEAF_PAIR_W-1:0] side_wdata;
+  logic [     CODE_W-1:0] side_code;
+  logic [     CODE_W-1:0] side_code_injected;
 
   for (genvar s = 0; s < MODEL_SLOTS; s++) begin : g_eval_busy
     assign eval_busy[s] = leaf_slot_i.valid && (leaf_slot_i.model_slot == 1'(s));
@@ -99,22 +99,21 @@ module sgb_leaf_banks
   // Host first, then the write-back, then the scrub. Evaluation owns its
   // slot's banks outright in the cycle it reads them.
   assign leaf_req_ready_o = init_done_q && !eval_busy[leaf_req_i.slot];
-  assign host_go          = leaf_req_i.valid && leaf_req_ready_o;
-  assign host_write       = host_go && leaf_req_i.write;
-  assign wb_go            = wb_valid_q && init_done_q && !host_go && !eval_busy[wb_slot_q];
-  assign scrub_idle       = init_done_q && !leaf_req_i.valid && !wb_valid_q
-                            && !eval_busy[scrub_slot];
+  assign host_go = leaf_req_i.valid && leaf_req_ready_o;
+  assign host_write = host_go && leaf_req_i.write;
+  assign wb_go = wb_valid_q && init_done_q && !host_go && !eval_busy[wb_slot_q];
+  assign scrub_idle = init_done_q && !leaf_req_i.valid && !wb_valid_q && !eval_busy[scrub_slot];
 
   sgb_scrub_walker #(
-    .DEPTH   (SCRUB_WORDS)
+    .DEPTH(SCRUB_WORDS)
   ) u_scrub_walker (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .cfg_i   (scrub_cfg_i),
-    .idle_i  (scrub_idle),
-    .req_o   (scrub_go),
-    .addr_o  (scrub_addr),
-    .wrap_o  (scrub_wrap_o)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(scrub_idle),
+    .req_o (scrub_go),
+    .addr_o(scrub_addr),
+    .wrap_o(scrub_wrap_o)
   );
 
   always_comb begin
@@ -142,23 +141,23 @@ module sgb_leaf_banks
       side_word  = wb_word_q;
       side_wdata = wb_data_q;
     end else if (scrub_go) begin
-      side_go    = 1'b1;
-      side_slot  = scrub_slot;
-      side_lane  = scrub_lane;
-      side_word  = scrub_word;
+      side_go   = 1'b1;
+      side_slot = scrub_slot;
+      side_lane = scrub_lane;
+      side_word = scrub_word;
     end
   end
 
   sgb_secded_enc #(
-    .DATA_W  (LEAF_PAIR_W)
+    .DATA_W(LEAF_PAIR_W)
   ) u_side_enc (
-    .data_i  (side_wdata),
-    .code_o  (side_code)
+    .data_i(side_wdata),
+    .code_o(side_code)
   );
 
   sgb_ecc_inject #(
-    .CODE_W  (CODE_W),
-    .ARRAY   (ARR_LEAF)
+    .CODE_W(CODE_W),
+    .ARRAY (ARR_LEAF)
   ) u_inject (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
@@ -173,8 +172,8 @@ module sgb_leaf_banks
   // Banks
   // ===========================================================================
 
-  logic [WORD_W-1:0] eval_word [LANES];
-  logic [CODE_W-1:0] bank_rdata [MODEL_SLOTS][LANES];
+  logic [WORD_W-1:0] eval_word [      LANES];
+  logic [CODE_W-1:0] bank_rdata[MODEL_SLOTS] [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_eval_addr
     assign eval_word[l] = {leaf_slot_i.slot_idx[SLOT_W-1:0], leaf_idx_i[l][LEAF_IDX_W-1:1]};
@@ -189,7 +188,7 @@ module sgb_leaf_banks
 
       assign side_hit  = side_go && (!init_done_q
                          || ((side_slot == 1'(s)) && (side_lane == LANE_W'(l))));
-      assign bank_req  = eval_busy[s] || side_hit;
+      assign bank_req = eval_busy[s] || side_hit;
       assign bank_addr = eval_busy[s] ? eval_word[l] : side_word;
 
       // Initialization writes every bank at once, and an armed flip lands in one
@@ -200,15 +199,15 @@ module sgb_leaf_banks
       end
 
       sgb_ram_1rw #(
-        .WIDTH   (CODE_W),
-        .DEPTH   (BANK_WORDS)
+        .WIDTH(CODE_W),
+        .DEPTH(BANK_WORDS)
       ) u_bank (
-        .clk_i   (clk_i),
-        .req_i   (bank_req),
-        .we_i    (side_we && !eval_busy[s]),
-        .addr_i  (bank_addr),
-        .wdata_i (bank_wdata),
-        .rdata_o (bank_rdata[s][l])
+        .clk_i  (clk_i),
+        .req_i  (bank_req),
+        .we_i   (side_we && !eval_busy[s]),
+        .addr_i (bank_addr),
+        .wdata_i(bank_wdata),
+        .rdata_o(bank_rdata[s][l])
       );
     end
   end
@@ -235,14 +234,14 @@ module sgb_leaf_banks
   // Read tracking
   // ===========================================================================
 
-  leaf_slot_t                  read_slot_q;
-  logic [LANES-1:0]            read_half_q;
-  logic [LANES-1:0][WORD_W-1:0] read_word_q;
-  logic                        side_read_q;
-  logic                        side_host_q;
-  logic                        side_slot_q;
-  logic [LANE_W-1:0]           side_lane_q;
-  logic [WORD_W-1:0]           side_word_q;
+  leaf_slot_t                          read_slot_q;
+  logic       [ LANES-1:0]             read_half_q;
+  logic       [ LANES-1:0][WORD_W-1:0] read_word_q;
+  logic                                side_read_q;
+  logic                                side_host_q;
+  logic                                side_slot_q;
+  logic       [LANE_W-1:0]             side_lane_q;
+  logic       [WORD_W-1:0]             side_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,24 +272,24 @@ module sgb_leaf_banks
   logic [LANES-1:0][LEAF_PAIR_W-1:0] eval_pair;
   logic [LANES-1:0]                  eval_ce;
   logic [LANES-1:0]                  eval_ue;
-  logic [LANES-1:0][FP_W-1:0]        eval_leaf;
+  logic [LANES-1:0][       FP_W-1:0] eval_leaf;
 
   for (genvar l = 0; l < LANES; l++) begin : g_eval_dec
     sgb_secded_dec #(
-      .DATA_W  (LEAF_PAIR_W)
+      .DATA_W(LEAF_PAIR_W)
     ) u_dec (
-      .code_i  (bank_rdata[read_slot_q.model_slot][l]),
-      .data_o  (eval_pair[l]),
-      .ce_o    (eval_ce[l]),
-      .ue_o    (eval_ue[l])
+      .code_i(bank_rdata[read_slot_q.model_slot][l]),
+      .data_o(eval_pair[l]),
+      .ce_o  (eval_ce[l]),
+      .ue_o  (eval_ue[l])
     );
 
     assign eval_leaf[l] = read_half_q[l] ? eval_pair[l][LEAF_PAIR_W-1:FP_W]
                                          : eval_pair[l][FP_W-1:0];
   end
 
-  logic eval_any_ce;
-  logic eval_any_ue;
+  logic              eval_any_ce;
+  logic              eval_any_ue;
   logic [LANE_W-1:0] eval_ce_lane;
   logic [LANE_W-1:0] eval_ue_lane;
 
@@ -335,12 +334,12 @@ module sgb_leaf_banks
   logic                   side_ue;
 
   sgb_secded_dec #(
-    .DATA_W  (LEAF_PAIR_W)
+    .DATA_W(LEAF_PAIR_W)
   ) u_side_dec (
-    .code_i  (bank_rdata[side_slot_q][side_lane_q]),
-    .data_o  (side_pair),
-    .ce_o    (side_ce_raw),
-    .ue_o    (side_ue_raw)
+    .code_i(bank_rdata[side_slot_q][side_lane_q]),
+    .data_o(side_pair),
+    .ce_o  (side_ce_raw),
+    .ue_o  (side_ue_raw)
   );
 
   assign side_ce = side_read_q && side_ce_raw;
@@ -364,8 +363,8 @@ module sgb_leaf_banks
   // busy is left for the scrub to repair, so nothing is lost but time.
   logic                   wb_load;
   logic                   wb_load_slot;
-  logic [LANE_W-1:0]      wb_load_lane;
-  logic [WORD_W-1:0]      wb_load_word;
+  logic [     LANE_W-1:0] wb_load_lane;
+  logic [     WORD_W-1:0] wb_load_word;
   logic [LEAF_PAIR_W-1:0] wb_load_data;
   logic                   wb_load_clash;
   logic                   wb_clash;
@@ -390,8 +389,7 @@ module sgb_leaf_banks
   assign wb_clash      = host_write && (leaf_req_i.slot == wb_slot_q)
                          && (LANE_W'(leaf_req_i.lane) == wb_lane_q)
                          && (WORD_W'(leaf_req_i.addr) == wb_word_q);
-  assign wb_load       = (side_ce || eval_any_ce) && !wb_load_clash
-                         && (!wb_valid_q || wb_go || wb_clash);
+  assign wb_load = (side_ce || eval_any_ce) && !wb_load_clash && (!wb_valid_q || wb_go || wb_clash);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -490,8 +488,8 @@ module sgb_leaf_banks
   // ===========================================================================
 
   `SGB_ASSERT(no_eval_before_init, leaf_slot_i.valid |-> init_done_q)
-  `SGB_ASSERT(host_request_held, leaf_req_i.valid && !leaf_req_ready_o |=> leaf_req_i.valid
-              && $stable(leaf_req_i))
+  `SGB_ASSERT(host_request_held,
+              leaf_req_i.valid && !leaf_req_ready_o |=> leaf_req_i.valid && $stable(leaf_req_i))
   `SGB_ASSERT(host_lane_in_range, leaf_req_i.valid |-> (32'(leaf_req_i.lane) < LANES))
   `SGB_ASSERT(host_addr_in_range, leaf_req_i.valid |-> (32'(leaf_req_i.addr) < BANK_WORDS))
   `SGB_ASSERT(slot_in_range, leaf_slot_i.valid |-> (32'(leaf_slot_i.slot_idx) < SLOTS))

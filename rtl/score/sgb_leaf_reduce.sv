@@ -7,29 +7,29 @@ module sgb_leaf_reduce
 #(
   parameter int unsigned LANES = 16
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  leaf_slot_t                       leaf_slot_i,
-  input  logic [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx_i,
-  input  token_t                           token_i,
-  input  logic                             token_valid_i,
-  output score_t                           score_o,
+  input  leaf_slot_t                             leaf_slot_i,
+  input  logic       [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx_i,
+  input  token_t                                 token_i,
+  input  logic                                   token_valid_i,
+  output score_t                                 score_o,
 
-  input  leaf_bank_req_t                   leaf_req_i,
-  output logic                             leaf_req_ready_o,
-  output leaf_bank_rsp_t                   leaf_rsp_o,
-  output logic                             ue_event_o,
-  output logic                             ue_slot_o,
+  input  leaf_bank_req_t leaf_req_i,
+  output logic           leaf_req_ready_o,
+  output leaf_bank_rsp_t leaf_rsp_o,
+  output logic           ue_event_o,
+  output logic           ue_slot_o,
 
-  output logic                             busy_o,
-  output count_inc_t                       count_inc_o,
-  output fault_t                           fault_o,
-  input  scrub_cfg_t                       scrub_cfg_i,
-  input  ecc_inject_t                      ecc_inject_i,
-  output logic                             inject_done_o,
-  output logic                             init_done_o,
-  output logic [ARRAYS-1:0]                scrub_wrap_o
+  output logic                     busy_o,
+  output count_inc_t               count_inc_o,
+  output fault_t                   fault_o,
+  input  scrub_cfg_t               scrub_cfg_i,
+  input  ecc_inject_t              ecc_inject_i,
+  output logic                     inject_done_o,
+  output logic                     init_done_o,
+  output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
@@ -38,12 +38,12 @@ module sgb_leaf_reduce
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned SLOTS       = TREES / LANES;
-  localparam int unsigned SPATIAL     = $clog2(LANES);
-  localparam int unsigned TEMPORAL    = $clog2(SLOTS);
-  localparam int unsigned TAG_W       = 4;
+  localparam int unsigned SLOTS = TREES / LANES;
+  localparam int unsigned SPATIAL = $clog2(LANES);
+  localparam int unsigned TEMPORAL = $clog2(SLOTS);
+  localparam int unsigned TAG_W = 4;
   localparam int unsigned TOKEN_DEPTH = 8;
-  localparam int unsigned TOKEN_W     = TAG_W + $bits(token_t);
+  localparam int unsigned TOKEN_W = TAG_W + $bits(token_t);
 
   localparam logic [ISSUE_SLOT_W-1:0] LAST_SLOT = ISSUE_SLOT_W'(SLOTS - 1);
 
@@ -55,34 +55,34 @@ module sgb_leaf_reduce
   // Leaf banks
   // ===========================================================================
 
-  leaf_slot_t                 fetch_slot;
-  logic [LANES-1:0][FP_W-1:0] fetch_leaf;
-  logic                       scrub_wrap;
+  leaf_slot_t                       fetch_slot;
+  logic       [LANES-1:0][FP_W-1:0] fetch_leaf;
+  logic                             scrub_wrap;
 
   sgb_leaf_banks #(
-    .LANES            (LANES)
+    .LANES(LANES)
   ) u_banks (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .leaf_slot_i      (leaf_slot_i),
-    .leaf_idx_i       (leaf_idx_i),
-    .fetch_slot_o     (fetch_slot),
-    .fetch_leaf_o     (fetch_leaf),
-    .leaf_req_i       (leaf_req_i),
-    .leaf_req_ready_o (leaf_req_ready_o),
-    .leaf_rsp_o       (leaf_rsp_o),
-    .ue_event_o       (ue_event_o),
-    .ue_slot_o        (ue_slot_o),
-    .fault_o          (fault_o),
-    .scrub_cfg_i      (scrub_cfg_i),
-    .ecc_inject_i     (ecc_inject_i),
-    .inject_done_o    (inject_done_o),
-    .init_done_o      (init_done_o),
-    .scrub_wrap_o     (scrub_wrap)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .leaf_slot_i     (leaf_slot_i),
+    .leaf_idx_i      (leaf_idx_i),
+    .fetch_slot_o    (fetch_slot),
+    .fetch_leaf_o    (fetch_leaf),
+    .leaf_req_i      (leaf_req_i),
+    .leaf_req_ready_o(leaf_req_ready_o),
+    .leaf_rsp_o      (leaf_rsp_o),
+    .ue_event_o      (ue_event_o),
+    .ue_slot_o       (ue_slot_o),
+    .fault_o         (fault_o),
+    .scrub_cfg_i     (scrub_cfg_i),
+    .ecc_inject_i    (ecc_inject_i),
+    .inject_done_o   (inject_done_o),
+    .init_done_o     (init_done_o),
+    .scrub_wrap_o    (scrub_wrap)
   );
 
   always_comb begin
-    scrub_wrap_o           = '0;
+    scrub_wrap_o                 = '0;
     scrub_wrap_o[int'(ARR_LEAF)] = scrub_wrap;
   end
 
@@ -94,9 +94,9 @@ module sgb_leaf_reduce
 
   // Heap numbering: node n adds nodes 2n and 2n+1, and lane l is leaf node
   // LANES+l, so every sum keeps tree-index order.
-  logic [2*LANES-1:1]            node_valid;
-  fp32_t     [2*LANES-1:1]       node_value;
-  fp_flags_t [2*LANES-1:1]       node_flags;
+  logic      [2*LANES-1:1] node_valid;
+  fp32_t     [2*LANES-1:1] node_value;
+  fp_flags_t [2*LANES-1:1] node_flags;
 
   for (genvar l = 0; l < LANES; l++) begin : g_leaf
     assign node_valid[LANES+l] = fetch_slot.valid;
@@ -106,16 +106,16 @@ module sgb_leaf_reduce
 
   for (genvar n = 1; n < LANES; n++) begin : g_node
     sgb_reduce_add u_add (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (node_valid[2*n] && node_valid[2*n+1]),
-      .a_i       (node_value[2*n]),
-      .b_i       (node_value[2*n+1]),
-      .flags_a_i (node_flags[2*n]),
-      .flags_b_i (node_flags[2*n+1]),
-      .valid_o   (node_valid[n]),
-      .sum_o     (node_value[n]),
-      .flags_o   (node_flags[n])
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (node_valid[2*n] && node_valid[2*n+1]),
+      .a_i      (node_value[2*n]),
+      .b_i      (node_value[2*n+1]),
+      .flags_a_i(node_flags[2*n]),
+      .flags_b_i(node_flags[2*n+1]),
+      .valid_o  (node_valid[n]),
+      .sum_o    (node_value[n]),
+      .flags_o  (node_flags[n])
     );
   end
 
@@ -195,16 +195,16 @@ module sgb_leaf_reduce
     end
 
     sgb_reduce_add u_add (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (pair_go),
-      .a_i       (hold_value_q),
-      .b_i       (level_value[k]),
-      .flags_a_i (hold_flags_q),
-      .flags_b_i (level_flags[k]),
-      .valid_o   (level_valid[k+1]),
-      .sum_o     (level_value[k+1]),
-      .flags_o   (level_flags[k+1])
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (pair_go),
+      .a_i      (hold_value_q),
+      .b_i      (level_value[k]),
+      .flags_a_i(hold_flags_q),
+      .flags_b_i(level_flags[k]),
+      .valid_o  (level_valid[k+1]),
+      .sum_o    (level_value[k+1]),
+      .flags_o  (level_flags[k+1])
     );
 
     assign level_meta[k+1] = meta_q2;
@@ -224,31 +224,31 @@ module sgb_leaf_reduce
 
   // A token follows every evaluation whose last slot arrived before it. It is
   // tagged with that count and leaves once as many scores have left.
-  logic [TAG_W-1:0]   evals_in_q;
-  logic [TAG_W-1:0]   scores_out_q;
-  logic               open_eval_q;
-  logic [ISSUE_SLOT_W-1:0] expected_slot_q;
+  logic [                TAG_W-1:0] evals_in_q;
+  logic [                TAG_W-1:0] scores_out_q;
+  logic                             open_eval_q;
+  logic [         ISSUE_SLOT_W-1:0] expected_slot_q;
 
-  logic [TOKEN_W-1:0] token_head;
-  logic               token_head_valid;
-  logic               token_in_ready;
-  logic               token_due;
-  logic               token_go;
+  logic [              TOKEN_W-1:0] token_head;
+  logic                             token_head_valid;
+  logic                             token_in_ready;
+  logic                             token_due;
+  logic                             token_go;
   logic [$clog2(TOKEN_DEPTH+1)-1:0] token_count;
 
   sgb_fifo #(
-    .WIDTH       (TOKEN_W),
-    .DEPTH       (TOKEN_DEPTH)
+    .WIDTH(TOKEN_W),
+    .DEPTH(TOKEN_DEPTH)
   ) u_token_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_i        ({evals_in_q, token_i}),
-    .in_valid_i  (token_valid_i),
-    .in_ready_o  (token_in_ready),
-    .out_o       (token_head),
-    .out_valid_o (token_head_valid),
-    .out_ready_i (token_go),
-    .count_o     (token_count)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_i       ({evals_in_q, token_i}),
+    .in_valid_i (token_valid_i),
+    .in_ready_o (token_in_ready),
+    .out_o      (token_head),
+    .out_valid_o(token_head_valid),
+    .out_ready_i(token_go),
+    .count_o    (token_count)
   );
 
   assign token_due = token_head_valid && (token_head[TOKEN_W-1-:TAG_W] == scores_out_q);
@@ -303,8 +303,8 @@ module sgb_leaf_reduce
   `SGB_ASSERT(token_room, token_valid_i |-> token_in_ready)
   `SGB_ASSERT(token_not_overtaken, score_valid |-> !token_due)
   `SGB_ASSERT(slots_in_order, leaf_slot_i.valid |-> leaf_slot_i.slot_idx == expected_slot_q)
-  `SGB_ASSERT(last_slot_matches, leaf_slot_i.valid |-> leaf_slot_i.last_slot
-              == (leaf_slot_i.slot_idx == LAST_SLOT))
+  `SGB_ASSERT(last_slot_matches,
+              leaf_slot_i.valid |-> leaf_slot_i.last_slot == (leaf_slot_i.slot_idx == LAST_SLOT))
   `SGB_ASSERT(spatial_aligned, node_valid[1] == spatial_meta[2*SPATIAL].valid)
   `SGB_ASSERT(score_on_last_slot, score_valid |-> level_meta[TEMPORAL].last_slot)
   `SGB_ASSERT(in_flight_bounded, TAG_W'(evals_in_q - scores_out_q) < TAG_W'(1 << (TAG_W - 1)))

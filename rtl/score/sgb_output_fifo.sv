@@ -5,24 +5,24 @@
 module sgb_output_fifo
   import sgb_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-  input  logic [RECORD_BEATS-1:0][DATA_W-1:0]   record_i,
-  input  logic                                  record_valid_i,
-  output logic [$clog2(OUT_FIFO_RECORDS+1)-1:0] occupancy_o,
+  input  logic [              RECORD_BEATS-1:0][DATA_W-1:0] record_i,
+  input  logic                                              record_valid_i,
+  output logic [$clog2(OUT_FIFO_RECORDS+1)-1:0]             occupancy_o,
 
-  output logic [DATA_W-1:0]                     m_axis_tdata_o,
-  output logic [KEEP_W-1:0]                     m_axis_tkeep_o,
-  output logic                                  m_axis_tvalid_o,
-  output logic                                  m_axis_tlast_o,
-  input  logic                                  m_axis_tready_i,
+  output logic [DATA_W-1:0] m_axis_tdata_o,
+  output logic [KEEP_W-1:0] m_axis_tkeep_o,
+  output logic              m_axis_tvalid_o,
+  output logic              m_axis_tlast_o,
+  input  logic              m_axis_tready_i,
 
-  input  ecc_inject_t                           ecc_inject_i,
-  output logic                                  inject_done_o,
-  output logic                                  ecc_ce_o,
-  output logic                                  ecc_ue_o,
-  output logic [$clog2(OUT_FIFO_RECORDS)-1:0]   ecc_entry_o
+  input  ecc_inject_t                                ecc_inject_i,
+  output logic                                       inject_done_o,
+  output logic                                       ecc_ce_o,
+  output logic                                       ecc_ue_o,
+  output logic        [$clog2(OUT_FIFO_RECORDS)-1:0] ecc_entry_o
 );
 
   `include "sgb_assert.svh"
@@ -31,11 +31,11 @@ module sgb_output_fifo
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned RECORDS  = OUT_FIFO_RECORDS;
-  localparam int unsigned PTR_W    = $clog2(RECORDS);
-  localparam int unsigned COUNT_W  = $clog2(RECORDS + 1);
+  localparam int unsigned RECORDS = OUT_FIFO_RECORDS;
+  localparam int unsigned PTR_W = $clog2(RECORDS);
+  localparam int unsigned COUNT_W = $clog2(RECORDS + 1);
   localparam int unsigned BEAT_CODE_W = DATA_W + secded_check_w(DATA_W);
-  localparam int unsigned CODE_W   = RECORD_BEATS * BEAT_CODE_W;
+  localparam int unsigned CODE_W = RECORD_BEATS * BEAT_CODE_W;
 
   typedef logic [RECORD_BEATS-1:0][DATA_W-1:0] record_t;
 
@@ -45,36 +45,36 @@ module sgb_output_fifo
 
   // A record moves RAM -> staged -> out. With the RAM empty it skips ahead,
   // so an idle FIFO adds no cycle.
-  logic              out_valid_q;
-  logic              out_beat_q;
-  record_t           out_record_q;
-  logic              staged_valid_q;
-  record_t           staged_record_q;
+  logic                  out_valid_q;
+  logic                  out_beat_q;
+  record_t               out_record_q;
+  logic                  staged_valid_q;
+  record_t               staged_record_q;
 
-  logic [PTR_W-1:0]  write_ptr_q;
-  logic [PTR_W-1:0]  read_ptr_q;
-  logic [COUNT_W-1:0] ram_count_q;
-  logic              land_q;
-  logic [COUNT_W-1:0] occupancy_q;
+  logic    [  PTR_W-1:0] write_ptr_q;
+  logic    [  PTR_W-1:0] read_ptr_q;
+  logic    [COUNT_W-1:0] ram_count_q;
+  logic                  land_q;
+  logic    [COUNT_W-1:0] occupancy_q;
 
-  logic              out_free;
-  logic              last_beat_done;
-  logic              staged_to_out;
-  logic              in_to_out;
-  logic              in_to_staged;
-  logic              in_to_ram;
-  logic              read_issue;
-  record_t           land_record;
+  logic                  out_free;
+  logic                  last_beat_done;
+  logic                  staged_to_out;
+  logic                  in_to_out;
+  logic                  in_to_staged;
+  logic                  in_to_ram;
+  logic                  read_issue;
+  record_t               land_record;
 
   assign last_beat_done = out_valid_q && out_beat_q && m_axis_tready_i;
-  assign out_free       = !out_valid_q || last_beat_done;
-  assign staged_to_out  = out_free && staged_valid_q;
+  assign out_free = !out_valid_q || last_beat_done;
+  assign staged_to_out = out_free && staged_valid_q;
   assign in_to_out      = record_valid_i && out_free && !staged_valid_q && !land_q
                           && (ram_count_q == '0);
   assign in_to_staged   = record_valid_i && !in_to_out && !land_q && (ram_count_q == '0)
                           && (!staged_valid_q || staged_to_out);
-  assign in_to_ram      = record_valid_i && !in_to_out && !in_to_staged;
-  assign read_issue     = (ram_count_q != '0) && !land_q && (!staged_valid_q || staged_to_out);
+  assign in_to_ram = record_valid_i && !in_to_out && !in_to_staged;
+  assign read_issue = (ram_count_q != '0) && !land_q && (!staged_valid_q || staged_to_out);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,43 +144,43 @@ module sgb_output_fifo
   // Record RAM
   // ===========================================================================
 
-  logic [CODE_W-1:0] write_code;
-  logic [CODE_W-1:0] write_code_injected;
-  logic [PTR_W-1:0]  land_entry_q;
-  logic [CODE_W-1:0] read_code;
+  logic [      CODE_W-1:0] write_code;
+  logic [      CODE_W-1:0] write_code_injected;
+  logic [       PTR_W-1:0] land_entry_q;
+  logic [      CODE_W-1:0] read_code;
   logic [RECORD_BEATS-1:0] beat_ce;
   logic [RECORD_BEATS-1:0] beat_ue;
 
   for (genvar b = 0; b < RECORD_BEATS; b++) begin : g_beat
     sgb_secded_enc #(
-      .DATA_W  (DATA_W)
+      .DATA_W(DATA_W)
     ) u_enc (
-      .data_i  (record_i[b]),
-      .code_o  (write_code[b*BEAT_CODE_W+:BEAT_CODE_W])
+      .data_i(record_i[b]),
+      .code_o(write_code[b*BEAT_CODE_W+:BEAT_CODE_W])
     );
 
     sgb_secded_dec #(
-      .DATA_W  (DATA_W)
+      .DATA_W(DATA_W)
     ) u_dec (
-      .code_i  (read_code[b*BEAT_CODE_W+:BEAT_CODE_W]),
-      .data_o  (land_record[b]),
-      .ce_o    (beat_ce[b]),
-      .ue_o    (beat_ue[b])
+      .code_i(read_code[b*BEAT_CODE_W+:BEAT_CODE_W]),
+      .data_o(land_record[b]),
+      .ce_o  (beat_ce[b]),
+      .ue_o  (beat_ue[b])
     );
   end
 
   // Injected positions count within the codeword of beat 0
   sgb_ecc_inject #(
-    .CODE_W   (BEAT_CODE_W),
-    .ARRAY    (ARR_OUT_FIFO)
+    .CODE_W(BEAT_CODE_W),
+    .ARRAY (ARR_OUT_FIFO)
   ) u_inject (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .inject_i (ecc_inject_i),
-    .write_i  (in_to_ram),
-    .code_i   (write_code[BEAT_CODE_W-1:0]),
-    .code_o   (write_code_injected[BEAT_CODE_W-1:0]),
-    .done_o   (inject_done_o)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (in_to_ram),
+    .code_i  (write_code[BEAT_CODE_W-1:0]),
+    .code_o  (write_code_injected[BEAT_CODE_W-1:0]),
+    .done_o  (inject_done_o)
   );
 
   assign write_code_injected[CODE_W-1:BEAT_CODE_W] = write_code[CODE_W-1:BEAT_CODE_W];
@@ -192,16 +192,16 @@ module sgb_output_fifo
   end
 
   sgb_ram_1r1w #(
-    .WIDTH   (CODE_W),
-    .DEPTH   (RECORDS)
+    .WIDTH(CODE_W),
+    .DEPTH(RECORDS)
   ) u_ram (
-    .clk_i   (clk_i),
-    .we_i    (in_to_ram),
-    .waddr_i (write_ptr_q),
-    .wdata_i (write_code_injected),
-    .re_i    (read_issue),
-    .raddr_i (read_ptr_q),
-    .rdata_o (read_code)
+    .clk_i  (clk_i),
+    .we_i   (in_to_ram),
+    .waddr_i(write_ptr_q),
+    .wdata_i(write_code_injected),
+    .re_i   (read_issue),
+    .raddr_i(read_ptr_q),
+    .rdata_o(read_code)
   );
 
   // A record is read once, so a corrected word is not written back. An
@@ -218,10 +218,11 @@ module sgb_output_fifo
   `SGB_ASSERT(ram_bounded, ram_count_q <= COUNT_W'(RECORDS))
   `SGB_ASSERT(ram_not_full_on_write, in_to_ram |-> ram_count_q < COUNT_W'(RECORDS))
   `SGB_ASSERT(landing_has_room, land_q |-> !staged_valid_q || staged_to_out)
-  `SGB_ASSERT(occupancy_covers_stages, 32'(occupancy_q) == 32'(ram_count_q) + 32'(land_q)
-              + 32'(staged_valid_q) + 32'(out_valid_q))
-  `SGB_ASSERT(axis_held, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o
-              && $stable(m_axis_tdata_o) && $stable(m_axis_tlast_o))
+  `SGB_ASSERT(
+    occupancy_covers_stages,
+    32'(occupancy_q) == 32'(ram_count_q) + 32'(land_q) + 32'(staged_valid_q) + 32'(out_valid_q))
+  `SGB_ASSERT(axis_held, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
+                         (m_axis_tdata_o) && $stable(m_axis_tlast_o))
   `SGB_ASSERT_KNOWN(record_valid_known, record_valid_i)
   `SGB_ASSERT_KNOWN(tready_known, m_axis_tready_i)
 

@@ -24,15 +24,15 @@ module sgb_reduce_add
   fp_flags_t carried_q2;
 
   sgb_fp_add u_add (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (valid_i),
-    .a_i      (a_i),
-    .b_i      (b_i),
-    .sub_i    (1'b0),
-    .valid_o  (valid_o),
-    .result_o (sum_o),
-    .flags_o  (add_flags)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (valid_i),
+    .a_i     (a_i),
+    .b_i     (b_i),
+    .sub_i   (1'b0),
+    .valid_o (valid_o),
+    .result_o(sum_o),
+    .flags_o (add_flags)
   );
 
   // Operand flags ride beside the two adder stages

@@ -53,13 +53,13 @@ module sgb_eval_queue
     logic [FEATURES-1:0][FP_W-1:0] feature;
   } eval_word_t;
 
-  localparam int unsigned WORD_W      = $bits(eval_word_t);
-  localparam int unsigned CODE_W      = WORD_W + secded_check_w(WORD_W);
-  localparam int unsigned ENTRIES     = EVAL_QUEUE_DEPTH;
-  localparam int unsigned PTR_W       = $clog2(ENTRIES);
-  localparam int unsigned COUNT_W     = $clog2(ENTRIES + 1);
-  localparam int unsigned ORDER_W     = PTR_W + 1;
-  localparam int unsigned TOKENS      = 4;
+  localparam int unsigned WORD_W = $bits(eval_word_t);
+  localparam int unsigned CODE_W = WORD_W + secded_check_w(WORD_W);
+  localparam int unsigned ENTRIES = EVAL_QUEUE_DEPTH;
+  localparam int unsigned PTR_W = $clog2(ENTRIES);
+  localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned ORDER_W = PTR_W + 1;
+  localparam int unsigned TOKENS = 4;
   localparam int unsigned TOKEN_CNT_W = $clog2(TOKENS + 1);
 
   typedef struct packed {
@@ -82,7 +82,7 @@ module sgb_eval_queue
   logic               ram_write;
   logic               ram_read;
 
-  assign queued  = ram_count_q + COUNT_W'(read_pending_q) + COUNT_W'(head_full_q);
+  assign queued = ram_count_q + COUNT_W'(read_pending_q) + COUNT_W'(head_full_q);
   assign is_eval = eval_valid_i && !eval_i.is_token;
 
   // A pop this cycle frees an entry, so the count is taken after it
@@ -97,11 +97,11 @@ module sgb_eval_queue
   // Read only when the head is sure to be free once the word arrives
   assign ram_read = (ram_count_q != '0) && !read_pending_q && (!head_full_q || head_pop_i);
 
-  assign accept_o          = accept;
-  assign accept_slot_o     = eval_i.etag.tag.model_slot;
-  assign drop_o            = is_eval && !accept;
+  assign accept_o = accept;
+  assign accept_slot_o = eval_i.etag.tag.model_slot;
+  assign drop_o = is_eval && !accept;
   assign drop_instrument_o = eval_i.etag.instrument;
-  assign drop_pkt_id_o     = eval_i.etag.tag.pkt_id;
+  assign drop_pkt_id_o = eval_i.etag.tag.pkt_id;
 
   // ===========================================================================
   // Storage
@@ -262,22 +262,22 @@ module sgb_eval_queue
     end
   end
 
-  assign token_front   = token_head_valid && (token_head.seq == pop_seq_q);
+  assign token_front = token_head_valid && (token_head.seq == pop_seq_q);
   assign token_valid_o = token_front;
-  assign token_o       = token_head.token;
+  assign token_o = token_head.token;
 
   // ===========================================================================
   // Head outputs
   // ===========================================================================
 
-  assign head_valid_o       = head_full_q && !token_front;
+  assign head_valid_o = head_full_q && !token_front;
   assign head_after_token_o = head_full_q && token_front && (token_count == TOKEN_CNT_W'(1));
-  assign head_etag_o        = head_q.etag;
-  assign head_missing_o     = head_q.missing;
-  assign head_feature_o     = head_q.feature;
-  assign head_model_slot_o  = head_slot_q;
-  assign head_ce_o          = head_ce_q;
-  assign head_ue_o          = head_ue_q;
+  assign head_etag_o = head_q.etag;
+  assign head_missing_o = head_q.missing;
+  assign head_feature_o = head_q.feature;
+  assign head_model_slot_o = head_slot_q;
+  assign head_ce_o = head_ce_q;
+  assign head_ue_o = head_ue_q;
 
   assign busy_o = head_full_q || read_pending_q || (ram_count_q != '0) || token_head_valid;
 

@@ -46,17 +46,17 @@ module sgb_tree_array
   // ===========================================================================
 
   localparam int unsigned TREES_PER_LANE = TREES / LANES;
-  localparam int unsigned SLOT_W         = $clog2(TREES_PER_LANE);
-  localparam int unsigned LEVELS         = DEPTH;
-  localparam int unsigned LANE_W         = $clog2(LANES);
-  localparam int unsigned MAINT_W        = SLOT_W + DEPTH - 2;
-  localparam int unsigned CODE_W         = NODE_PAIR_W + secded_check_w(NODE_PAIR_W);
-  localparam int unsigned LEAF_LATENCY   = LEVELS + 2;
-  localparam int unsigned SCRUB_WORDS    = 2 * 32 * TREES_PER_LANE;
-  localparam int unsigned SCRUB_W        = $clog2(SCRUB_WORDS);
-  localparam int unsigned INIT_WORDS     = 16 * TREES_PER_LANE;
-  localparam int unsigned STARVE_CYCLES  = 4096;
-  localparam int unsigned INFLIGHT_W     = 4;
+  localparam int unsigned SLOT_W = $clog2(TREES_PER_LANE);
+  localparam int unsigned LEVELS = DEPTH;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned MAINT_W = SLOT_W + DEPTH - 2;
+  localparam int unsigned CODE_W = NODE_PAIR_W + secded_check_w(NODE_PAIR_W);
+  localparam int unsigned LEAF_LATENCY = LEVELS + 2;
+  localparam int unsigned SCRUB_WORDS = 2 * 32 * TREES_PER_LANE;
+  localparam int unsigned SCRUB_W = $clog2(SCRUB_WORDS);
+  localparam int unsigned INIT_WORDS = 16 * TREES_PER_LANE;
+  localparam int unsigned STARVE_CYCLES = 4096;
+  localparam int unsigned INFLIGHT_W = 4;
 
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(TREES_PER_LANE - 1);
 
@@ -159,10 +159,10 @@ module sgb_tree_array
   assign launch_token = queue_token_valid && !cur_active_q && !init_active_q;
   assign may_start    = (head_valid || (head_after_token && launch_token))
                         && !cur_active_q && !init_active_q && !bubble_due_q;
-  assign unusable  = head_ue || !model_state_i.usable[head_model_slot];
-  assign start     = may_start && !unusable;
-  assign suppress  = may_start && unusable;
-  assign head_pop  = may_start;
+  assign unusable = head_ue || !model_state_i.usable[head_model_slot];
+  assign start = may_start && !unusable;
+  assign suppress = may_start && unusable;
+  assign head_pop = may_start;
   assign token_pop = launch_token;
 
   // Bank use is tracked per cycle, so the active slot number is not needed here
@@ -285,63 +285,63 @@ module sgb_tree_array
     return busy;
   endfunction
 
-  logic [$clog2(INIT_WORDS)-1:0] init_addr_q;
-  logic                          init_done_q;
+  logic [$clog2(INIT_WORDS)-1:0]             init_addr_q;
+  logic                                      init_done_q;
 
-  logic                          writeback_pending_q;
-  logic [             LANES-1:0] writeback_mask_q;
-  logic                          writeback_slot_q;
-  logic [                   2:0] writeback_level_q;
-  logic [           MAINT_W-1:0] writeback_addr_q;
+  logic                                      writeback_pending_q;
+  logic [             LANES-1:0]             writeback_mask_q;
+  logic                                      writeback_slot_q;
+  logic [                   2:0]             writeback_level_q;
+  logic [           MAINT_W-1:0]             writeback_addr_q;
 
-  logic                          host_grant;
-  logic                          host_write;
-  logic                          writeback_grant;
-  logic                          scrub_req;
-  logic                          scrub_idle;
-  logic [           SCRUB_W-1:0] scrub_index;
-  logic                          scrub_wrap;
-  logic                          scrub_slot;
-  logic [                   2:0] scrub_level;
-  logic [           MAINT_W-1:0] scrub_addr;
-  logic [                   1:0] scrub_read_q;
-  logic                          scrub_slot_q         [2];
-  logic [                   2:0] scrub_level_q        [2];
-  logic [           MAINT_W-1:0] scrub_addr_q         [2];
-  logic [             LANES-1:0] scrub_cancel_q;
-  logic [                   1:0] host_read_q;
-  logic [            LANE_W-1:0] host_lane_q          [2];
-  logic                          host_slot_q          [2];
-  logic [                   2:0] host_level_q         [2];
-  logic [           MAINT_W-1:0] host_addr_q          [2];
+  logic                                      host_grant;
+  logic                                      host_write;
+  logic                                      writeback_grant;
+  logic                                      scrub_req;
+  logic                                      scrub_idle;
+  logic [           SCRUB_W-1:0]             scrub_index;
+  logic                                      scrub_wrap;
+  logic                                      scrub_slot;
+  logic [                   2:0]             scrub_level;
+  logic [           MAINT_W-1:0]             scrub_addr;
+  logic [                   1:0]             scrub_read_q;
+  logic                                      scrub_slot_q         [2];
+  logic [                   2:0]             scrub_level_q        [2];
+  logic [           MAINT_W-1:0]             scrub_addr_q         [2];
+  logic [             LANES-1:0]             scrub_cancel_q;
+  logic [                   1:0]             host_read_q;
+  logic [            LANE_W-1:0]             host_lane_q          [2];
+  logic                                      host_slot_q          [2];
+  logic [                   2:0]             host_level_q         [2];
+  logic [           MAINT_W-1:0]             host_addr_q          [2];
 
-  logic [             LANES-1:0] maint_lane_req;
-  logic                          maint_we;
-  logic                          maint_init;
-  logic                          maint_writeback;
-  logic                          maint_slot;
-  logic [                   2:0] maint_level;
-  logic [           MAINT_W-1:0] maint_addr;
-  logic [            CODE_W-1:0] host_code;
-  logic [            CODE_W-1:0] host_code_injected;
-  logic                          node_inject_done;
-  logic [             LANES-1:0] host_write_lanes;
-  logic                          eval_fault_ue;
-  logic                          eval_fault_ce;
-  logic [                   2:0] eval_fault_level;
-  logic [            LANE_W-1:0] eval_fault_lane;
-  logic [           MAINT_W-1:0] eval_fault_addr;
-  logic                          eval_fault_slot;
-  logic [             LANES-1:0] writeback_load;
-  logic [             LANES-1:0] host_ce_lanes;
-  logic [            CODE_W-1:0] inject_flip;
-  logic [             LANES-1:0] writeback_first;
-  logic [LANES-1:0][CODE_W-1:0]  writeback_flip;
-  logic [             LANES-1:0] eval_writeback_lanes;
-  logic                          eval_writeback;
-  logic                          eval_ce_repeat;
-  logic                          last_ce_valid_q;
-  logic [                  15:0] last_ce_index_q;
+  logic [             LANES-1:0]             maint_lane_req;
+  logic                                      maint_we;
+  logic                                      maint_init;
+  logic                                      maint_writeback;
+  logic                                      maint_slot;
+  logic [                   2:0]             maint_level;
+  logic [           MAINT_W-1:0]             maint_addr;
+  logic [            CODE_W-1:0]             host_code;
+  logic [            CODE_W-1:0]             host_code_injected;
+  logic                                      node_inject_done;
+  logic [             LANES-1:0]             host_write_lanes;
+  logic                                      eval_fault_ue;
+  logic                                      eval_fault_ce;
+  logic [                   2:0]             eval_fault_level;
+  logic [            LANE_W-1:0]             eval_fault_lane;
+  logic [           MAINT_W-1:0]             eval_fault_addr;
+  logic                                      eval_fault_slot;
+  logic [             LANES-1:0]             writeback_load;
+  logic [             LANES-1:0]             host_ce_lanes;
+  logic [            CODE_W-1:0]             inject_flip;
+  logic [             LANES-1:0]             writeback_first;
+  logic [             LANES-1:0][CODE_W-1:0] writeback_flip;
+  logic [             LANES-1:0]             eval_writeback_lanes;
+  logic                                      eval_writeback;
+  logic                                      eval_ce_repeat;
+  logic                                      last_ce_valid_q;
+  logic [                  15:0]             last_ce_index_q;
 
   assign writeback_grant = !init_active_q && writeback_pending_q && !bank_busy(
     pipe_q, writeback_slot_q, writeback_level_q
@@ -929,12 +929,12 @@ module sgb_tree_array
       ue_pending_q <= '0;
       count_q      <= '0;
     end else begin
-      fault_q                      <= fault_d;
-      ue_event_q                   <= |ue_all;
-      ue_slot_q                    <= !ue_all[0];
-      ue_pending_q                 <= ue_all & ~(ue_all[0] ? 2'b01 : 2'b10);
-      count_q                      <= '0;
-      count_q[CNT_EVAL_DROPPED]    <= drop;
+      fault_q                            <= fault_d;
+      ue_event_q                         <= |ue_all;
+      ue_slot_q                          <= !ue_all[0];
+      ue_pending_q                       <= ue_all & ~(ue_all[0] ? 2'b01 : 2'b10);
+      count_q                            <= '0;
+      count_q[CNT_EVAL_DROPPED]          <= drop;
       count_q[CNT_EVAL_SUPPRESSED_MODEL] <= suppress;
     end
   end

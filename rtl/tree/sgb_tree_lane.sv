@@ -81,7 +81,7 @@ module sgb_tree_lane
   for (genvar m = 0; m < 2; m++) begin : g_slot
     for (genvar k = 0; k < LEVELS; k++) begin : g_level
       localparam int unsigned BANK_DEPTH = level_depth(k);
-      localparam int unsigned BANK_AW    = $clog2(BANK_DEPTH);
+      localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
 
       logic               eval_hit;
       logic               maint_hit;
@@ -95,9 +95,9 @@ module sgb_tree_lane
                          && (maint_init_i
                              ? (32'(maint_addr_i) < BANK_DEPTH)
                              : ((maint_slot_i == 1'(m)) && (32'(maint_level_i) == k)));
-      assign req   = eval_hit || maint_hit;
-      assign we    = maint_hit && (maint_we_i || maint_init_i);
-      assign addr  = maint_hit ? BANK_AW'(maint_addr_i) : BANK_AW'(eval_addr[k]);
+      assign req = eval_hit || maint_hit;
+      assign we = maint_hit && (maint_we_i || maint_init_i);
+      assign addr = maint_hit ? BANK_AW'(maint_addr_i) : BANK_AW'(eval_addr[k]);
       assign wdata = maint_init_i ? '0
                                   : (maint_writeback_i ? (writeback_code ^ writeback_flip_i)
                                                        : maint_wdata_i);
@@ -173,9 +173,9 @@ module sgb_tree_lane
 
     assign eval_corrected[k] = corrected;
 
-    assign eval_ce_o[k]   = read_valid_q[k] && ce;
-    assign eval_ue_o[k]   = read_valid_q[k] && ue;
-    assign eval_addr_o[k] = read_addr_q[k];
+    assign eval_ce_o[k]      = read_valid_q[k] && ce;
+    assign eval_ue_o[k]      = read_valid_q[k] && ue;
+    assign eval_addr_o[k]    = read_addr_q[k];
 
     // Select and compare
     if (k == 0) begin : g_root
@@ -185,9 +185,9 @@ module sgb_tree_lane
     end
 
     assign node = half ? node_t'(pair_q[k][NODE_PAIR_W-1:NODE_W]) : node_t'(pair_q[k][NODE_W-1:0]);
-    assign value         = feature_i[compare_vector_i[k]][node.feature];
+    assign value = feature_i[compare_vector_i[k]][node.feature];
     assign value_missing = missing_i[compare_vector_i[k]][node.feature];
-    assign value_nan     = (value[30:23] == 8'hFF) && (value[22:0] != '0);
+    assign value_nan = (value[30:23] == 8'hFF) && (value[22:0] != '0);
 
     sgb_fp_lt_total u_lt (
       .a_i (value),
