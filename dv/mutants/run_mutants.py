@@ -17,6 +17,10 @@ CI_UNITS = Path(__file__).resolve().parent / "ci_units.txt"
 WORK = ROOT / "build" / "mutants"
 
 
+def squeeze(text):
+    return "".join(text.split())
+
+
 def apply(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -26,9 +30,9 @@ def apply(row):
         shutil.copytree(ROOT / folder, copy / folder)
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    # The line is found by its text, nearest to the recorded number, so edits
-    # elsewhere in the file do not lose it
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    # The line is found by its text, whitespace aside, nearest to the recorded
+    # number, so edits elsewhere in the file and reformatting do not lose it
+    matches = [i for i, text in enumerate(lines) if squeeze(text) == squeeze(row["old"])]
     if not matches:
         return copy, "line gone"
     index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
