@@ -396,6 +396,24 @@ module tb_fp;
     end
   end
 
+  // Reset values of the valid outputs
+  int unsigned reset_checks;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      reset_checks++;
+      if (add_valid_out || mul_valid_out || fma_valid_out || fix_valid_out) begin
+        report("reset", reset_checks, $sformatf(
+               "valid out in reset: add %0d, mul %0d, fma %0d, fix %0d",
+               add_valid_out,
+               mul_valid_out,
+               fma_valid_out,
+               fix_valid_out
+               ));
+      end
+    end
+  end
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -429,6 +447,9 @@ module tb_fp;
         || fix_pending.size() != 0 || add_valid_out || mul_valid_out || fma_valid_out
         || fix_valid_out) begin
       $fatal(1, "outputs left over after the last vector");
+    end
+    if (reset_checks == 0) begin
+      $fatal(1, "valid outputs never sampled in reset");
     end
     $display("checked: add %0d, mul %0d, fma %0d, fix %0d, lt %0d", add_seen, mul_seen, fma_seen,
              fix_seen, lt_done);

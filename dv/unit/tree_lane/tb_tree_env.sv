@@ -495,6 +495,74 @@ module tb_tree_env #(
       scrub_cfg = '{enable: 1'b1, interval: 16'd16};
     end
 
+    // Evaluation write-back against host writes in its cycle and while pending
+    begin
+      int                     e;
+      int                     ce_before;
+      logic [NODE_PAIR_W-1:0] first_root;
+      logic [NODE_PAIR_W-1:0] last_root;
+      logic [NODE_PAIR_W-1:0] other_root;
+      scrub_cfg = '{enable: 1'b0, interval: 16'd16};
+      e         = 0;
+      while (eval_slot[e]) e++;
+      repeat (8) @(posedge clk_i);
+      #1;
+
+      // Write to the same word in the cycle of the corrected read: the write stands
+      host_access(1'b0, 1'b0, 0, 0, TPL - 1, '0);
+      last_root  = read_data;
+      ce_before  = ce_faults;
+      ecc_inject = '{arm: 1'b1, array: ARR_NODE, bit_a: 8'd11, bit_b: 8'd0, double_bit: 1'b0};
+      host_access(1'b1, 1'b0, 0, 0, TPL - 1, last_root);
+      ecc_inject = '0;
+      push_eval(e, id);
+      id++;
+      do @(negedge clk_i); while (!prefetch.valid);
+      @(posedge clk_i);
+      #1;
+      // Granted as the last tree leaves level 0, the cycle its root is checked
+      host_access(1'b1, 1'b0, 0, 0, TPL - 1, last_root ^ NODE_PAIR_W'(1));
+      wait_idle();
+      repeat (20) @(posedge clk_i);
+      #1;
+      if (ce_faults - ce_before != 1)
+        fail($sformatf("same-cycle write: %0d corrected faults", ce_faults - ce_before));
+      host_access(1'b0, 1'b0, 0, 0, TPL - 1, '0);
+      repeat (4) @(posedge clk_i);
+      #1;
+      if (read_data !== (last_root ^ NODE_PAIR_W'(1)) || ce_faults - ce_before != 1)
+        fail("write-back restored old data over a host write");
+      host_access(1'b1, 1'b0, 0, 0, TPL - 1, last_root);
+
+      // Write to the same word of the other slot while the write-back waits for
+      // the busy bank: the write-back still lands
+      host_access(1'b0, 1'b1, 0, 0, 0, '0);
+      other_root = read_data;
+      host_access(1'b0, 1'b0, 0, 0, 0, '0);
+      first_root = read_data;
+      ce_before  = ce_faults;
+      ecc_inject = '{arm: 1'b1, array: ARR_NODE, bit_a: 8'd23, bit_b: 8'd0, double_bit: 1'b0};
+      host_access(1'b1, 1'b0, 0, 0, 0, first_root);
+      ecc_inject = '0;
+      push_eval(e, id);
+      id++;
+      do @(negedge clk_i); while (!prefetch.valid);
+      repeat (2) @(posedge clk_i);
+      #1;
+      host_access(1'b1, 1'b1, 0, 0, 0, other_root);
+      wait_idle();
+      repeat (20) @(posedge clk_i);
+      #1;
+      if (ce_faults - ce_before != 1)
+        fail($sformatf("other-slot write: %0d corrected faults", ce_faults - ce_before));
+      host_access(1'b0, 1'b0, 0, 0, 0, '0);
+      repeat (4) @(posedge clk_i);
+      #1;
+      if (read_data !== first_root || ce_faults - ce_before != 1)
+        fail("write-back lost to a write of the other slot");
+      scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+    end
+
     // Host read of the busy bank under back-to-back evaluations
     begin
       logic [NODE_PAIR_W-1:0] deep;
