@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 CI_UNITS = Path(__file__).resolve().parent / "ci_units.txt"
+SURVIVORS = Path(__file__).resolve().parent / "survivors.tsv"
 WORK = ROOT / "build" / "mutants"
 
 
@@ -42,7 +43,21 @@ def apply(row):
     return copy, None
 
 
+def verdicts():
+    with SURVIVORS.open() as handle:
+        rows = csv.DictReader((line for line in handle if not line.startswith("#")),
+                              delimiter="\t")
+        return {r["id"]: r for r in rows}
+
+
 def run(row, jobs):
+    verdict = verdicts().get(row["id"])
+    if verdict and verdict["verdict"] == "waived":
+        return row, "waived"
+    if verdict and verdict["verdict"] == "equivalent":
+        proc = subprocess.run(["bash", "dv/mutants/equiv.sh", row["id"]], cwd=ROOT,
+                              capture_output=True, text=True, timeout=1800)
+        return row, "equivalent" if proc.returncode == 0 else "not proved"
     copy, problem = apply(row)
     if problem:
         return row, problem
@@ -69,6 +84,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--ci", action="store_true", help="only units listed in ci_units.txt")
+    parser.add_argument("--unit", nargs="*", help="only these units")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
@@ -77,6 +93,8 @@ def main():
     if args.ci:
         units = set(CI_UNITS.read_text().split())
         rows = [r for r in rows if r["unit"] in units]
+    if args.unit:
+        rows = [r for r in rows if r["unit"] in args.unit]
     if not rows:
         print("mutants: no mutant selected")
         return 1
@@ -88,8 +106,13 @@ def main():
             results.append((row, verdict))
             print(f"{row['id']}  {row['unit']:<10} {verdict:<11} {row['file']}:{row['line']}")
 
-    killed = sum(1 for _, v in results if v == "killed")
+    good = ("killed", "equivalent", "waived")
+    killed = sum(1 for _, v in results if v in good)
     failed = len(results) - killed
+    waived = sum(1 for _, v in results if v == "waived")
+    if waived > 2:
+        print(f"mutants: {waived} waivers, at most two are allowed")
+        failed += waived - 2
     print(f"mutants: {killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
