@@ -10,7 +10,7 @@ REDUCED_PARAMS := -GLANES=4 -GINSTRUMENTS=256
 JOBS         ?= $(shell nproc)
 BUILD        := build
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model synth pnr mutants mutants-ci clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model mutants mutants-ci format clean
 
 all: lint test elab
 
@@ -55,16 +55,6 @@ elab:
 
 model:
 	bash model/run.sh $(BUILD)/model
-
-# -----------------------------------------------------------------------------
-# Synthesis and layout (outside CI)
-# -----------------------------------------------------------------------------
-
-synth:
-	bash syn/synth.sh full $(BUILD)/synth
-
-pnr:
-	bash syn/pnr.sh $(BUILD)/pnr
 
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS)

@@ -9,6 +9,10 @@ out=${1:-build/model}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 
+if ! command -v rumur > /dev/null; then
+  apt-get update -qq && apt-get install -y -qq rumur
+fi
+
 status=0
 for model in sgb_ctx_messages sgb_ctx_pipeline; do
   rumur --threads 2 --deadlock-detection stuck --output "$out/$model.c" "$here/$model.m"
