@@ -16,8 +16,8 @@ review of the revised plan added the cases S1 to S6. The plan was then fixed, an
 are part of the Sutherlin-GBDT Interface Specification.
 
 Each table gives the failing case, its severity, the fix or the reason for none, and the test
-or run that covers it. Top-level tests are named test_<name>. A test marked "planned" does not
-exist yet.
+or run that covers it. Top-level tests are named test_<name>. A test marked "passes" passed in
+the latest make test run, and a test marked "planned" does not exist yet.
 
 2. Ordinary operation
 =====================
@@ -28,9 +28,9 @@ The findings on ordinary operation are listed in the following table.
 | ID | Failing case                    | Severity   | Fix                  | Test or run                     |
 +====+=================================+============+======================+=================================+
 | O1 | A good packet ends with an      | data       | The token follows    | test_marker_last_beat_tuser     |
-|    | evaluating message whose marker | corruption | the packet's last    | (planned),                      |
+|    | evaluating message whose marker | corruption | the packet's last    | (passes),                       |
 |    | is in the last beat. The        |            | update through the   | test_back_to_back_packets_abort |
-|    | packet-end token reaches the    |            | feature unit, and    | (planned), Murphi pipeline      |
+|    | packet-end token reaches the    |            | feature unit, and    | (passes),  Murphi pipeline      |
 |    | context manager before that     |            | the context manager  | model with an update in flight  |
 |    | message's update, so the commit |            | commits or aborts    | at commit and at abort (make    |
 |    | misses the update, which then   |            | only when the token  | model)                          |
@@ -39,7 +39,7 @@ The findings on ordinary operation are listed in the following table.
 |    | aborts.                         |            |                      |                                 |
 +----+---------------------------------+------------+----------------------+---------------------------------+
 | O2 | Each of 100 packets signals     | wrong      | The token follows    | test_signal_last_in_packet_x100 |
-|    | once, from its last message.    | record,    | the packet's last    | (planned)                       |
+|    | once, from its last message.    | record,    | the packet's last    | (passes)                        |
 |    | The token skips the reduction   | then hang  | score through the    |                                 |
 |    | and overtakes the score, so the |            | evaluation queue,    |                                 |
 |    | signal arrives after the        |            | tree array and       |                                 |
@@ -50,16 +50,16 @@ The findings on ordinary operation are listed in the following table.
 |    |                                 |            | whose token has      |                                 |
 |    |                                 |            | passed.              |                                 |
 +----+---------------------------------+------------+----------------------+---------------------------------+
-| O3 | Messages for A, B, A at minimum | data       | Every lookup is      | test_aba_min_spacing (planned), |
+| O3 | Messages for A, B, A at minimum | data       | Every lookup is      | test_aba_min_spacing (passes),  |
 |    | spacing in one packet. The      | corruption | resolved in message  | test_abca_min_spacing           |
-|    | third lookup finds A in the     |            | order against every  | (planned), Murphi pipeline      |
+|    | third lookup finds A in the     |            | order against every  | (passes),  Murphi pipeline      |
 |    | active register just as it      |            | context in flight,   | model (make model)              |
 |    | leaves, and its update and      |            | the youngest first.  |                                 |
 |    | features are computed from B's  |            |                      |                                 |
 |    | words.                          |            |                      |                                 |
 +----+---------------------------------+------------+----------------------+---------------------------------+
 | O4 | Back-to-back 16-byte messages   | data       | The outgoing context | test_alternating_16b_line_rate  |
-|    | for alternating instruments at  | corruption | retires through a    | (planned)                       |
+|    | for alternating instruments at  | corruption | retires through a    | (passes)                        |
 |    | line rate. Each context swap    |            | second register that |                                 |
 |    | waits for the FMA pipeline, the |            | collects its update  |                                 |
 |    | state path runs at one message  |            | results in flight,   |                                 |
@@ -69,7 +69,7 @@ The findings on ordinary operation are listed in the following table.
 |    | about 10 frames.                |            | any instrument       |                                 |
 |    |                                 |            | sequence.            |                                 |
 +----+---------------------------------+------------+----------------------+---------------------------------+
-| O5 | Two evaluating messages whose   | missed     | The budget counts    | test_latency_32b (planned),     |
+| O5 | Two evaluating messages whose   | missed     | The budget counts    | test_latency_32b (passes),      |
 |    | markers are one beat apart. The | target     | the 6-cycle wait,    | worst case reported             |
 |    | second waits up to 6 cycles for |            | and the tree array   |                                 |
 |    | the first one's issue slots,    |            | advances one level   |                                 |
@@ -87,7 +87,7 @@ The findings on limits, errors and mode changes are listed in the following tabl
 | ID | Failing case                   | Severity   | Fix                    | Test or run                    |
 +====+================================+============+========================+================================+
 | E1 | The marker field arrives in    | data       | As O1.                 | test_marker_last_beat_tuser    |
-|    | the final beat together with a | corruption |                        | (planned), followed by a good  |
+|    | the final beat together with a | corruption |                        | (passes),  followed by a good  |
 |    | tuser error. The abort runs    |            |                        | packet for the same and for    |
 |    | before the update lands, and   |            |                        | another instrument, committed  |
 |    | the failed frame's update is   |            |                        | state checked                  |
@@ -95,7 +95,7 @@ The findings on limits, errors and mode changes are listed in the following tabl
 |    | packet.                        |            |                        |                                |
 +----+--------------------------------+------------+------------------------+--------------------------------+
 | E2 | A, B, A where the third lookup | data       | As O3.                 | test_aba_min_spacing           |
-|    | comes while A's write into the | corruption |                        | (planned), Murphi pipeline     |
+|    | comes while A's write into the | corruption |                        | (passes),  Murphi pipeline     |
 |    | speculative context buffer is  |            |                        | model (make model)             |
 |    | not yet visible. The memory    |            |                        |                                |
 |    | returns A without the first    |            |                        |                                |
@@ -104,16 +104,16 @@ The findings on limits, errors and mode changes are listed in the following tabl
 |    | one.                           |            |                        |                                |
 +----+--------------------------------+------------+------------------------+--------------------------------+
 | E3 | The receiver holds off the     | lost       | A packet's first       | test_sink_stall_failing_packet |
-|    | output with 31 records queued  | record     | signal is queued only  | (planned), random backpressure |
+|    | output with 31 records queued  | record     | signal is queued only  | (passes),  random backpressure |
 |    | and nothing reserved. A        |            | with two entries free  | in test_random_<seed>          |
-|    | packet's first signal takes    |            | beyond the             | (planned)                      |
+|    | packet's first signal takes    |            | beyond the             | (passes)                       |
 |    | the last entry, the packet     |            | reservations. An       |                                |
 |    | then fails, and its retract    |            | assertion checks that  |                                |
 |    | finds the FIFO full and is     |            | occupancy plus         |                                |
 |    | lost.                          |            | reservations never     |                                |
 |    |                                |            | exceeds 32.            |                                |
 +----+--------------------------------+------------+------------------------+--------------------------------+
-| E4 | After a gap the host clears    | wrong      | Host state operations  | test_gap_host_clear (planned)  |
+| E4 | After a gap the host clears    | wrong      | Host state operations  | test_gap_host_clear (passes)   |
 |    | instrument A while A has a     | records    | enter the context      |                                |
 |    | committed version still        |            | manager between        |                                |
 |    | draining and a speculative     |            | packets, in order with |                                |
@@ -150,7 +150,7 @@ The findings on the budgets are listed in the following table.
 |    | these machines can route.        |            | its latency share.            |                       |
 +----+----------------------------------+------------+-------------------------------+-----------------------+
 | B2 | Evaluating messages shorter than | missed     | None within the required      | test_latency_32b      |
-|    | 32 bytes at line rate arrive     | target     | structure, which would need   | (planned), which also |
+|    | 32 bytes at line rate arrive     | target     | structure, which would need   | (passes),  which also |
 |    | faster than the 8-cycle issue    |            | 32 lanes or two reads per     | reports the 16- and   |
 |    | interval that 8 trees per lane   |            | bank per cycle. The           | 24-byte streams       |
 |    | impose, so queued messages       |            | specification states the      |                       |
@@ -185,7 +185,7 @@ The second review of the revised plan found the cases in the following table.
 +----+------------------+------------+--------------------------------+--------------------------------------+
 | ID | Failing case     | Severity   | Fix                            | Test or run                          |
 +====+==================+============+================================+======================================+
-| S1 | A valid          | hang       | The parser drops a frame whose | test_long_frame_drop (planned)       |
+| S1 | A valid          | hang       | The parser drops a frame whose | test_long_frame_drop (passes)        |
 |    | 2,300-byte frame |            | IPv4 total length is above     |                                      |
 |    | carries 140      |            | 1,500 (DROP_LENGTH), so a      |                                      |
 |    | messages for 140 |            | packet carries at most 91      |                                      |
@@ -198,7 +198,7 @@ The second review of the revised plan found the cases in the following table.
 +----+------------------+------------+--------------------------------+--------------------------------------+
 | S2 | After a backlog, | data       | A packet's first lookup waits  | Murphi pipeline model (make model),  |
 |    | the first lookup | corruption | until the previous packet's    | test_back_to_back_packets_abort      |
-|    | of packet P2     |            | commit or abort is complete.   | (planned)                            |
+|    | of packet P2     |            | commit or abort is complete.   | (passes)                             |
 |    | reads P1's       |            |                                |                                      |
 |    | speculative      |            |                                |                                      |
 |    | state before     |            |                                |                                      |
@@ -206,7 +206,7 @@ The second review of the revised plan found the cases in the following table.
 |    | been applied.    |            |                                |                                      |
 +----+------------------+------------+--------------------------------+--------------------------------------+
 | S3 | Back-to-back     | data       | The EWMA is computed as        | test_single_instrument_16b_line_rate |
-|    | short messages   | corruption | fma(BETA, s, ALPHA times x),   | (planned)                            |
+|    | short messages   | corruption | fma(BETA, s, ALPHA times x),   | (passes)                             |
 |    | for one          |            | with ALPHA times x formed      |                                      |
 |    | instrument at    |            | beside the load and a 3-cycle  |                                      |
 |    | line rate        |            | FMA, so the state path takes   |                                      |
@@ -217,7 +217,7 @@ The second review of the revised plan found the cases in the following table.
 |    | cycles.          |            |                                |                                      |
 +----+------------------+------------+--------------------------------+--------------------------------------+
 | S4 | The host         | data       | Table writes are accepted only | test_table_write_while_running       |
-|    | rewrites a       | corruption | while STATUS.IDLE is 1 (ENABLE | (planned)                            |
+|    | rewrites a       | corruption | while STATUS.IDLE is 1 (ENABLE | (passes)                             |
 |    | program table    |            | clear, no frame in progress,   |                                      |
 |    | while an         |            | pipeline empty) and get SLVERR |                                      |
 |    | accepted packet  |            | otherwise.                     |                                      |
@@ -225,13 +225,13 @@ The second review of the revised plan found the cases in the following table.
 |    | it.              |            |                                |                                      |
 +----+------------------+------------+--------------------------------+--------------------------------------+
 | S5 | A slot is        | data       | Any write or uncorrectable     | test_model_write_during_verify       |
-|    | verified or      | corruption | error in a slot cancels its    | (planned)                            |
+|    | verified or      | corruption | error in a slot cancels its    | (passes)                             |
 |    | activated after  |            | running verify and its pending |                                      |
 |    | its contents     |            | activation, and VERIFIED is    |                                      |
 |    | changed.         |            | checked again at the swap.     |                                      |
 +----+------------------+------------+--------------------------------+--------------------------------------+
 | S6 | A double-bit     | data       | A corrupt program table aborts | test_program_table_double_error      |
-|    | error in a       | corruption | every packet and suppresses    | (planned)                            |
+|    | error in a       | corruption | every packet and suppresses    | (passes)                             |
 |    | program table,   |            | every evaluation until the     |                                      |
 |    | the ingress      |            | host rewrites the word, a      |                                      |
 |    | buffer or the    |            | corrupt filter entry misses,   |                                      |
@@ -250,7 +250,7 @@ The design departs from the plan in the ways listed in the following table.
 | ID | Case in the plan      | Severity | Change and reason           | Test or run                          |
 +====+=======================+==========+=============================+======================================+
 | D1 | The imbalance feature | missed   | The difference is scaled by | feature cases in test_random_<seed>  |
-|    | (A - B) / (A + B)     | target   | the power of two 2^(127-e), | (planned)                            |
+|    | (A - B) / (A + B)     | target   | the power of two 2^(127-e), | (passes)                             |
 |    | needs a divider,      |          | where e is the biased       |                                      |
 |    | which does not fit    |          | exponent of the sum, and    |                                      |
 |    | the feature unit's    |          | the feature is missing when |                                      |
@@ -258,15 +258,15 @@ The design departs from the plan in the ways listed in the following table.
 |    | share.                |          | infinite or NaN.            |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D2 | The suggested EWMA    | missed   | The EWMA is fma(BETA, s,    | test_single_instrument_16b_line_rate |
-|    | form fma(ALPHA, x,    | target   | ALPHA times x), so the      | (planned), FP32 unit test            |
+|    | form fma(ALPHA, x,    | target   | ALPHA times x), so the      | (passes),  FP32 unit test            |
 |    | BETA times s) puts a  |          | loop-carried path is one    | (dv/unit/fp)                         |
 |    | multiply and an FMA   |          | FMA and ALPHA times x is    |                                      |
 |    | in the loop-carried   |          | formed before it. The       |                                      |
 |    | path of one           |          | formula is fixed in the     |                                      |
 |    | instrument's state.   |          | specification.              |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
-| D3 | Frames up to the      | hang     | Frames with an IPv4 total   | test_long_frame_drop (planned),      |
-|    | Ethernet maximum      |          | length above 1,500 bytes    | test_drop_reasons (planned)          |
+| D3 | Frames up to the      | hang     | Frames with an IPv4 total   | test_long_frame_drop (passes),       |
+|    | Ethernet maximum      |          | length above 1,500 bytes    | test_drop_reasons (passes)           |
 |    | could carry more      |          | are dropped as DROP_LENGTH. |                                      |
 |    | messages than the     |          |                             |                                      |
 |    | speculative context   |          |                             |                                      |

@@ -39,8 +39,8 @@ check is retracted. The host configures the block over 32-bit AXI4-Lite.
   reduction that keeps the IEEE flags.
 - Per-instrument thresholds, a 32-record output FIFO with reservations for confirm and retract.
 - Two model slots with CRC-32 verification, activation between packets and revert.
-- SECDED on every array, background scrub, error injection, a 64-entry fault queue and an
-  interrupt.
+- SECDED on the arrays, background scrub, error injection, a 64-entry fault queue and an
+  interrupt (the exceptions are listed in doc/known_issues.rst).
 
 ## Repository
 
@@ -62,9 +62,25 @@ make lint test elab
 ```
 
 It needs Verilator 5.052, slang, Yosys with read_slang, and Python 3.11 with softfloatpy and
-scapy (`.ci/run` installs the Python packages). `make model` runs the Murphi models (Debian
-package rumur), outside CI.
+scapy (`.ci/run` installs the Python packages). `make model` runs the two Murphi models of the
+context protocol (Debian package rumur) outside CI. Both passed in the latest run: the
+message model explored 10,864,140 states in 93 s and the pipeline model 4,660,419 states in
+106 s.
 
-## Status and measured results
+## Measured results
 
-See doc/known_issues.rst for everything that does not work yet.
+The following figures come from the full configuration (16 lanes, 1,024 instruments) in
+simulation. Each names the make target and the test that measured it.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Latency, 32-byte evaluating messages at line rate, mixed marker positions, no backpressure | 56 cycles | 50 cycles worst, 48 mean (282 signals) | make test, test_latency_32b |
+| Latency, 16-byte evaluating stream at line rate | 56 cycles, exceeded by queueing (stated limit) | 60 cycles worst | make test, test_latency_32b |
+| Latency, 24-byte evaluating stream at line rate | 56 cycles, exceeded by queueing (stated limit) | 57 cycles worst | make test, test_latency_32b |
+| Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
+| Scrub of every array word at line rate | 10 ms | not measured | none yet |
+| Clock on ASAP7 (synthesis and layout) | 320 MHz | not run | none yet |
+
+`make test` runs 13 unit tests and 32 top-level tests, and `make elab` and `make lint` check
+both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
+survivors and every other open point are listed in doc/known_issues.rst.
