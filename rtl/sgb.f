@@ -36,6 +36,9 @@ rtl/context/sgb_context_state.sv
 rtl/context/sgb_context_drain.sv
 rtl/context/sgb_context_regs.sv
 rtl/context/sgb_context_faults.sv
+rtl/context/sgb_context_map.sv
+rtl/context/sgb_context_ring.sv
+rtl/context/sgb_context_lookup.sv
 rtl/context/sgb_context_mgr.sv
 rtl/feature/sgb_feature_tables.sv
 rtl/feature/sgb_feature_scale.sv
@@ -43,6 +46,8 @@ rtl/feature/sgb_feature_lane.sv
 rtl/feature/sgb_feature_unit.sv
 rtl/tree/sgb_eval_queue.sv
 rtl/tree/sgb_tree_lane.sv
+rtl/tree/sgb_tree_maint.sv
+rtl/tree/sgb_tree_faults.sv
 rtl/tree/sgb_tree_array.sv
 rtl/score/sgb_leaf_banks.sv
 rtl/score/sgb_reduce_add.sv

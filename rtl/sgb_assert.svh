@@ -17,10 +17,18 @@
 
 `define SGB_COVER(name, prop) \
   name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+
+// Clocked assertion that also holds in reset, for reset values of outputs. It
+// starts at the second clock edge, because a reset that is already low when
+// simulation starts reaches the flops only at the first edge.
+`define SGB_ASSERT_ALWAYS(name, prop) \
+  name : assert property (@(posedge clk_i) 1'b1 |=> (prop)) \
+    else $error("%m: assertion %s failed", `"name`");
 `else
 `define SGB_ASSERT(name, prop)
 `define SGB_ASSERT_KNOWN(name, sig)
 `define SGB_COVER(name, prop)
+`define SGB_ASSERT_ALWAYS(name, prop)
 `endif
 
 `endif

@@ -232,10 +232,61 @@ package sgb_pkg;
     ARR_LEAF        = 5'd11,
     ARR_THRESHOLD   = 5'd12,
     ARR_OUT_FIFO    = 5'd13,
-    ARR_FAULT_QUEUE = 5'd14
+    ARR_FAULT_QUEUE = 5'd14,
+    ARR_MAP         = 5'd15
   } array_e;
 
-  localparam int unsigned ARRAYS = 15;
+  localparam int unsigned ARRAYS = 16;
+
+  // ECC events of one unit in one cycle, by array. Every lane, bank and
+  // port of the unit adds to the same count.
+  localparam int unsigned ECC_COUNT_W = 7;
+
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0] corrected;
+    logic [ECC_COUNT_W-1:0] uncorrected;
+  } ecc_count_t;
+
+  typedef ecc_count_t [ARRAYS-1:0] ecc_counts_t;
+
+  // Event count of up to COUNT_ONES_N flags as a balanced adder tree. Callers
+  // pass fewer flags zero-extended, and the unused adders fold away.
+  localparam int unsigned COUNT_ONES_N = 128;
+
+  function automatic logic [ECC_COUNT_W-1:0] count_ones(logic [COUNT_ONES_N-1:0] flags);
+    logic [COUNT_ONES_N-1:0][ECC_COUNT_W-1:0] partial;
+    for (int unsigned i = 0; i < COUNT_ONES_N; i++) begin
+      partial[i] = ECC_COUNT_W'(flags[i]);
+    end
+    for (int unsigned width = COUNT_ONES_N; width > 1; width = width >> 1) begin
+      for (int unsigned i = 0; i < (width >> 1); i++) begin
+        partial[i] = partial[2*i] + partial[2*i+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  // Lowest set flag of up to COUNT_ONES_N, as a balanced priority tree
+  localparam int unsigned FIRST_ONE_W = $clog2(COUNT_ONES_N);
+
+  typedef struct packed {
+    logic                   found;
+    logic [FIRST_ONE_W-1:0] index;
+  } first_one_t;
+
+  function automatic first_one_t first_one(logic [COUNT_ONES_N-1:0] flags);
+    first_one_t [COUNT_ONES_N-1:0] node;
+    for (int unsigned i = 0; i < COUNT_ONES_N; i++) begin
+      node[i].found = flags[i];
+      node[i].index = FIRST_ONE_W'(i);
+    end
+    for (int unsigned width = COUNT_ONES_N; width > 1; width = width >> 1) begin
+      for (int unsigned i = 0; i < (width >> 1); i++) begin
+        node[i] = node[2*i].found ? node[2*i] : node[2*i+1];
+      end
+    end
+    return node[0];
+  endfunction
 
   typedef enum logic [7:0] {
     FAULT_NONE            = 8'h00,
@@ -375,14 +426,16 @@ package sgb_pkg;
   } fld_kind_e;
 
   typedef struct packed {
-    fld_kind_e                   kind;
-    msg_tag_t                    tag;
-    logic [TYPE_W-1:0]           msg_type;
-    logic                        evaluate;
-    logic                        snapshot;
-    host_op_e                    host_op;
-    logic                        commit;    // FLD_TOKEN
-    logic [FIELDS-1:0]           present;
+    fld_kind_e kind;
+    msg_tag_t tag;
+    logic [TYPE_W-1:0] msg_type;
+    logic evaluate;
+    logic snapshot;
+    host_op_e host_op;
+    logic commit;  // FLD_TOKEN
+    logic lost;  // FLD_TOKEN: aborted on a corrupt table, sequence advanced
+    logic suppress;  // FLD_MSG: TYPE or FIELD table corrupt, no evaluation
+    logic [FIELDS-1:0] present;
     logic [FIELDS-1:0][FP_W-1:0] value;
   } fld_item_t;
 
@@ -427,7 +480,15 @@ package sgb_pkg;
     logic [PART_W-1:0] partition;
     logic              gapped;
     logic              commit;
+    logic              lost;       // aborted on a corrupt table, sequence advanced
   } token_t;
+
+  // Gap declared after the framer's commit, by the context manager
+  typedef struct packed {
+    logic              valid;
+    logic [PART_W-1:0] partition;
+    pkt_id_t           pkt_id;
+  } gap_declare_t;
 
   // ===========================================================================
   // Feature unit -> tree array -> reduction -> decision
@@ -450,8 +511,9 @@ package sgb_pkg;
 
   // Threshold prefetch, sent when an evaluation is issued to the lanes
   typedef struct packed {
-    logic   valid;
-    instr_t instrument;
+    logic    valid;
+    instr_t  instrument;
+    pkt_id_t pkt_id;
   } thr_prefetch_t;
 
   // Leaf indices of one issue slot, all lanes, toward the leaf banks

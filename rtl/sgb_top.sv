@@ -50,6 +50,8 @@ module sgb_top
   output logic irq_o
 );
 
+  `include "sgb_assert.svh"
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -177,6 +179,8 @@ module sgb_top
   logic                                               ctx_wb_valid;
 
   token_t                                             ctx_token;
+  ecc_counts_t    [FAULT_SOURCES-1:0]                 ecc_count;
+  gap_declare_t                                       gap_declare;
   logic                                               ctx_token_valid;
   logic                                               ctx_token_ready;
 
@@ -202,8 +206,10 @@ module sgb_top
   logic           [              1:0]                 slot_inflight;
   logic                                               node_ue_event;
   logic                                               node_ue_slot;
+  pkt_id_t                                            node_ue_pkt_id;
   logic                                               leaf_ue_event;
   logic                                               leaf_ue_slot;
+  pkt_id_t                                            leaf_ue_pkt_id;
 
   // ===========================================================================
   // Host periphery
@@ -257,6 +263,7 @@ module sgb_top
     .reg_req_i        (reg_req[REG_CLIENT_ERROR]),
     .reg_rsp_o        (reg_rsp[REG_CLIENT_ERROR]),
     .fault_i          (fault),
+    .ecc_count_i      (ecc_count),
     .init_done_units_i(init_done_units),
     .scrub_wrap_i     (scrub_wrap),
     .inject_done_i    (inject_done),
@@ -286,19 +293,24 @@ module sgb_top
     .slot_inflight_i (slot_inflight),
     .node_ue_event_i (node_ue_event),
     .node_ue_slot_i  (node_ue_slot),
+    .node_ue_pkt_id_i(node_ue_pkt_id),
     .leaf_ue_event_i (leaf_ue_event),
     .leaf_ue_slot_i  (leaf_ue_slot),
+    .leaf_ue_pkt_id_i(leaf_ue_pkt_id),
     .retired_event_o (retired_event),
     .verify_done_o   (verify_done_event),
     .count_inc_o     (count_model),
     .fault_o         (fault[FSRC_MODEL])
   );
 
+  // Model reads are checked and counted by the node and leaf banks
+  assign ecc_count[FSRC_MODEL] = '0;
+
   // ===========================================================================
   // Ingress
   // ===========================================================================
 
-  assign accept_frames = enable & init_done;
+  assign accept_frames         = enable & init_done;
 
   sgb_ingress_parser u_ingress_parser (
     .clk_i           (clk_i),
@@ -320,6 +332,7 @@ module sgb_top
     .reg_rsp_o       (reg_rsp[REG_CLIENT_PARSER]),
     .count_inc_o     (count_parser),
     .fault_o         (fault[FSRC_PARSER]),
+    .ecc_count_o     (ecc_count[FSRC_PARSER]),
     .scrub_cfg_i     (scrub_cfg),
     .ecc_inject_i    (ecc_inject),
     .inject_done_o   (inject_done_parser),
@@ -339,6 +352,7 @@ module sgb_top
     .busy_o       (busy_buffer),
     .count_inc_o  (count_buffer),
     .fault_o      (fault[FSRC_BUFFER]),
+    .ecc_count_o  (ecc_count[FSRC_BUFFER]),
     .ecc_inject_i (ecc_inject),
     .inject_done_o(inject_done_buffer)
   );
@@ -355,6 +369,7 @@ module sgb_top
     .item_o         (framer_item),
     .item_valid_o   (framer_item_valid),
     .item_ready_i   (framer_item_ready),
+    .gap_declare_i  (gap_declare),
     .gap_event_o    (gap_event),
     .busy_o         (busy_framer),
     .reg_req_i      (reg_req[REG_CLIENT_FRAMER]),
@@ -362,6 +377,9 @@ module sgb_top
     .count_inc_o    (count_framer),
     .fault_o        (fault[FSRC_FRAMER])
   );
+
+  // The framer holds no array
+  assign ecc_count[FSRC_FRAMER] = '0;
 
   sgb_field_extractor u_field_extractor (
     .clk_i        (clk_i),
@@ -380,6 +398,7 @@ module sgb_top
     .reg_rsp_o    (reg_rsp[REG_CLIENT_EXTRACTOR]),
     .count_inc_o  (count_extractor),
     .fault_o      (fault[FSRC_EXTRACTOR]),
+    .ecc_count_o  (ecc_count[FSRC_EXTRACTOR]),
     .scrub_cfg_i  (scrub_cfg),
     .ecc_inject_i (ecc_inject),
     .inject_done_o(inject_done_extractor),
@@ -407,12 +426,14 @@ module sgb_top
     .token_i       (ctx_token),
     .token_valid_i (ctx_token_valid),
     .token_ready_o (ctx_token_ready),
+    .gap_declare_o (gap_declare),
     .host_op_done_o(host_op_done),
     .busy_o        (busy_context),
     .reg_req_i     (reg_req[REG_CLIENT_CONTEXT]),
     .reg_rsp_o     (reg_rsp[REG_CLIENT_CONTEXT]),
     .count_inc_o   (count_context),
     .fault_o       (fault[FSRC_CONTEXT]),
+    .ecc_count_o   (ecc_count[FSRC_CONTEXT]),
     .scrub_cfg_i   (scrub_cfg),
     .ecc_inject_i  (ecc_inject),
     .inject_done_o (inject_done_context),
@@ -442,6 +463,7 @@ module sgb_top
     .reg_rsp_o    (reg_rsp[REG_CLIENT_FEATURE]),
     .count_inc_o  (count_feature),
     .fault_o      (fault[FSRC_FEATURE]),
+    .ecc_count_o  (ecc_count[FSRC_FEATURE]),
     .scrub_cfg_i  (scrub_cfg),
     .ecc_inject_i (ecc_inject),
     .inject_done_o(inject_done_feature),
@@ -473,9 +495,11 @@ module sgb_top
     .slot_inflight_o (slot_inflight),
     .ue_event_o      (node_ue_event),
     .ue_slot_o       (node_ue_slot),
+    .ue_pkt_id_o     (node_ue_pkt_id),
     .busy_o          (busy_tree),
     .count_inc_o     (count_tree),
     .fault_o         (fault[FSRC_TREE]),
+    .ecc_count_o     (ecc_count[FSRC_TREE]),
     .scrub_cfg_i     (scrub_cfg),
     .ecc_inject_i    (ecc_inject),
     .inject_done_o   (inject_done_tree),
@@ -498,9 +522,11 @@ module sgb_top
     .leaf_rsp_o      (leaf_rsp),
     .ue_event_o      (leaf_ue_event),
     .ue_slot_o       (leaf_ue_slot),
+    .ue_pkt_id_o     (leaf_ue_pkt_id),
     .busy_o          (busy_leaf),
     .count_inc_o     (count_leaf),
     .fault_o         (fault[FSRC_LEAF]),
+    .ecc_count_o     (ecc_count[FSRC_LEAF]),
     .scrub_cfg_i     (scrub_cfg),
     .ecc_inject_i    (ecc_inject),
     .inject_done_o   (inject_done_leaf),
@@ -525,6 +551,7 @@ module sgb_top
     .reg_rsp_o      (reg_rsp[REG_CLIENT_DECISION]),
     .count_inc_o    (count_decision),
     .fault_o        (fault[FSRC_DECISION]),
+    .ecc_count_o    (ecc_count[FSRC_DECISION]),
     .scrub_cfg_i    (scrub_cfg),
     .ecc_inject_i   (ecc_inject),
     .inject_done_o  (inject_done_decision),
@@ -555,5 +582,86 @@ module sgb_top
   assign pipeline_busy = busy_parser | busy_buffer | busy_framer | busy_extractor
                        | busy_context | busy_feature | busy_tree | busy_leaf
                        | busy_decision;
+
+  // ===========================================================================
+  // Port assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Outputs in reset
+  `SGB_ASSERT_ALWAYS(s_axis_ready_low_in_reset, !rst_n |-> !s_axis_tready_o)
+  `SGB_ASSERT_ALWAYS(m_axis_valid_low_in_reset, !rst_n |-> !m_axis_tvalid_o)
+  `SGB_ASSERT_ALWAYS(axil_ready_low_in_reset,
+                     !rst_n |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o)
+  `SGB_ASSERT_ALWAYS(axil_response_low_in_reset, !rst_n |-> !s_axil_bvalid_o && !s_axil_rvalid_o)
+  `SGB_ASSERT_ALWAYS(irq_low_in_reset, !rst_n |-> !irq_o)
+  `SGB_ASSERT(s_axis_ready_out_of_reset, rst_n |-> s_axis_tready_o)
+
+  // Record stream
+  logic                   m_axis_stalled;
+  logic [DATA_W+KEEP_W:0] m_axis_beat;
+
+  assign m_axis_stalled = rst_n && m_axis_tvalid_o && !m_axis_tready_i;
+  assign m_axis_beat    = {m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o};
+
+  `SGB_ASSERT_KNOWN(m_axis_valid_known, m_axis_tvalid_o)
+  `SGB_ASSERT(m_axis_beat_known, m_axis_tvalid_o |-> !$isunknown(m_axis_beat))
+  `SGB_ASSERT(m_axis_keep_full, m_axis_tvalid_o |-> (m_axis_tkeep_o == '1))
+  `SGB_ASSERT(m_axis_valid_held, m_axis_stalled |=> m_axis_tvalid_o)
+  `SGB_ASSERT(m_axis_beat_stable, m_axis_stalled |=> $stable(m_axis_beat))
+
+  // Host responses held until taken
+  logic                  b_stalled;
+  logic                  r_stalled;
+  logic [REG_DATA_W+1:0] r_beat;
+
+  assign b_stalled = rst_n && s_axil_bvalid_o && !s_axil_bready_i;
+  assign r_stalled = rst_n && s_axil_rvalid_o && !s_axil_rready_i;
+  assign r_beat    = {s_axil_rdata_o, s_axil_rresp_o};
+
+  `SGB_ASSERT_KNOWN(axil_bvalid_known, s_axil_bvalid_o)
+  `SGB_ASSERT_KNOWN(axil_rvalid_known, s_axil_rvalid_o)
+  `SGB_ASSERT(axil_b_known, s_axil_bvalid_o |-> !$isunknown(s_axil_bresp_o))
+  `SGB_ASSERT(axil_r_known, s_axil_rvalid_o |-> !$isunknown(r_beat))
+  `SGB_ASSERT(axil_b_held, b_stalled |=> s_axil_bvalid_o)
+  `SGB_ASSERT(axil_b_stable, b_stalled |=> $stable(s_axil_bresp_o))
+  `SGB_ASSERT(axil_r_held, r_stalled |=> s_axil_rvalid_o)
+  `SGB_ASSERT(axil_r_stable, r_stalled |=> $stable(r_beat))
+
+  // Accepted requests without a response
+  localparam int unsigned PENDING_W = 2;
+
+  logic [PENDING_W-1:0] aw_pending_q;
+  logic [PENDING_W-1:0] w_pending_q;
+  logic [PENDING_W-1:0] ar_pending_q;
+  logic                 aw_take;
+  logic                 w_take;
+  logic                 ar_take;
+  logic                 b_take;
+  logic                 r_take;
+
+  assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_take  = s_axil_wvalid_i && s_axil_wready_o;
+  assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
+  assign b_take  = s_axil_bvalid_o && s_axil_bready_i;
+  assign r_take  = s_axil_rvalid_o && s_axil_rready_i;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_pending_q <= '0;
+      w_pending_q  <= '0;
+      ar_pending_q <= '0;
+    end else begin
+      aw_pending_q <= aw_pending_q + PENDING_W'(aw_take) - PENDING_W'(b_take);
+      w_pending_q  <= w_pending_q + PENDING_W'(w_take) - PENDING_W'(b_take);
+      ar_pending_q <= ar_pending_q + PENDING_W'(ar_take) - PENDING_W'(r_take);
+    end
+  end
+
+  `SGB_ASSERT(axil_b_after_request, s_axil_bvalid_o |-> (aw_pending_q != '0) && (w_pending_q != '0))
+  `SGB_ASSERT(axil_r_after_request, s_axil_rvalid_o |-> (ar_pending_q != '0))
+  `SGB_ASSERT(axil_one_write_at_a_time, (aw_pending_q <= 2'd1) && (w_pending_q <= 2'd1))
+  `SGB_ASSERT(axil_one_read_at_a_time, ar_pending_q <= 2'd1)
+`endif
 
 endmodule

@@ -441,7 +441,8 @@
 #define SGB_ARR_THRESHOLD                12u
 #define SGB_ARR_OUT_FIFO                 13u
 #define SGB_ARR_FAULT_QUEUE              14u
-#define SGB_ARR_COUNT                    15u
+#define SGB_ARR_MAP                      15u
+#define SGB_ARR_COUNT                    16u
 
 /* =============================================================================
  * Output records, two 64-bit beats each
