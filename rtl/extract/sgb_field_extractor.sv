@@ -29,6 +29,7 @@ module sgb_field_extractor
   output reg_rsp_t                 reg_rsp_o,
   output count_inc_t               count_inc_o,
   output fault_t                   fault_o,
+  output ecc_counts_t              ecc_count_o,
   input  scrub_cfg_t               scrub_cfg_i,
   input  ecc_inject_t              ecc_inject_i,
   output logic                     inject_done_o,
@@ -44,6 +45,7 @@ module sgb_field_extractor
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned END_W = 7;
   localparam int unsigned BEAT_W = 3;
+  localparam logic [1:0] KIND_SYMBOL = 2'd3;
 
   // ===========================================================================
   // Types
@@ -107,6 +109,8 @@ module sgb_field_extractor
     logic              snapshot;
     host_op_e          host_op;
     logic              commit;
+    logic              lost;
+    logic              suppress;
     logic [FIELDS-1:0] present;
   } fld_meta_t;
 
@@ -128,21 +132,23 @@ module sgb_field_extractor
   assign lookup     = first_beat && (type_byte < 8'(TYPES));
 
   sgb_field_tables u_tables (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .lookup_i     (lookup),
-    .lookup_type_i(type_byte[TYPE_W-1:0]),
-    .type_o       (type_data),
-    .fields_o     (field_data),
-    .table_bad_o  (table_bad),
-    .reg_req_i    (reg_req_i),
-    .reg_rsp_o    (reg_rsp_o),
-    .fault_o      (fault_o),
-    .scrub_cfg_i  (scrub_cfg_i),
-    .ecc_inject_i (ecc_inject_i),
-    .inject_done_o(inject_done_o),
-    .init_done_o  (init_done_o),
-    .scrub_wrap_o (scrub_wrap_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_i       (lookup),
+    .lookup_type_i  (type_byte[TYPE_W-1:0]),
+    .lookup_pkt_id_i(item_i.tag.pkt_id),
+    .type_o         (type_data),
+    .fields_o       (field_data),
+    .table_bad_o    (table_bad),
+    .reg_req_i      (reg_req_i),
+    .reg_rsp_o      (reg_rsp_o),
+    .fault_o        (fault_o),
+    .ecc_count_o    (ecc_count_o),
+    .scrub_cfg_i    (scrub_cfg_i),
+    .ecc_inject_i   (ecc_inject_i),
+    .inject_done_o  (inject_done_o),
+    .init_done_o    (init_done_o),
+    .scrub_wrap_o   (scrub_wrap_o)
   );
 
   // ===========================================================================
@@ -172,6 +178,7 @@ module sgb_field_extractor
 
   type_entry_t                          type_entry;
   field_entry_t [FIELDS-1:0]            field_entry;
+  logic         [FIELDS-1:0]            field_legal;
   logic         [FIELDS-1:0][END_W-1:0] field_end;
   logic         [ END_W-1:0]            symbol_end;
   logic         [ END_W-1:0]            marker_end;
@@ -189,6 +196,9 @@ module sgb_field_extractor
     for (int unsigned f = 0; f < FIELDS; f++) begin
       field_entry[f] = field_entry_t'(field_data_q[f]);
       field_end[f] = END_W'(field_entry[f].offset) + (field_entry[f].size8 ? END_W'(8) : END_W'(4));
+      // Header bytes are never a field, and raw FP32 and symbol fields are four bytes
+      field_legal[f] = (field_entry[f].offset >= 6'(MSG_HDR_BYTES))
+                    && !(field_entry[f].kind[1] && field_entry[f].size8);
     end
   end
 
@@ -203,6 +213,9 @@ module sgb_field_extractor
     plan.skip_format   = !plan.skip_unknown
                       && (!field_entry[type_entry.symbol].valid
                           || !field_entry[type_entry.marker].valid
+                          || !field_legal[type_entry.symbol]
+                          || !field_legal[type_entry.marker]
+                          || (field_entry[type_entry.symbol].kind != KIND_SYMBOL)
                           || (16'(handover) > msg_length_q));
     plan.msg_type = type_byte_q[TYPE_W-1:0];
     plan.evaluate = type_entry.evaluate;
@@ -211,9 +224,7 @@ module sgb_field_extractor
     plan.symbol_beat = last_beat(symbol_end);
     plan.handover_beat = last_beat(handover);
     for (int unsigned f = 0; f < FIELDS; f++) begin
-      // Raw FP32 and symbol fields are four bytes, a wider one reads as absent
-      plan.field[f].present      = field_entry[f].valid && (field_end[f] <= handover)
-                                && !(field_entry[f].kind[1] && field_entry[f].size8);
+      plan.field[f].present = field_entry[f].valid && field_legal[f] && (field_end[f] <= handover);
       plan.field[f].beat = last_beat(field_end[f]);
       plan.field[f].start = {
         field_entry[f].offset[5:3] == last_beat(field_end[f]), field_entry[f].offset[2:0]
@@ -375,15 +386,19 @@ module sgb_field_extractor
     meta_next     = '0;
     meta_next.tag = in_item_q.tag;
     if (is_token) begin
+      // A committing packet that aborts here has already advanced its
+      // sequence state, so it is marked lost for the context manager
       meta_next.kind   = FLD_TOKEN;
       meta_next.commit = in_item_q.commit && !table_bad;
+      meta_next.lost   = in_item_q.commit && table_bad;
     end else if (is_host) begin
       meta_next.kind    = FLD_HOST;
       meta_next.host_op = in_item_q.host_op;
     end else begin
       meta_next.kind     = FLD_MSG;
       meta_next.msg_type = plan.msg_type;
-      meta_next.evaluate = plan.evaluate && !table_bad;
+      meta_next.evaluate = plan.evaluate;
+      meta_next.suppress = table_bad;
       meta_next.snapshot = plan.snapshot;
       for (int unsigned f = 0; f < FIELDS; f++) begin
         meta_next.present[f] = plan.field[f].present;
@@ -417,6 +432,8 @@ module sgb_field_extractor
     fld_next.snapshot = meta_d2_q.snapshot;
     fld_next.host_op  = meta_d2_q.host_op;
     fld_next.commit   = meta_d2_q.commit;
+    fld_next.lost     = meta_d2_q.lost;
+    fld_next.suppress = meta_d2_q.suppress;
     fld_next.present  = meta_d2_q.present;
     for (int unsigned f = 0; f < FIELDS; f++) begin
       fld_next.value[f] = meta_d2_q.present[f] ? lane_value[f] : '0;
@@ -516,5 +533,10 @@ module sgb_field_extractor
   `SGB_ASSERT(a_no_item_inside_message, accept && (item_i.kind != ITEM_MSG) |-> !in_message_q)
   `SGB_ASSERT(a_symbol_not_after_handover,
               symbol_ready |-> (plan.symbol_beat <= plan.handover_beat))
+  `SGB_ASSERT(a_lost_only_on_token, fld_valid_o && fld_o.lost |-> fld_o.kind == FLD_TOKEN)
+  `SGB_ASSERT(a_lost_never_commits, fld_valid_o && fld_o.lost |-> !fld_o.commit)
+  `SGB_ASSERT(a_suppress_only_on_message, fld_valid_o && fld_o.suppress |-> fld_o.kind == FLD_MSG)
+  `SGB_ASSERT(a_symbol_field_kind,
+              symbol_ready |-> plan.field[plan.symbol_field].kind == KIND_SYMBOL)
 
 endmodule

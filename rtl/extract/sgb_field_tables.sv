@@ -15,10 +15,11 @@ module sgb_field_tables
   /* verilator lint_on SYNCASYNCNET */
 
   // Lookup of one type and its fields, at the first beat of a message
-  input  logic                                     lookup_i,
-  input  logic [     TYPE_W-1:0]                   lookup_type_i,
-  output logic [TYPE_DATA_W-1:0]                   type_o,
-  output logic [     FIELDS-1:0][FIELD_DATA_W-1:0] fields_o,
+  input  logic                                        lookup_i,
+  input  logic    [     TYPE_W-1:0]                   lookup_type_i,
+  input  pkt_id_t                                     lookup_pkt_id_i,
+  output logic    [TYPE_DATA_W-1:0]                   type_o,
+  output logic    [     FIELDS-1:0][FIELD_DATA_W-1:0] fields_o,
 
   // Any word uncorrectable and not yet rewritten
   output logic table_bad_o,
@@ -26,6 +27,7 @@ module sgb_field_tables
   input  reg_req_t                 reg_req_i,
   output reg_rsp_t                 reg_rsp_o,
   output fault_t                   fault_o,
+  output ecc_counts_t              ecc_count_o,
   input  scrub_cfg_t               scrub_cfg_i,
   input  ecc_inject_t              ecc_inject_i,
   output logic                     inject_done_o,
@@ -39,8 +41,6 @@ module sgb_field_tables
   localparam int unsigned FIELD_CODE_W = FIELD_DATA_W + secded_check_w(FIELD_DATA_W);
   localparam int unsigned FIELD_WORDS = TYPES * FIELDS;
   localparam int unsigned FIELD_IDX_W = TYPE_W + FIELD_W;
-  localparam int unsigned EVENTS = TYPES + FIELD_WORDS;
-  localparam int unsigned EVENT_W = $clog2(EVENTS);
 
   typedef logic [TYPE_CODE_W-1:0] type_code_t;
   typedef logic [FIELD_CODE_W-1:0] field_code_t;
@@ -387,59 +387,147 @@ module sgb_field_tables
   assign table_bad_o = (|type_bad_q) | (|field_bad_q);
 
   // ===========================================================================
-  // Faults
+  // ECC events of the cycle
   // ===========================================================================
 
-  // Events wait in one pending bit per word, and one is reported per cycle.
-  // An uncorrectable word is reported once, when it first turns bad.
-  logic [ EVENTS-1:0] ce_pending_q;
-  logic [ EVENTS-1:0] ue_pending_q;
-  logic [ EVENTS-1:0] ce_new;
-  logic [ EVENTS-1:0] ue_new;
-  logic               report_ue;
-  logic               report_ce;
-  logic [EVENT_W-1:0] ue_index;
-  logic [EVENT_W-1:0] ce_index;
-  logic [EVENT_W-1:0] report_index;
-  logic [ EVENTS-1:0] report_clear;
+  // Every read that finds an error counts, a word already known to be bad
+  // included. A word that turns bad gives TABLE_CORRUPT once.
+  logic                   lookup_type_new_ue;
+  logic                   side_type_new_ue;
+  logic                   side_field_new_ue;
+  logic [     FIELDS-1:0] lookup_field_new_ue;
+  logic [ECC_COUNT_W-1:0] type_ce_count;
+  logic [ECC_COUNT_W-1:0] type_ue_count;
+  logic [ECC_COUNT_W-1:0] field_ce_count;
+  logic [ECC_COUNT_W-1:0] field_ue_count;
 
-  assign ce_new = {field_ce, type_ce};
-  assign ue_new = {field_ue & ~field_bad_q, type_ue & ~type_bad_q};
+  assign lookup_type_new_ue = lookup_i && lookup_type_ue && !type_bad_q[lookup_type_i];
+  assign side_type_new_ue   = side_type_read && side_type_ue && !type_bad_q[side_type_idx];
+  assign side_field_new_ue  = side_field_read && side_field_ue && !field_bad_q[side_field_idx];
 
   always_comb begin
-    report_ue = 1'b0;
-    report_ce = 1'b0;
-    ue_index  = '0;
-    ce_index  = '0;
-    for (int i = EVENTS - 1; i >= 0; i--) begin
-      if (ue_pending_q[i]) begin
-        report_ue = 1'b1;
-        ue_index  = EVENT_W'(i);
-      end
-      if (ce_pending_q[i]) begin
-        report_ce = 1'b1;
-        ce_index  = EVENT_W'(i);
-      end
+    type_ce_count  = ECC_COUNT_W'(lookup_i && lookup_type_ce)
+                   + ECC_COUNT_W'(side_type_read && side_type_ce);
+    type_ue_count  = ECC_COUNT_W'(lookup_i && lookup_type_ue)
+                   + ECC_COUNT_W'(side_type_read && side_type_ue);
+    field_ce_count = ECC_COUNT_W'(side_field_read && side_field_ce)
+                   + count_ones(COUNT_ONES_N'(lookup_field_ce & {FIELDS{lookup_i}}));
+    field_ue_count = ECC_COUNT_W'(side_field_read && side_field_ue)
+                   + count_ones(COUNT_ONES_N'(lookup_field_ue & {FIELDS{lookup_i}}));
+    for (int unsigned f = 0; f < FIELDS; f++) begin
+      lookup_field_new_ue[f] = lookup_i && lookup_field_ue[f]
+                            && !field_bad_q[{lookup_type_i, FIELD_W'(f)}];
     end
   end
 
-  assign report_index = report_ue ? ue_index : ce_index;
-
-  always_comb begin
-    report_clear = '0;
-    if (report_ue || report_ce) begin
-      report_clear[report_index] = 1'b1;
-    end
-  end
+  ecc_counts_t ecc_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ue_pending_q <= '0;
-      ce_pending_q <= '0;
+      ecc_count_q <= '0;
     end else begin
-      ue_pending_q <= (ue_pending_q & ~(report_ue ? report_clear : '0)) | ue_new;
-      ce_pending_q <= (ce_pending_q & ~((!report_ue && report_ce) ? report_clear : '0)) | ce_new;
+      ecc_count_q                        <= '0;
+      ecc_count_q[ARR_TYPE].corrected    <= type_ce_count;
+      ecc_count_q[ARR_TYPE].uncorrected  <= type_ue_count;
+      ecc_count_q[ARR_FIELD].corrected   <= field_ce_count;
+      ecc_count_q[ARR_FIELD].uncorrected <= field_ue_count;
     end
+  end
+
+  assign ecc_count_o = ecc_count_q;
+
+  // ===========================================================================
+  // Fault entry
+  // ===========================================================================
+
+  // One entry per cycle: a newly bad word before a correctable one, the TYPE
+  // table before the FIELD table, then the lowest word. Other events of the
+  // cycle are counted only.
+  logic                   lookup_field_ue_any;
+  logic                   lookup_field_ce_any;
+  logic [    FIELD_W-1:0] lookup_field_ue_first;
+  logic [    FIELD_W-1:0] lookup_field_ce_first;
+  logic                   pick_valid;
+  logic                   pick_ue;
+  logic                   pick_field;
+  logic                   pick_lookup;
+  logic [FIELD_IDX_W-1:0] pick_index;
+
+  always_comb begin
+    lookup_field_ue_any   = 1'b0;
+    lookup_field_ce_any   = 1'b0;
+    lookup_field_ue_first = '0;
+    lookup_field_ce_first = '0;
+    for (int f = FIELDS - 1; f >= 0; f--) begin
+      if (lookup_field_new_ue[f]) begin
+        lookup_field_ue_any   = 1'b1;
+        lookup_field_ue_first = FIELD_W'(f);
+      end
+      if (lookup_i && lookup_field_ce[f]) begin
+        lookup_field_ce_any   = 1'b1;
+        lookup_field_ce_first = FIELD_W'(f);
+      end
+    end
+  end
+
+  logic [FIELD_IDX_W-1:0] lookup_type_word;
+  logic [FIELD_IDX_W-1:0] side_type_word;
+  logic [FIELD_IDX_W-1:0] lookup_field_ue_word;
+  logic [FIELD_IDX_W-1:0] lookup_field_ce_word;
+
+  assign lookup_type_word     = FIELD_IDX_W'(lookup_type_i);
+  assign side_type_word       = FIELD_IDX_W'(side_type_idx);
+  assign lookup_field_ue_word = {lookup_type_i, lookup_field_ue_first};
+  assign lookup_field_ce_word = {lookup_type_i, lookup_field_ce_first};
+
+  // Lower of a lookup word and a side word, flagged when the lookup's
+  typedef struct packed {
+    logic                   valid;
+    logic                   lookup;
+    logic [FIELD_IDX_W-1:0] index;
+  } pick_t;
+
+  function automatic pick_t lower(input logic a_valid, input logic [FIELD_IDX_W-1:0] a_index,
+                                  input logic b_valid, input logic [FIELD_IDX_W-1:0] b_index);
+    if (a_valid && (!b_valid || (a_index <= b_index))) begin
+      return '{valid: 1'b1, lookup: 1'b1, index: a_index};
+    end
+    return '{valid: b_valid, lookup: 1'b0, index: b_index};
+  endfunction
+
+  always_comb begin
+    pick_t type_ue_pick;
+    pick_t field_ue_pick;
+    pick_t type_ce_pick;
+    pick_t field_ce_pick;
+    pick_t pick;
+
+    type_ue_pick = lower(lookup_type_new_ue, lookup_type_word, side_type_new_ue, side_type_word);
+    field_ue_pick =
+      lower(lookup_field_ue_any, lookup_field_ue_word, side_field_new_ue, side_field_idx);
+    type_ce_pick = lower(lookup_i && lookup_type_ce, lookup_type_word,
+                         side_type_read && side_type_ce, side_type_word);
+    field_ce_pick = lower(lookup_field_ce_any, lookup_field_ce_word,
+                          side_field_read && side_field_ce, side_field_idx);
+
+    pick_ue = 1'b0;
+    pick_field = 1'b0;
+    if (type_ue_pick.valid) begin
+      pick    = type_ue_pick;
+      pick_ue = 1'b1;
+    end else if (field_ue_pick.valid) begin
+      pick       = field_ue_pick;
+      pick_ue    = 1'b1;
+      pick_field = 1'b1;
+    end else if (type_ce_pick.valid) begin
+      pick = type_ce_pick;
+    end else begin
+      pick       = field_ce_pick;
+      pick_field = 1'b1;
+    end
+    pick_valid  = pick.valid;
+    pick_lookup = pick.lookup;
+    pick_index  = pick.index;
   end
 
   fault_t fault_q;
@@ -449,15 +537,14 @@ module sgb_field_tables
       fault_q <= '0;
     end else begin
       fault_q <= '0;
-      if (report_ue || report_ce) begin
+      if (pick_valid) begin
         fault_q.valid <= 1'b1;
-        fault_q.code  <= report_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
-        if (report_index < EVENT_W'(TYPES)) begin
-          fault_q.array <= 8'(ARR_TYPE);
-          fault_q.index <= 16'(report_index);
-        end else begin
-          fault_q.array <= 8'(ARR_FIELD);
-          fault_q.index <= 16'(report_index - EVENT_W'(TYPES));
+        fault_q.code  <= pick_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
+        fault_q.array <= pick_field ? 8'(ARR_FIELD) : 8'(ARR_TYPE);
+        fault_q.index <= 16'(pick_index);
+        // Scrub and host reads carry no packet
+        if (pick_lookup) begin
+          fault_q.pkt_id <= lookup_pkt_id_i;
         end
       end
     end
@@ -486,9 +573,17 @@ module sgb_field_tables
   // Assertions
   // ===========================================================================
 
+  logic pick_known_bad;
+
+  assign pick_known_bad = pick_field ? field_bad_q[pick_index] : type_bad_q[TYPE_W'(pick_index)];
+
   `SGB_ASSERT_KNOWN(a_lookup_known, lookup_i)
   `SGB_ASSERT_KNOWN(a_req_known, reg_req_i.valid)
   `SGB_ASSERT(a_rsp_one_cycle, reg_rsp_o.ready |=> !reg_rsp_o.ready)
   `SGB_ASSERT(a_no_write_in_lookup, !(lookup_i && (host_write_type || host_write_field)))
+  `SGB_ASSERT(a_one_side_read_type, !(host_read_type && scrub_type_req))
+  `SGB_ASSERT(a_one_side_read_field, !(host_read_field && scrub_field_req))
+  `SGB_ASSERT(a_fault_entry_counted, fault_q.valid |-> ecc_count_q != '0)
+  `SGB_ASSERT(a_bad_word_reported_once, pick_valid && pick_ue |-> !pick_known_bad)
 
 endmodule

@@ -22,6 +22,7 @@ module sgb_ingress_buffer
   output logic        busy_o,
   output count_inc_t  count_inc_o,
   output fault_t      fault_o,
+  output ecc_counts_t ecc_count_o,
   input  ecc_inject_t ecc_inject_i,
   output logic        inject_done_o
 );
@@ -40,11 +41,11 @@ module sgb_ingress_buffer
 
   // sop and eop are stored five times, so a double-bit error that the code
   // cannot correct still leaves the packet boundary known by majority. The
-  // decoder passes an uncorrectable word through unchanged.
+  // decoder passes an uncorrectable word through unchanged, and the packet
+  // goes on with it as read. The beat bytes sit at the bottom of the word.
   typedef struct packed {
     logic [COPIES-1:0]    eop_copy;
     logic [COPIES-1:0]    sop_copy;
-    logic [DATA_W-1:0]    data;
     logic [KEEP_W-1:0]    keep;
     logic                 sop;
     logic                 eop;
@@ -54,6 +55,7 @@ module sgb_ingress_buffer
     logic                 tuser_error;
     logic                 length_error;
     logic                 overrun;
+    logic [DATA_W-1:0]    data;
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
@@ -128,6 +130,7 @@ module sgb_ingress_buffer
   logic       pop_bypass;
   logic       land;
   logic       route_bypass;
+  logic       inject_armed;
   logic       route_skid;
   logic       ram_room;
   logic       push_direct;
@@ -140,9 +143,11 @@ module sgb_ingress_buffer
   assign pop_skid = (skid_count_q != '0) && beat_ready_i;
   assign land = inflight_q;
   assign skid_after_pop = skid_count_q - 2'(pop_skid);
-  assign route_bypass = store_empty;
+  // An armed injection sends the next beat through the array to take the flip
+  assign inject_armed = ecc_inject_i.arm && (ecc_inject_i.array == ARR_INGRESS_BUF);
+  assign route_bypass = store_empty && !inject_armed;
   assign route_skid     = !store_empty && (ram_count_q == '0) && !inflight_q
-                       && (skid_after_pop < 2'(SKID));
+                       && (skid_after_pop < 2'(SKID)) && !inject_armed;
   assign ram_room = ram_count_q != count_t'(BUF_DEPTH);
   assign pop_bypass = candidate_valid && route_bypass && beat_ready_i;
   assign push_direct = candidate_valid && ((route_bypass && !beat_ready_i) || route_skid);
@@ -237,7 +242,7 @@ module sgb_ingress_buffer
   always_comb begin
     land_beat                     = '0;
     land_beat.data                = read_entry.data;
-    land_beat.keep                = read_ue ? '0 : read_entry.keep;
+    land_beat.keep                = read_entry.keep;
     land_beat.sop                 = majority({read_entry.sop_copy, read_entry.sop});
     land_beat.eop                 = majority({read_entry.eop_copy, read_entry.eop});
     land_beat.pkt_id              = read_entry.pkt_id;
@@ -369,12 +374,13 @@ module sgb_ingress_buffer
   // Counters and faults
   // ===========================================================================
 
-  count_inc_t count_q;
-  fault_t     fault_q;
-  logic       overrun_fault_pending_q;
-  pkt_id_t    overrun_fault_id_q;
-  logic       ecc_fault;
-  logic       overrun_fault;
+  count_inc_t  count_q;
+  fault_t      fault_q;
+  ecc_counts_t ecc_count_q;
+  logic        overrun_fault_pending_q;
+  pkt_id_t     overrun_fault_id_q;
+  logic        ecc_fault;
+  logic        overrun_fault;
 
   assign ecc_fault     = land_ce || land_ue;
   assign overrun_fault = loss || overrun_fault_pending_q;
@@ -383,19 +389,26 @@ module sgb_ingress_buffer
     if (!rst_ni) begin
       count_q                 <= '0;
       fault_q                 <= '0;
+      ecc_count_q             <= '0;
       overrun_fault_pending_q <= 1'b0;
       overrun_fault_id_q      <= '0;
     end else begin
-      count_q                     <= '0;
-      count_q[CNT_PKT_OVERRUN]    <= loss;
-      count_q[CNT_PKT_BUFFER_ECC] <= land_ue && !ecc_pkt_q;
+      count_q                                  <= '0;
+      count_q[CNT_PKT_OVERRUN]                 <= loss;
+      count_q[CNT_PKT_BUFFER_ECC]              <= land_ue && !ecc_pkt_q;
 
-      fault_q                     <= '0;
+      // One RAM read lands per cycle
+      ecc_count_q                              <= '0;
+      ecc_count_q[ARR_INGRESS_BUF].corrected   <= ECC_COUNT_W'(land_ce);
+      ecc_count_q[ARR_INGRESS_BUF].uncorrected <= ECC_COUNT_W'(land_ue);
+
+      fault_q                                  <= '0;
       if (ecc_fault) begin
-        fault_q.valid <= 1'b1;
-        fault_q.code  <= land_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-        fault_q.array <= 8'(ARR_INGRESS_BUF);
-        fault_q.index <= 16'(inflight_addr_q);
+        fault_q.valid  <= 1'b1;
+        fault_q.code   <= land_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
+        fault_q.array  <= 8'(ARR_INGRESS_BUF);
+        fault_q.index  <= 16'(inflight_addr_q);
+        fault_q.pkt_id <= read_entry.pkt_id;
       end else if (overrun_fault) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= FAULT_OVERRUN;
@@ -415,6 +428,7 @@ module sgb_ingress_buffer
 
   assign count_inc_o = count_q;
   assign fault_o     = fault_q;
+  assign ecc_count_o = ecc_count_q;
   assign busy_o      = !store_empty || overrun_q;
 
   // ===========================================================================
@@ -430,6 +444,7 @@ module sgb_ingress_buffer
   `SGB_ASSERT(no_new_packet_in_overrun, overrun_q && beat_valid_i |-> !beat_i.sop)
   `SGB_ASSERT(synth_eop_only_in_overrun, candidate_synth |-> overrun_q)
   `SGB_ASSERT(single_push, !(land && push_direct))
+  `SGB_ASSERT(ecc_fault_first, ecc_fault |=> fault_q.valid && fault_q.code != FAULT_OVERRUN)
   `SGB_COVER(beat_lost, loss)
   `SGB_COVER(lost_sop, loss && candidate.sop)
   `SGB_COVER(eop_waits_for_room, candidate_synth && !stored)

@@ -16,6 +16,7 @@ module sgb_ingress_filter
   input  reg_req_t    reg_req_i,
   output reg_rsp_t    reg_rsp_o,
   output fault_t      fault_o,
+  output ecc_counts_t ecc_count_o,
   input  scrub_cfg_t  scrub_cfg_i,
   input  ecc_inject_t ecc_inject_i,
   output logic        inject_done_o,
@@ -101,6 +102,7 @@ module sgb_ingress_filter
   logic                      reg_aligned;
   logic     [WORD_IDX_W-1:0] reg_word;
   logic                      host_write;
+  logic                      host_read;
   logic     [    WORD_W-1:0] host_wdata;
   reg_rsp_t                  rsp_q;
 
@@ -109,6 +111,7 @@ module sgb_ingress_filter
   assign reg_aligned     = reg_req_i.addr[1:0] == 2'b00;
   assign reg_word        = reg_req_i.addr[WORD_IDX_W+1:2];
   assign host_write      = reg_hit && reg_req_i.write && reg_offset_used && reg_aligned;
+  assign host_read       = reg_hit && !reg_req_i.write && reg_offset_used && reg_aligned;
 
   always_comb begin
     host_wdata = reg_req_i.wdata;
@@ -153,11 +156,6 @@ module sgb_ingress_filter
   logic                  scrub_req;
   logic [WORD_IDX_W-1:0] scrub_word;
   logic                  scrub_wrap;
-  logic [     WORDS-1:0] use_event;
-  logic                  check_valid;
-  logic [WORD_IDX_W-1:0] check_word;
-  logic                  check_ce;
-  logic                  check_ue;
 
   assign scrub_idle = init_done_q && !lookup_i && !host_write;
 
@@ -174,27 +172,79 @@ module sgb_ingress_filter
   );
 
   assign scrub_wrap_o = scrub_wrap;
-  assign use_event    = word_ce | (word_ue & ~bad_q);
 
-  // One word is checked per cycle, so at most one fault leaves per cycle
+  // A lookup reads every word, a host read and a scrub read one each. Every
+  // read that finds an error counts, a word already known to be bad included.
+  logic                   lookup_read;
+  logic [      WORDS-1:0] word_read;
+  logic [      WORDS-1:0] ce_event;
+  logic [      WORDS-1:0] ue_new_event;
+  logic [ECC_COUNT_W-1:0] ce_count;
+  logic [ECC_COUNT_W-1:0] ue_count;
+
+  assign lookup_read = lookup_i && init_done_q;
+
   always_comb begin
-    check_valid = 1'b0;
-    check_word  = '0;
-    if (scrub_req) begin
-      check_valid = 1'b1;
-      check_word  = scrub_word;
-    end else if (lookup_i && init_done_q) begin
-      for (int w = WORDS - 1; w >= 0; w--) begin
-        if (use_event[w]) begin
-          check_valid = 1'b1;
-          check_word  = WORD_IDX_W'(w);
-        end
+    ce_count = ECC_COUNT_W'(host_read && word_ce[reg_word])
+             + ECC_COUNT_W'(scrub_req && word_ce[scrub_word])
+             + count_ones(COUNT_ONES_N'(word_ce & {WORDS{lookup_read}}));
+    ue_count = ECC_COUNT_W'(host_read && word_ue[reg_word])
+             + ECC_COUNT_W'(scrub_req && word_ue[scrub_word])
+             + count_ones(COUNT_ONES_N'(word_ue & {WORDS{lookup_read}}));
+    for (int unsigned w = 0; w < WORDS; w++) begin
+      word_read[w] = lookup_read || (host_read && (reg_word == WORD_IDX_W'(w)))
+                  || (scrub_req && (scrub_word == WORD_IDX_W'(w)));
+      ce_event[w] = word_read[w] && word_ce[w];
+      ue_new_event[w] = word_read[w] && word_ue[w] && !bad_q[w];
+    end
+  end
+
+  // One fault entry per cycle: a newly bad word before a correctable one,
+  // then the lowest word
+  logic                  check_ce;
+  logic                  check_ue;
+  logic [WORD_IDX_W-1:0] ce_word;
+  logic [WORD_IDX_W-1:0] ue_word;
+  logic [WORD_IDX_W-1:0] check_word;
+
+  always_comb begin
+    check_ce = 1'b0;
+    check_ue = 1'b0;
+    ce_word  = '0;
+    ue_word  = '0;
+    for (int w = WORDS - 1; w >= 0; w--) begin
+      if (ce_event[w]) begin
+        check_ce = 1'b1;
+        ce_word  = WORD_IDX_W'(w);
+      end
+      if (ue_new_event[w]) begin
+        check_ue = 1'b1;
+        ue_word  = WORD_IDX_W'(w);
       end
     end
   end
 
-  assign check_ce = check_valid && word_ce[check_word];
-  assign check_ue = check_valid && word_ue[check_word] && !bad_q[check_word];
+  assign check_word = check_ue ? ue_word : ce_word;
+
+  // Write-backs wait for the port, lowest word first, because one lookup can
+  // find several correctable words. A host write of the word cancels its own.
+  logic [     WORDS-1:0] wb_pending_q;
+  logic [     WORDS-1:0] wb_want;
+  logic                  wb_valid;
+  logic [WORD_IDX_W-1:0] wb_word;
+
+  assign wb_want = wb_pending_q | ce_event;
+
+  always_comb begin
+    wb_valid = 1'b0;
+    wb_word  = '0;
+    for (int w = WORDS - 1; w >= 0; w--) begin
+      if (wb_want[w]) begin
+        wb_valid = 1'b1;
+        wb_word  = WORD_IDX_W'(w);
+      end
+    end
+  end
 
   // ===========================================================================
   // Write port
@@ -206,8 +256,7 @@ module sgb_ingress_filter
   logic [    CODE_W-1:0] write_code;
   logic [    CODE_W-1:0] write_code_injected;
 
-  // Initialization, then host writes, then corrected write-backs. A write-back
-  // that loses the port is dropped, and the next check of the word repeats it.
+  // Initialization, then host writes, then corrected write-backs
   always_comb begin
     write_en   = 1'b0;
     write_word = '0;
@@ -219,10 +268,10 @@ module sgb_ingress_filter
       write_en   = 1'b1;
       write_word = reg_word;
       write_data = host_wdata;
-    end else if (check_ce) begin
+    end else if (wb_valid) begin
       write_en   = 1'b1;
-      write_word = check_word;
-      write_data = word[check_word];
+      write_word = wb_word;
+      write_data = word[wb_word];
     end
   end
 
@@ -240,7 +289,7 @@ module sgb_ingress_filter
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .inject_i(ecc_inject_i),
-    .write_i (write_en && init_done_q),
+    .write_i (write_en),
     .code_i  (write_code),
     .code_o  (write_code_injected),
     .done_o  (inject_done_o)
@@ -252,6 +301,17 @@ module sgb_ingress_filter
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_pending_q <= '0;
+    end else begin
+      wb_pending_q <= wb_want;
+      if (write_en) begin
+        wb_pending_q[write_word] <= 1'b0;
+      end
+    end
+  end
+
   // ===========================================================================
   // Reported uncorrectable words
   // ===========================================================================
@@ -260,9 +320,7 @@ module sgb_ingress_filter
     if (!rst_ni) begin
       bad_q <= '0;
     end else begin
-      if (check_ue) begin
-        bad_q[check_word] <= 1'b1;
-      end
+      bad_q <= bad_q | ue_new_event;
       if (!init_done_q || host_write) begin
         bad_q[write_word] <= 1'b0;
       end
@@ -275,13 +333,18 @@ module sgb_ingress_filter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_o <= '0;
+      fault_o     <= '0;
+      ecc_count_o <= '0;
     end else begin
-      fault_o       <= '0;
-      fault_o.valid <= check_ce || check_ue;
-      fault_o.code  <= check_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
-      fault_o.array <= 8'(ARR_FILTER);
-      fault_o.index <= 16'(check_word);
+      fault_o                             <= '0;
+      fault_o.valid                       <= check_ce || check_ue;
+      fault_o.code                        <= check_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
+      fault_o.array                       <= 8'(ARR_FILTER);
+      fault_o.index                       <= 16'(check_word >> 1);
+
+      ecc_count_o                         <= '0;
+      ecc_count_o[ARR_FILTER].corrected   <= ce_count;
+      ecc_count_o[ARR_FILTER].uncorrected <= ue_count;
     end
   end
 
@@ -291,7 +354,13 @@ module sgb_ingress_filter
 
   `SGB_ASSERT(response_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT(no_access_during_init, !init_done_q |-> !rsp_q.ready)
-  `SGB_ASSERT(ce_and_ue_exclusive, !(check_ce && check_ue))
+  `SGB_ASSERT(ce_and_ue_exclusive, (word_ce & word_ue) == '0)
+  `SGB_ASSERT(entry_is_counted, check_ce || check_ue |-> (ce_count != '0) || (ue_count != '0))
+  `SGB_ASSERT(init_then_ready, init_done_q |=> init_done_q)
+  `SGB_COVER(host_read_corrects, host_read && word_ce[reg_word])
+  `SGB_COVER(events_meet, (ce_count + ue_count) > ECC_COUNT_W'(1))
+  `SGB_COVER(write_back_waits, wb_valid && write_en && (write_word != wb_word))
+  `SGB_ASSERT(write_back_only_when_free, |wb_pending_q |-> init_done_q)
   `SGB_ASSERT_KNOWN(hit_known, lookup_i && init_done_q ? hit_o : 1'b0)
   `SGB_ASSERT_KNOWN(fault_known, fault_o.valid)
 

@@ -23,8 +23,9 @@ module sgb_msg_framer
   output logic      item_valid_o,
   input  logic      item_ready_i,
 
-  output logic gap_event_o,
-  output logic busy_o,
+  input  gap_declare_t gap_declare_i,
+  output logic         gap_event_o,
+  output logic         busy_o,
 
   input  reg_req_t   reg_req_i,
   output reg_rsp_t   reg_rsp_o,
@@ -158,8 +159,10 @@ module sgb_msg_framer
 
   assign is_beat = stage_valid_q && !stage_host_q;
   assign is_eop = is_beat && stage_eop_q;
-  assign fail_now = is_beat && (stage_status_q.ecc_error
-                 || (stage_eop_q && (stage_status_q.overrun || stage_status_q.length_error)));
+  // An uncorrectable buffer word aborts the packet at its end, like tuser,
+  // and the messages go on from the words as read
+  assign fail_now = is_beat && stage_eop_q
+                 && (stage_status_q.overrun || stage_status_q.length_error);
   assign beat_ok = is_beat && !fail_now && !failed_q;
 
   // ===========================================================================
@@ -372,7 +375,7 @@ module sgb_msg_framer
   msg_tag_t  tag;
 
   assign commit = classified_q && !dup_q && !format_any && !failed_q && !fail_now
-               && !stage_status_q.tuser_error;
+               && !stage_status_q.tuser_error && !stage_status_q.ecc_error;
 
   always_comb begin
     tag            = '0;
@@ -533,8 +536,15 @@ module sgb_msg_framer
   // ===========================================================================
 
   logic seq_commit;
+  logic length_cut;
+  logic format_set;
 
   assign seq_commit = item_load && (item_sel == SEL_TOKEN) && commit;
+
+  // A frame cut short of its IPv4 total length also counts as a format error
+  assign length_cut = is_eop && stage_status_q.length_error && !(classified_q && dup_q);
+  assign format_set = !format_q && ((classify_now && class_format && !class_dup)
+                                 || (beat_done && (format_new || length_cut)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -641,6 +651,45 @@ module sgb_msg_framer
   end
 
   // ===========================================================================
+  // Gaps declared after the commit
+  // ===========================================================================
+
+  // A declared gap waits while the framer enters a fault of its own. A packet
+  // enters at most one, so a short queue never fills.
+  localparam int unsigned DECLARE_DEPTH = 4;
+
+  gap_declare_t                               declare_head;
+  gap_declare_t                               declare_apply;
+  logic                                       declare_waiting;
+  logic                                       declare_room;
+  logic         [$clog2(DECLARE_DEPTH+1)-1:0] declare_count;
+  logic                                       own_fault;
+  logic                                       declare_go;
+
+  assign own_fault  = format_set || (seq_commit && gapped_q);
+  assign declare_go = declare_waiting && !own_fault;
+
+  sgb_fifo #(
+    .WIDTH($bits(gap_declare_t)),
+    .DEPTH(DECLARE_DEPTH)
+  ) u_declare_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_i       (gap_declare_i),
+    .in_valid_i (gap_declare_i.valid),
+    .in_ready_o (declare_room),
+    .out_o      (declare_head),
+    .out_valid_o(declare_waiting),
+    .out_ready_i(!own_fault),
+    .count_o    (declare_count)
+  );
+
+  always_comb begin
+    declare_apply       = declare_head;
+    declare_apply.valid = declare_go;
+  end
+
+  // ===========================================================================
   // Sequence state
   // ===========================================================================
 
@@ -654,6 +703,7 @@ module sgb_msg_framer
     .commit_partition_i(partition_q[PART_W-1:0]),
     .commit_expected_i (next_expected_q),
     .commit_gapped_i   (gapped_q),
+    .gap_declare_i     (declare_apply),
     .reg_req_i         (reg_req_i),
     .reg_rsp_o         (reg_rsp_o)
   );
@@ -662,17 +712,11 @@ module sgb_msg_framer
   // Counters, faults and gap events
   // ===========================================================================
 
-  logic       length_cut;
-  logic       format_set;
   logic       token_out;
   count_inc_t count_q;
   fault_t     fault_q;
   logic       gap_q;
 
-  // A frame cut short of its IPv4 total length also counts as a format error
-  assign length_cut = is_eop && stage_status_q.length_error && !(classified_q && dup_q);
-  assign format_set = !format_q && ((classify_now && class_format && !class_dup)
-                                 || (beat_done && (format_new || length_cut)));
   assign token_out = item_load && (item_sel == SEL_TOKEN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -687,10 +731,10 @@ module sgb_msg_framer
       count_q[CNT_PKT_DUPLICATE]         <= classify_now && !classified_q && class_dup;
       count_q[CNT_PKT_PARTIAL_DUPLICATE] <= classify_now && !classified_q && class_partial;
       count_q[CNT_MSG_DUPLICATE]         <= beat_done && len_new && !len_bad && skipped;
-      count_q[CNT_GAPS]                  <= seq_commit && gapped_q;
+      count_q[CNT_GAPS]                  <= (seq_commit && gapped_q) || declare_go;
       count_q[CNT_MESSAGES]              <= beat_done && len_new && !len_bad && !skipped;
 
-      gap_q                              <= seq_commit && gapped_q;
+      gap_q                              <= (seq_commit && gapped_q) || declare_go;
 
       fault_q                            <= '0;
       if (format_set) begin
@@ -703,6 +747,11 @@ module sgb_msg_framer
         fault_q.code   <= FAULT_GAP;
         fault_q.index  <= 16'(partition_q[PART_W-1:0]);
         fault_q.pkt_id <= pkt_id_q;
+      end else if (declare_go) begin
+        fault_q.valid  <= 1'b1;
+        fault_q.code   <= FAULT_GAP;
+        fault_q.index  <= 16'(declare_head.partition);
+        fault_q.pkt_id <= declare_head.pkt_id;
       end
     end
   end
@@ -710,7 +759,7 @@ module sgb_msg_framer
   assign count_inc_o = count_q;
   assign fault_o     = fault_q;
   assign gap_event_o = gap_q;
-  assign busy_o      = in_pkt_q || stage_valid_q || item_valid_q;
+  assign busy_o      = in_pkt_q || stage_valid_q || item_valid_q || declare_waiting;
 
   // ===========================================================================
   // Assertions
@@ -733,6 +782,11 @@ module sgb_msg_framer
   `SGB_COVER(duplicate, classify_now && class_dup)
   `SGB_COVER(host_item, item_load && item_sel == SEL_HOST)
   `SGB_COVER(gap_commit, seq_commit && gapped_q)
+  `SGB_ASSERT(declare_never_lost, gap_declare_i.valid |-> declare_room)
+  `SGB_ASSERT(one_own_fault, !(format_set && seq_commit && gapped_q))
+  `SGB_COVER(declare_waits, declare_waiting && !declare_go)
+  `SGB_COVER(declare_queued, declare_count > 1)
+  `SGB_COVER(declare_applied, declare_go)
   `SGB_ASSERT_KNOWN(item_valid_known, item_valid_o)
   `SGB_ASSERT_KNOWN(ready_known, beat_ready_o)
 

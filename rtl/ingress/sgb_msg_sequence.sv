@@ -20,6 +20,8 @@ module sgb_msg_sequence
   input logic [ SEQ_W-1:0] commit_expected_i,
   input logic              commit_gapped_i,
 
+  input gap_declare_t gap_declare_i,
+
   input  reg_req_t reg_req_i,
   output reg_rsp_t reg_rsp_o
 );
@@ -38,16 +40,26 @@ module sgb_msg_sequence
   logic [PARTITIONS-1:0]              synced_q;
   logic [PARTITIONS-1:0][EPOCH_W-1:0] epoch_q;
 
+  logic                               unused_declare_id;
+
+  assign unused_declare_id = ^gap_declare_i.pkt_id;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expected_q <= '0;
       synced_q   <= '0;
       epoch_q    <= '0;
-    end else if (commit_i) begin
-      expected_q[commit_partition_i] <= commit_expected_i;
-      synced_q[commit_partition_i]   <= 1'b1;
-      if (commit_gapped_i) begin
-        epoch_q[commit_partition_i] <= epoch_q[commit_partition_i] + 1'b1;
+    end else begin
+      if (commit_i) begin
+        expected_q[commit_partition_i] <= commit_expected_i;
+        synced_q[commit_partition_i]   <= 1'b1;
+      end
+
+      // A gapped commit and a declared gap can meet on one partition
+      for (int unsigned p = 0; p < PARTITIONS; p++) begin
+        epoch_q[p] <= epoch_q[p]
+                    + EPOCH_W'(commit_i && commit_gapped_i && (commit_partition_i == PART_W'(p)))
+                    + EPOCH_W'(gap_declare_i.valid && (gap_declare_i.partition == PART_W'(p)));
       end
     end
   end
@@ -97,5 +109,6 @@ module sgb_msg_sequence
 
   `SGB_ASSERT(response_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT_KNOWN(commit_known, commit_i)
+  `SGB_ASSERT_KNOWN(declare_known, gap_declare_i.valid)
 
 endmodule

@@ -11,10 +11,10 @@ SEED = 20261222
 CAPACITY = 256 + 2          # RAM entries plus the two-beat output stage
 
 # Bit positions in the stored entry (low bits first)
-ENTRY_EOP = 47
-ENTRY_SOP = 48
+ENTRY_DATA0 = 0
+ENTRY_EOP = 111
+ENTRY_SOP = 112
 ENTRY_EOP_COPY0 = 125
-ENTRY_DATA0 = 57
 
 FAULT_OVERRUN = 0x03
 FAULT_ECC_CORRECTED = 0x06
@@ -79,6 +79,27 @@ def main():
             emit(beats)
             pkt_id += 1
 
+    def armed(kind):
+        """One packet whose first beat finds the buffer empty with an injection armed."""
+        nonlocal pkt_id
+        beats = packet_beats(rng, pkt_id, rng.randrange(2, 6))
+        pkt_id += 1
+        beats[0]["gap"] = 30
+        beats[0]["inj"] = kind
+        beats[0]["bit_a"] = ENTRY_DATA0 + 48
+        beats[0]["bit_b"] = ENTRY_DATA0 + 49
+        for k, b in enumerate(beats):
+            if kind == 1:
+                expect_beat(b)
+            else:
+                expect_beat(b, ecc=1, ue=int(k == 0))
+        if kind == 1:
+            faults[FAULT_ECC_CORRECTED] += 1
+        else:
+            faults[FAULT_ECC_UNCORRECTED] += 1
+            counts[CNT_PKT_BUFFER_ECC] += 1
+        emit(beats)
+
     def stalled(nbeats_total, overrun, injections):
         """A stall from the first beat of a packet over several packets."""
         nonlocal pkt_id
@@ -129,7 +150,7 @@ def main():
                     faults[FAULT_ECC_UNCORRECTED] += 1
                     if not ecc_sticky:
                         counts[CNT_PKT_BUFFER_ECC] += 1
-                    expect_beat(b, keep=0, ecc=1, ue=1)
+                    expect_beat(b, ecc=1, ue=1)
                     ecc_sticky = not b["eop"]
                 else:
                     expect_beat(b, ecc=int(ecc_sticky))
@@ -143,6 +164,10 @@ def main():
         emit(flat)
 
     plain(30)
+    armed(2)
+    plain(5, 30)
+    armed(1)
+    plain(5, 30)
     stalled(200, False, [(5, 1), (40, 2), (41, 1), (120, 2), (150, 3)])
     plain(20, 30)
     stalled(CAPACITY + 1 + rng.randrange(0, 50), True, [(10, 2)])

@@ -20,6 +20,8 @@ module tb_buffer;
   logic        busy;
   count_inc_t  count_inc;
   fault_t      fault;
+  ecc_counts_t ecc_count;
+  int unsigned ecc_events [2];
   ecc_inject_t inject;
   logic        inject_done;
 
@@ -35,6 +37,7 @@ module tb_buffer;
     .busy_o        (busy),
     .count_inc_o   (count_inc),
     .fault_o       (fault),
+    .ecc_count_o   (ecc_count),
     .ecc_inject_i  (inject),
     .inject_done_o (inject_done)
   );
@@ -68,6 +71,13 @@ module tb_buffer;
       end
       if (fault.valid) begin
         faults[fault.code]++;
+      end
+      ecc_events[0] += int'(ecc_count[ARR_INGRESS_BUF].corrected);
+      ecc_events[1] += int'(ecc_count[ARR_INGRESS_BUF].uncorrected);
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (a != int'(ARR_INGRESS_BUF) && ecc_count[a] != '0) begin
+          $fatal(1, "ECC count in array %0d", a);
+        end
       end
       if (inject_done) begin
         inject.arm <= 1'b0;
@@ -191,7 +201,8 @@ module tb_buffer;
         inject.double_bit = inj == 2;
       end
       #0.5;
-      if (!busy && !stall && !beat_out_valid) begin
+      // An armed injection sends the beat through the array
+      if (inj == 0 && !busy && !stall && !beat_out_valid) begin
         $fatal(1, "an empty buffer did not pass the beat through");
       end
       @(negedge clk);
@@ -225,6 +236,16 @@ module tb_buffer;
       end
     end
     $fclose(fd);
+
+    // One read lands per cycle, so every event also has its own fault entry
+    if (ecc_events[0] != faults[FAULT_ECC_CORRECTED]
+        || ecc_events[1] != faults[FAULT_ECC_UNCORRECTED]) begin
+      $fatal(1, "ECC events %0d and %0d, faults %0d and %0d", ecc_events[0], ecc_events[1],
+             faults[FAULT_ECC_CORRECTED], faults[FAULT_ECC_UNCORRECTED]);
+    end
+    if (ecc_events[0] == 0 || ecc_events[1] == 0) begin
+      $fatal(1, "no ECC event of each kind");
+    end
   endtask
 
   // ===========================================================================

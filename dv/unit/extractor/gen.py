@@ -56,11 +56,12 @@ def sym_req(host, host_op, symbol, token_seq, tag, msg_type, snapshot):
                 + [(4, msg_type), (1, snapshot)])
 
 
-def fld_item(kind, tag, msg_type=0, evaluate=0, snapshot=0, host_op=0, commit=0,
-             present=0, values=None):
+def fld_item(kind, tag, msg_type=0, evaluate=0, snapshot=0, host_op=0, commit=0, lost=0,
+             suppress=0, present=0, values=None):
     values = values or [0] * FIELDS
     fields = [(2, kind)] + tag_fields(tag) + [(4, msg_type), (1, evaluate), (1, snapshot),
-                                              (2, host_op), (1, commit), (16, present)]
+                                              (2, host_op), (1, commit), (1, lost),
+                                              (1, suppress), (16, present)]
     fields += [(32, values[f]) for f in reversed(range(FIELDS))]
     return pack(fields)
 
@@ -106,6 +107,11 @@ class Field:
     def end(self):
         return self.offset + self.size
 
+    @property
+    def usable(self):
+        return (self.valid and self.offset >= 4
+                and not (self.kind in (KIND_RAW, KIND_SYMBOL) and self.size8))
+
     def word(self):
         return (self.valid | (self.offset << 1) | (self.size8 << 7) | (self.kind << 8)
                 | (self.big_endian << 10) | (self.frac << 11))
@@ -131,6 +137,8 @@ def random_field(rng, counter):
     offset = 4 + (counter * 7) % (top - 3)
     if rng.random() < 0.03:
         offset = rng.randint(top + 1, 63)
+    elif rng.random() < 0.03:
+        offset = rng.randrange(4)
     return Field(int(rng.random() < 0.88), offset, int(size8), kind, rng.getrandbits(1),
                  counter % 64 if rng.random() < 0.5 else rng.randrange(64))
 
@@ -175,16 +183,15 @@ def extract(types, fields, msg, tag, table_bad, token_seq):
     symbol_field, marker_field = row[entry.symbol], row[entry.marker]
     handover = max(symbol_field.end, marker_field.end)
     length = msg[0] | (msg[1] << 8)
-    if not symbol_field.valid or not marker_field.valid or handover > length:
+    if (not symbol_field.usable or not marker_field.usable or symbol_field.kind != KIND_SYMBOL
+            or handover > length):
         return "format", None, None
 
     symbol = field_value(symbol_field, msg) & 0xFFFFFFFF
     present = 0
     values = [0] * FIELDS
     for f, field in enumerate(row):
-        if not field.valid or field.end > handover:
-            continue
-        if field.kind in (KIND_RAW, KIND_SYMBOL) and field.size8:
+        if not field.usable or field.end > handover:
             continue
         present |= 1 << f
         value = field_value(field, msg)
@@ -193,8 +200,8 @@ def extract(types, fields, msg, tag, table_bad, token_seq):
         else:
             values[f] = fixed_to_f32(value, field.kind == KIND_SIGNED, field.size8, field.frac)
     sym = sym_req(0, 0, symbol, token_seq, tag, msg_type, entry.snapshot)
-    fld = fld_item(FLD_MSG, tag, msg_type, entry.evaluate and not table_bad, entry.snapshot,
-                   0, 0, present, values)
+    fld = fld_item(FLD_MSG, tag, msg_type, entry.evaluate, entry.snapshot,
+                   suppress=int(table_bad), present=present, values=values)
     return None, sym, fld, handover
 
 
@@ -211,9 +218,17 @@ class Script:
         self.sym_lines = 0
         self.tokens = 0
         self.fld_lines = 0
+        self.pending_fault = None
 
     def line(self, text):
         self.script.write(text + "\n")
+
+    def fault(self, code, array, index, pkt_id=0):
+        self.line(f"F {code:x} {array:x} {index:x} {pkt_id:x}")
+
+    def fault_at_lookup(self, code, array, index, msg_type):
+        """A fault that the next message of msg_type finds, with its packet ID."""
+        self.pending_fault = (code, array, index, msg_type)
 
     def item(self, value, launches):
         self.line(f"T {value:032x} {launches:x}")
@@ -225,6 +240,9 @@ class Script:
     def expect_fld(self, value):
         self.fld.write(f"{value:0147x}\n")
         self.fld_lines += 1
+
+    def ecc(self, type_ce, type_ue, field_ce, field_ue):
+        self.line(f"E {type_ce:x} {type_ue:x} {field_ce:x} {field_ue:x}")
 
     def checkpoint(self):
         self.line(f"C {self.counts['unknown']:x} {self.counts['format']:x}")
@@ -281,6 +299,9 @@ def make_message(rng, types, fields):
 
 
 def send_message(out, rng, types, fields, msg, length, tag, table_bad):
+    if out.pending_fault is not None and out.pending_fault[3] == msg[2]:
+        out.fault(*out.pending_fault[:3], tag["pkt_id"])
+        out.pending_fault = None
     result = extract(types, fields, msg, tag, table_bad, out.tokens % 256)
     handover_beat = None
     if result[0] is not None:
@@ -308,7 +329,8 @@ def send_message(out, rng, types, fields, msg, length, tag, table_bad):
 def send_token(out, rng, tag, commit, table_bad):
     out.item(frm_item(ITEM_TOKEN, tag, rng.getrandbits(64), 0, 0, 0, 0, commit, 0), 1)
     out.tokens += 1
-    out.expect_fld(fld_item(FLD_TOKEN, tag, commit=int(commit and not table_bad)))
+    out.expect_fld(fld_item(FLD_TOKEN, tag, commit=int(commit and not table_bad),
+                            lost=int(commit and table_bad)))
 
 
 def send_host(out, rng, tag):
@@ -337,6 +359,106 @@ def traffic(out, rng, types, fields, count, pkt_base, table_bad=False, allowed_t
                          table_bad)
             sent += 1
         send_token(out, rng, random_tag(rng, pkt_id, messages), rng.getrandbits(1), table_bad)
+    return pkt_id
+
+
+def single_packet(out, rng, types, fields, msg_type, pkt_id, commit, table_bad=False):
+    while True:
+        msg, length = make_message(rng, types, fields)
+        if msg[2] == msg_type:
+            break
+    send_message(out, rng, types, fields, msg, length, random_tag(rng, pkt_id, 0), table_bad)
+    send_token(out, rng, random_tag(rng, pkt_id, 1), commit, table_bad)
+    return pkt_id + 1
+
+
+def directed_layouts(out, rng, pkt_id):
+    """Symbol fields of another KIND, fields over the message header, wide symbols."""
+    types, fields = random_tables(rng, PHASES + 1)
+    for t in range(TYPES):
+        types[t].enable = 0
+    layouts = {
+        # symbol field of KIND 0: MSG_FORMAT
+        3: (Field(1, 8, 0, KIND_UNSIGNED, 0, 0), Field(1, 12, 0, KIND_SIGNED, 0, 0)),
+        # marker field at OFFSET 2: MSG_FORMAT
+        4: (Field(1, 4, 0, KIND_SYMBOL, 0, 0), Field(1, 2, 0, KIND_UNSIGNED, 0, 0)),
+        # symbol field at OFFSET 0: MSG_FORMAT
+        5: (Field(1, 0, 0, KIND_SYMBOL, 0, 0), Field(1, 8, 0, KIND_UNSIGNED, 0, 0)),
+        # eight-byte symbol field: MSG_FORMAT
+        7: (Field(1, 8, 1, KIND_SYMBOL, 0, 0), Field(1, 20, 0, KIND_UNSIGNED, 0, 0)),
+        # usable symbol and marker: fields over the header are absent
+        6: (Field(1, 8, 0, KIND_SYMBOL, 1, 3), Field(1, 24, 1, KIND_SIGNED, 0, 7)),
+        # symbol field of KIND 2 (raw FP32): MSG_FORMAT
+        8: (Field(1, 8, 0, KIND_RAW, 0, 0), Field(1, 12, 0, KIND_SIGNED, 0, 0)),
+        # marker field not valid: MSG_FORMAT
+        9: (Field(1, 8, 0, KIND_SYMBOL, 0, 0), Field(0, 12, 0, KIND_SIGNED, 0, 0)),
+        # symbol field not valid: MSG_FORMAT
+        10: (Field(0, 8, 0, KIND_SYMBOL, 0, 0), Field(1, 12, 0, KIND_SIGNED, 0, 0)),
+    }
+    for t, (symbol, marker) in layouts.items():
+        types[t] = Type(1, 1, 0, 2, 3)
+        fields[t][2] = symbol
+        fields[t][3] = marker
+        fields[t][0] = Field(1, rng.randrange(4), 0, KIND_UNSIGNED, 0, 0)
+        fields[t][1] = Field(1, 3, 1, KIND_SIGNED, 1, 5)
+    out.write_tables(rng, types, fields)
+    out.checkpoint()
+    out.line("P 100 100 100 1")
+    for t in sorted(layouts):
+        for _ in range(6):
+            pkt_id = single_packet(out, rng, types, fields, t, pkt_id, 1)
+    if out.counts["format"] < 6 * (len(layouts) - 1):
+        sys.exit("directed layouts: too few format skips")
+    out.line("D")
+    out.checkpoint()
+    return pkt_id
+
+
+def directed_ecc(out, rng, types, fields, pkt_id):
+    """Events of one cycle are all counted, and one fault entry is chosen."""
+    out.write_tables(rng, types, fields)
+    out.line("P 100 100 100 1")
+    out.line("S 0 0")
+    out.line("D")
+    out.line("K")
+
+    # TYPE word 1 and FIELD words 1.3 and 1.9 correctable, flips in the check bits
+    for array, address, word in ((ARR_FIELD, FIELD_BASE + 64 + 4 * 3, fields[1][3].word()),
+                                 (ARR_FIELD, FIELD_BASE + 64 + 4 * 9, fields[1][9].word()),
+                                 (ARR_TYPE, TYPE_BASE + 4, types[1].word())):
+        out.line(f"I {array:x} {18 if array == ARR_FIELD else 12:x} 0 0")
+        out.line(f"W {address:04x} {word:08x}")
+    out.ecc(0, 0, 0, 0)
+    out.fault_at_lookup(FAULT_ECC_CORRECTED, ARR_TYPE, 1, 1)
+    pkt_id = single_packet(out, rng, types, fields, 1, pkt_id, 1)
+    out.line("D")
+    out.ecc(1, 0, 2, 0)
+
+    # Written back: the next lookup finds nothing
+    pkt_id = single_packet(out, rng, types, fields, 1, pkt_id, 1)
+    out.line("D")
+    out.ecc(0, 0, 0, 0)
+
+    # An uncorrectable word wins over a lower correctable one in the same lookup
+    out.line(f"I {ARR_FIELD:x} {18:x} {20:x} 1")
+    out.line(f"W {FIELD_BASE + 64 + 4 * 5:04x} {fields[1][5].word():08x}")
+    out.line(f"I {ARR_FIELD:x} {13:x} 0 0")
+    out.line(f"W {FIELD_BASE + 64 + 4 * 3:04x} {fields[1][3].word():08x}")
+    out.fault_at_lookup(FAULT_TABLE_CORRUPT, ARR_FIELD, 16 + 5, 1)
+    pkt_id = single_packet(out, rng, types, fields, 1, pkt_id, 1, table_bad=True)
+    out.line("D")
+    out.ecc(0, 0, 1, 1)
+
+    # The bad word is counted at every read but reported once, and a committing
+    # packet is marked lost
+    pkt_id = single_packet(out, rng, types, fields, 1, pkt_id, 1, table_bad=True)
+    pkt_id = single_packet(out, rng, types, fields, 1, pkt_id, 0, table_bad=True)
+    out.line("D")
+    out.ecc(0, 0, 0, 2)
+    out.line(f"W {FIELD_BASE + 64 + 4 * 5:04x} {fields[1][5].word():08x}")
+    pkt_id = single_packet(out, rng, types, fields, 1, pkt_id, 1)
+    out.line("D")
+    out.ecc(0, 0, 0, 0)
     return pkt_id
 
 
@@ -388,7 +510,7 @@ def main():
     out.line("P 80 80 90 0")
     out.line(f"I {ARR_FIELD:x} 5 0 0")
     out.line(f"W {FIELD_BASE + 64 * 1 + 4 * 2:04x} {fields[1][2].word():08x}")
-    out.line(f"F {FAULT_ECC_CORRECTED:x} {ARR_FIELD:x} {1 * 16 + 2:x}")
+    out.fault_at_lookup(FAULT_ECC_CORRECTED, ARR_FIELD, 1 * 16 + 2, 1)
     pkt_id = traffic(out, rng, types, fields, 60, pkt_id, allowed_types={1})
     out.line("D")
     out.line(f"R {FIELD_BASE + 64 * 1 + 4 * 2:04x} {fields[1][2].word():08x} ffffffff")
@@ -396,7 +518,7 @@ def main():
     # Uncorrectable type word: no evaluation and no commit until it is rewritten
     out.line(f"I {ARR_TYPE:x} 1 9 1")
     out.line(f"W {TYPE_BASE + 4 * 2:04x} {types[2].word():08x}")
-    out.line(f"F {FAULT_TABLE_CORRUPT:x} {ARR_TYPE:x} 2")
+    out.fault(FAULT_TABLE_CORRUPT, ARR_TYPE, 2)
     out.line(f"R {TYPE_BASE + 4 * 2:04x} 00000000 00000000")
     pkt_id = traffic(out, rng, types, fields, 80, pkt_id, table_bad=True,
                      allowed_types=set(range(TYPES)) - {2})
@@ -408,12 +530,18 @@ def main():
     # Scrub finds and corrects a single-bit error without any lookup
     out.line(f"I {ARR_FIELD:x} 16 0 0")
     out.line(f"W {FIELD_BASE + 64 * 7 + 4 * 9:04x} {fields[7][9].word():08x}")
-    out.line(f"F {FAULT_ECC_CORRECTED:x} {ARR_FIELD:x} {7 * 16 + 9:x}")
+    out.fault(FAULT_ECC_CORRECTED, ARR_FIELD, 7 * 16 + 9)
     out.line("S 1 2")
     out.line("Y 1400")
     out.line("S 0 0")
     out.line(f"R {FIELD_BASE + 64 * 7 + 4 * 9:04x} {fields[7][9].word():08x} ffffffff")
     out.line("D")
+
+    # Layouts that the specification makes unusable or a format error
+    pkt_id = directed_layouts(out, rng, pkt_id)
+
+    # Several ECC events in one lookup
+    pkt_id = directed_ecc(out, rng, types, fields, pkt_id)
 
     # Reset in mid-traffic: outputs of the cut traffic are not checked, the
     # tables come back empty and a register access right after reset works

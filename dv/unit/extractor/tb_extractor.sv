@@ -38,6 +38,7 @@ module tb_extractor;
   reg_rsp_t                 reg_rsp;
   count_inc_t               count_inc;
   fault_t                   fault;
+  ecc_counts_t              ecc_count;
   scrub_cfg_t               scrub_cfg;
   ecc_inject_t              ecc_inject;
   logic                     inject_done;
@@ -61,6 +62,7 @@ module tb_extractor;
       .reg_rsp_o    (reg_rsp),
       .count_inc_o  (count_inc),
       .fault_o      (fault),
+      .ecc_count_o  (ecc_count),
       .scrub_cfg_i  (scrub_cfg),
       .ecc_inject_i (ecc_inject),
       .inject_done_o(inject_done),
@@ -81,6 +83,7 @@ module tb_extractor;
     logic [7:0]  code;
     logic [7:0]  array;
     logic [15:0] index;
+    logic [31:0] pkt_id;
   } fault_exp_t;
 
   sym_req_t    sym_exp       [$];
@@ -98,6 +101,10 @@ module tb_extractor;
   int unsigned field_wraps;
   int unsigned injections;
   int unsigned worst_latency;
+  int unsigned type_corrected;
+  int unsigned type_uncorrected;
+  int unsigned field_corrected;
+  int unsigned field_uncorrected;
 
   // Traffic profile, in percent
   int unsigned sym_ready_pct;
@@ -217,15 +224,27 @@ module tb_extractor;
           fault_exp_t expected;
           expected = fault_exp.pop_front();
           if (fault.code !== expected.code || fault.array !== expected.array
-              || fault.index !== expected.index || fault.pkt_id !== '0) begin
+              || fault.index !== expected.index || fault.pkt_id !== expected.pkt_id) begin
             report($sformatf(
-                   "fault %h, expected code %h array %h index %h",
+                   "fault %h, expected code %h array %h index %h packet %h",
                    fault,
                    expected.code,
                    expected.array,
-                   expected.index
+                   expected.index,
+                   expected.pkt_id
                    ));
           end
+        end
+      end
+
+      // ECC events, only in the extractor's own arrays
+      type_corrected += int'(ecc_count[ARR_TYPE].corrected);
+      type_uncorrected += int'(ecc_count[ARR_TYPE].uncorrected);
+      field_corrected += int'(ecc_count[ARR_FIELD].corrected);
+      field_uncorrected += int'(ecc_count[ARR_FIELD].uncorrected);
+      for (int unsigned a = 0; a < ARRAYS; a++) begin
+        if (a != int'(ARR_TYPE) && a != int'(ARR_FIELD) && ecc_count[a] != '0) begin
+          report($sformatf("ECC count in array %0d", a));
         end
       end
 
@@ -266,6 +285,13 @@ module tb_extractor;
     reg_req <= '0;
   endtask
 
+  function automatic void clear_ecc();
+    type_corrected    = 0;
+    type_uncorrected  = 0;
+    field_corrected   = 0;
+    field_uncorrected = 0;
+  endfunction
+
   task automatic drain();
     int unsigned wait_cycles;
     wait_cycles = 0;
@@ -305,6 +331,7 @@ module tb_extractor;
     fld_seen      = fld_mark;
     unknown_count = 0;
     format_count  = 0;
+    clear_ecc();
     reg_req <= '{valid: 1'b1, write: 1'b0, addr: 16'h0400, wdata: '0};
     rst_n = 1'b1;
     @(negedge clk);
@@ -360,6 +387,8 @@ module tb_extractor;
             end
             injections = 0;
             ecc_inject <= '0;
+            // The injector rearms only after it has seen ARM low
+            @(negedge clk);
           end
         end
         "R": begin
@@ -392,8 +421,8 @@ module tb_extractor;
           };
         end
         "F": begin
-          void'($fscanf(fd, "%h %h %h", a, b, c));
-          fault_exp.push_back('{code: 8'(a), array: 8'(b), index: 16'(c)});
+          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
+          fault_exp.push_back('{code: 8'(a), array: 8'(b), index: 16'(c), pkt_id: 32'(d)});
         end
         "Y": begin
           void'($fscanf(fd, "%d", a));
@@ -419,6 +448,27 @@ module tb_extractor;
         "Z": begin
           void'($fscanf(fd, "%d %h %h", a, b, c));
           reset_in_traffic(a, b, c);
+        end
+        "E": begin
+          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
+          if (type_corrected != a || type_uncorrected != b || field_corrected != c
+              || field_uncorrected != d) begin
+            report($sformatf(
+                   "ECC events: TYPE %0d/%0d FIELD %0d/%0d, expected %0d/%0d %0d/%0d",
+                   type_corrected,
+                   type_uncorrected,
+                   field_corrected,
+                   field_uncorrected,
+                   a,
+                   b,
+                   c,
+                   d
+                   ));
+          end
+          clear_ecc();
+        end
+        "K": begin
+          clear_ecc();
         end
         "Q": begin
           break;

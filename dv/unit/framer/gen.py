@@ -125,7 +125,8 @@ class SequenceModel:
 
         if fmt or pkt["cut"]:
             self.counts["PKT_FORMAT_ERROR"] += 1
-        commit = int(classified and not fmt and not failed and not pkt["tuser"])
+        commit = int(classified and not fmt and not failed and not pkt["tuser"]
+                     and not pkt.get("ecc"))
         token_part = part_byte if usable >= 1 else 0
         items.append(dict(kind=ITEM_TOKEN, **tag(0, token_part, gapped if classified else 0),
                           data=[], keep=0, beat=0, first=0, last=0, commit=commit, host_op=0))
@@ -198,11 +199,9 @@ def to_beats(pay, sop_lane, status, cut=None, overrun_at=None, ecc_at=None, pad_
         usable = max(0, 8 * overrun_at - sop_lane)
         failed = True
     elif ecc_at is not None and ecc_at < len(beats):
+        # The packet is processed from the words as read and aborts at its end
         for k in range(ecc_at, len(beats)):
             beats[k]["ecc"] = 1
-        beats[ecc_at]["keep"] = 0
-        usable = max(0, 8 * ecc_at - sop_lane)
-        failed = True
     elif cut is not None:
         usable = max(0, 8 * (len(beats) - 1) - sop_lane)
         failed = True
@@ -290,7 +289,7 @@ def main():
         slot = rng.randrange(2)
         pkt = dict(payload=pay, declared=declared, usable=usable, failed=failed,
                    tuser=status.get("tuser", 0), pkt_id=pkt_id, slot=slot,
-                   part_byte=part_byte, cut=cut is not None)
+                   part_byte=part_byte, cut=cut is not None, ecc=ecc_at is not None)
         items = model.packet(pkt)
         if latency:
             # Each item leaves two cycles after the beat that completes it, one more

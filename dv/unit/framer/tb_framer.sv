@@ -21,6 +21,7 @@ module tb_framer;
   frm_item_t      item;
   logic           item_valid;
   logic           item_ready;
+  gap_declare_t   gap_declare;
   logic           gap_event;
   logic           busy;
   reg_req_t       reg_req;
@@ -40,6 +41,7 @@ module tb_framer;
     .item_o          (item),
     .item_valid_o    (item_valid),
     .item_ready_i    (item_ready),
+    .gap_declare_i   (gap_declare),
     .gap_event_o     (gap_event),
     .busy_o          (busy),
     .reg_req_i       (reg_req),
@@ -83,6 +85,51 @@ module tb_framer;
       end
       if (fault.valid && fault.code == FAULT_GAP) begin
         gap_faults++;
+        if (declared_open.exists({fault.index[3:0], fault.pkt_id})) begin
+          declared_open[{fault.index[3:0], fault.pkt_id}]--;
+          if (declared_open[{fault.index[3:0], fault.pkt_id}] == 0) begin
+            declared_open.delete({fault.index[3:0], fault.pkt_id});
+          end
+        end
+      end
+      if (dut.declare_waiting && !dut.declare_go) begin
+        declare_waits++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Gaps declared after the commit, at random times as the context manager
+  // would send them
+  // ===========================================================================
+
+  int unsigned declared_total;
+  int unsigned declared_part  [PARTITIONS];
+  int unsigned declared_open  [logic [PART_W+PKT_ID_W-1:0]];
+  int unsigned declare_waits;
+  int unsigned declare_spacing;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_declare     <= '0;
+      declare_spacing <= 0;
+    end else begin
+      gap_declare <= '0;
+      declare_spacing <= (declare_spacing == 0) ? 0 : declare_spacing - 1;
+      if (!driver_done && declare_spacing == 0 && $urandom_range(0, 99) < 4) begin
+        gap_declare.valid     <= 1'b1;
+        gap_declare.partition <= PART_W'($urandom_range(0, PARTITIONS - 1));
+        gap_declare.pkt_id    <= $urandom();
+        declare_spacing       <= $urandom_range(1, 6);
+      end
+      if (gap_declare.valid) begin
+        declared_total++;
+        declared_part[gap_declare.partition]++;
+        if (declared_open.exists({gap_declare.partition, gap_declare.pkt_id})) begin
+          declared_open[{gap_declare.partition, gap_declare.pkt_id}]++;
+        end else begin
+          declared_open[{gap_declare.partition, gap_declare.pkt_id}] = 1;
+        end
       end
     end
   end
@@ -304,6 +351,9 @@ module tb_framer;
       end
       if (tag == "C") begin
         code = $fscanf(fd, "%d %d", index, value);
+        if (index == int'(CNT_GAPS)) begin
+          value += declared_total;
+        end
         if (counters[index] != value) begin
           $fatal(1, "counter %0d: got %0d, expected %0d", index, counters[index], value);
         end
@@ -316,6 +366,7 @@ module tb_framer;
         end
       end else begin
         code = $fscanf(fd, "%d %h %d %h", part, expected, synced, epoch);
+        epoch += declared_part[part];
         reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part), rdata, error);
         if (error || rdata != expected[31:0]) $fatal(1, "EXPECTED_LO[%0d] %h", part, rdata);
         reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 4), rdata, error);
@@ -376,6 +427,14 @@ module tb_framer;
     if (latency_items == 0) begin
       $fatal(1, "no latency item was checked");
     end
+    if (declared_open.size() != 0) begin
+      $fatal(1, "%0d declared gaps without their GAP fault", declared_open.size());
+    end
+    if (declare_waits == 0) begin
+      $fatal(1, "no declared gap met a fault of the framer");
+    end
+    $display("declared gaps %0d, %0d cycles waiting behind a framer fault", declared_total,
+             declare_waits);
     $display("latency checked on %0d items, %0d beats in %0d cycles without gaps",
              latency_items, latency_beats, latency_last - latency_first + 1);
     $display("items checked %0d, cycles %0d", items_checked, cycle);

@@ -7,6 +7,7 @@ rtl/common/sgb_ram_1r1w.sv
 rtl/ingress/sgb_ingress_filter.sv
 rtl/ingress/sgb_ingress_parser.sv
 rtl/ingress/sgb_ingress_buffer.sv
+rtl/common/sgb_fifo.sv
 rtl/ingress/sgb_msg_sequence.sv
 rtl/ingress/sgb_msg_framer.sv
 dv/unit/ingress/tb_ingress.sv

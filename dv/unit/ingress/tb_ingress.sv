@@ -104,6 +104,7 @@ module tb_ingress;
     .item_o          (item),
     .item_valid_o    (item_valid),
     .item_ready_i    (item_ready),
+    .gap_declare_i   ('0),
     .gap_event_o     (gap_event),
     .busy_o          (busy_framer),
     .reg_req_i       ('0),

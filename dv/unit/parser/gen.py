@@ -352,6 +352,65 @@ def main():
     stim.append("Q %d %d" % (FAULT_TABLE_CORRUPT, faults[FAULT_TABLE_CORRUPT]))
     stim.append("W %04x %08x 0" % (0x204 + 8 * victim, port | (1 << 31)))
 
+    # Several words found in one lookup: each one counted, one fault entry,
+    # every correctable word written back. Check bits only are flipped.
+    stim.append("C 0 0")
+    stim.append("S 100")
+    stim.append("K")
+    low, high = sorted(model.filters)[:2]
+    for entry, bit in ((high, 33), (low, 34)):
+        stim.append("I %d %d 0 0" % (ARR_FILTER, bit))
+        stim.append("W %04x %08x 0" % (0x200 + 8 * entry, model.filters[entry][0]))
+        # The injector rearms only after it has seen ARM low
+        stim.append("S 4")
+    data, tuser = build(rng, "good", {0: model.filters[low]})
+    send(data, tuser)
+    stim.append("S 50")
+    faults[FAULT_ECC_CORRECTED] += 1
+    stim.append("E 2 0")
+    stim.append("L %d %d" % (FAULT_ECC_CORRECTED, low))
+    data, tuser = build(rng, "good", {0: model.filters[high]})
+    send(data, tuser)
+    stim.append("S 50")
+    stim.append("E 0 0")
+
+    # An uncorrectable word takes the entry over a lower correctable one, and
+    # a host read of the bad word counts again without a new entry
+    stim.append("I %d %d %d 1" % (ARR_FILTER, 35, 37))
+    stim.append("W %04x %08x 0" % (0x204 + 8 * high, model.filters[high][1] | (1 << 31)))
+    stim.append("S 4")
+    stim.append("I %d %d 0 0" % (ARR_FILTER, 36))
+    stim.append("W %04x %08x 0" % (0x200 + 8 * low, model.filters[low][0]))
+    saved = model.filters.pop(high)
+    data, tuser = build(rng, "good", {0: model.filters[low]})
+    send(data, tuser)
+    stim.append("S 50")
+    faults[FAULT_TABLE_CORRUPT] += 1
+    stim.append("E 1 1")
+    stim.append("L %d %d" % (FAULT_TABLE_CORRUPT, high))
+    stim.append("R %04x %08x 1" % (0x204 + 8 * high, 0))
+    stim.append("E 0 1")
+    stim.append("Q %d %d" % (FAULT_TABLE_CORRUPT, faults[FAULT_TABLE_CORRUPT]))
+    stim.append("W %04x %08x 0" % (0x204 + 8 * high, saved[1] | (1 << 31)))
+    model.filters[high] = saved
+    data, tuser = build(rng, "good", {0: saved})
+    send(data, tuser)
+    stim.append("S 50")
+    stim.append("E 0 0")
+
+    # An injection armed across a reset applies to the first initialization write
+    stim.append("I %d %d 0 0" % (ARR_FILTER, 34))
+    stim.append("X 4")
+    model.reset()
+    stim.append("R %04x %08x 0" % (0x200, 0))
+    faults[FAULT_ECC_CORRECTED] += 1
+    stim.append("S 10")
+    stim.append("E 1 0")
+    stim.append("L %d %d" % (FAULT_ECC_CORRECTED, 0))
+    stim.append("R %04x %08x 0" % (0x200, 0))
+    stim.append("S 10")
+    stim.append("E 0 0")
+
     with open(out / "stim.txt", "w") as f:
         f.write("\n".join(stim) + "\n")
     with open(out / "expect.txt", "w") as f:

@@ -29,6 +29,7 @@ module tb_parser;
   reg_rsp_t          reg_rsp;
   count_inc_t        count_inc;
   fault_t            fault;
+  ecc_counts_t       ecc_count;
   scrub_cfg_t        scrub_cfg;
   ecc_inject_t       inject;
   logic              inject_done;
@@ -55,6 +56,7 @@ module tb_parser;
     .reg_rsp_o        (reg_rsp),
     .count_inc_o      (count_inc),
     .fault_o          (fault),
+    .ecc_count_o      (ecc_count),
     .scrub_cfg_i      (scrub_cfg),
     .ecc_inject_i     (inject),
     .inject_done_o    (inject_done),
@@ -73,6 +75,9 @@ module tb_parser;
   int unsigned idle_cycles;
   int unsigned counters [COUNTERS];
   int unsigned faults [256];
+  fault_t      last_fault;
+  int unsigned ecc_corrected;
+  int unsigned ecc_uncorrected;
   int unsigned frame_starts;
   int unsigned first_beats;
   int unsigned wraps;
@@ -91,7 +96,15 @@ module tb_parser;
           counters[i]++;
         end
       end
+      ecc_corrected += int'(ecc_count[ARR_FILTER].corrected);
+      ecc_uncorrected += int'(ecc_count[ARR_FILTER].uncorrected);
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (a != int'(ARR_FILTER) && ecc_count[a] != '0) begin
+          $fatal(1, "ECC count in array %0d", a);
+        end
+      end
       if (fault.valid) begin
+        last_fault = fault;
         faults[fault.code]++;
         if (fault.array != 8'(ARR_FILTER)) begin
           $fatal(1, "fault from array %0d", fault.array);
@@ -250,6 +263,24 @@ module tb_parser;
         code = $fscanf(fd, "%d %d", array, count);
         if (faults[array] != count) begin
           $fatal(1, "fault code %0d: %0d so far, expected %0d", array, faults[array], count);
+        end
+      end else if (kind == "E") begin
+        // ECC events since the last check
+        code = $fscanf(fd, "%d %d", array, count);
+        if (ecc_corrected != array || ecc_uncorrected != count) begin
+          $fatal(1, "ECC events %0d corrected, %0d uncorrected, expected %0d and %0d",
+                 ecc_corrected, ecc_uncorrected, array, count);
+        end
+        ecc_corrected   = 0;
+        ecc_uncorrected = 0;
+      end else if (kind == "K") begin
+        ecc_corrected   = 0;
+        ecc_uncorrected = 0;
+      end else if (kind == "L") begin
+        code = $fscanf(fd, "%d %d", array, count);
+        if (int'(last_fault.code) != array || int'(last_fault.index) != count) begin
+          $fatal(1, "last fault code %0d index %0d, expected %0d and %0d", last_fault.code,
+                 last_fault.index, array, count);
         end
       end else if (kind == "S") begin
         code = $fscanf(fd, "%d", count);
