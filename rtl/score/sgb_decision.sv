@@ -24,6 +24,7 @@ module sgb_decision
   output reg_rsp_t                 reg_rsp_o,
   output count_inc_t               count_inc_o,
   output fault_t                   fault_o,
+  output ecc_counts_t              ecc_count_o,
   input  scrub_cfg_t               scrub_cfg_i,
   input  ecc_inject_t              ecc_inject_i,
   output logic                     inject_done_o,
@@ -220,6 +221,8 @@ module sgb_decision
   read_kind_e              read_kind_q;
   logic       [ADDR_W-1:0] read_addr_q;
   instr_t                  read_instr_q;
+  pkt_id_t                 read_pkt_q;
+  pkt_id_t                 read_fault_pkt;
   logic       [ THR_W-1:0] read_pair;
   logic                    read_ce_raw;
   logic                    read_ue_raw;
@@ -246,6 +249,7 @@ module sgb_decision
   always_ff @(posedge clk_i) begin
     read_addr_q  <= port_addr;
     read_instr_q <= prefetch_i.instrument;
+    read_pkt_q   <= prefetch_i.pkt_id;
   end
 
   sgb_secded_dec #(
@@ -420,10 +424,13 @@ module sgb_decision
     end
   end
 
-  logic                                out_ce;
-  logic                                out_ue;
-  logic [$clog2(OUT_FIFO_RECORDS)-1:0] out_entry;
-  logic                                out_inject_done;
+  logic    [            RECORD_BEATS-1:0] out_ce_beats;
+  logic    [            RECORD_BEATS-1:0] out_ue_beats;
+  logic                                   out_ce;
+  logic                                   out_ue;
+  logic    [$clog2(OUT_FIFO_RECORDS)-1:0] out_entry;
+  pkt_id_t                                out_pkt_id;
+  logic                                   out_inject_done;
 
   sgb_output_fifo u_output_fifo (
     .clk_i          (clk_i),
@@ -438,12 +445,15 @@ module sgb_decision
     .m_axis_tready_i(m_axis_tready_i),
     .ecc_inject_i   (ecc_inject_i),
     .inject_done_o  (out_inject_done),
-    .ecc_ce_o       (out_ce),
-    .ecc_ue_o       (out_ue),
-    .ecc_entry_o    (out_entry)
+    .ecc_ce_o       (out_ce_beats),
+    .ecc_ue_o       (out_ue_beats),
+    .ecc_entry_o    (out_entry),
+    .ecc_pkt_id_o   (out_pkt_id)
   );
 
   assign inject_done_o = thr_inject_done || out_inject_done;
+  assign out_ce        = |out_ce_beats;
+  assign out_ue        = |out_ue_beats;
 
   // ===========================================================================
   // Counters and faults
@@ -460,15 +470,34 @@ module sgb_decision
                                                && (score_i.ue || head_ue);
   end
 
+  // A host or scrub read names no packet
+  assign read_fault_pkt = (read_kind_q == READ_PREFETCH) ? read_pkt_q : '0;
+
+  // One record is one codeword per beat
+  logic [ECC_COUNT_W-1:0] out_ce_count;
+  logic [ECC_COUNT_W-1:0] out_ue_count;
+
+  always_comb begin
+    out_ce_count = '0;
+    out_ue_count = '0;
+    for (int b = 0; b < RECORD_BEATS; b++) begin
+      out_ce_count = out_ce_count + ECC_COUNT_W'(out_ce_beats[b]);
+      out_ue_count = out_ue_count + ECC_COUNT_W'(out_ue_beats[b]);
+    end
+  end
+
+  // Threshold uncorrectable, output full, record uncorrectable, then the
+  // corrected words in the same order. Every checked word is counted.
   fault_t fault_d;
 
   always_comb begin
     fault_d = '0;
     if (read_ue) begin
-      fault_d.valid = 1'b1;
-      fault_d.code  = FAULT_ECC_UNCORRECTED;
-      fault_d.array = 8'(ARR_THRESHOLD);
-      fault_d.index = 16'(read_addr_q);
+      fault_d.valid  = 1'b1;
+      fault_d.code   = FAULT_ECC_UNCORRECTED;
+      fault_d.array  = 8'(ARR_THRESHOLD);
+      fault_d.index  = 16'(read_addr_q);
+      fault_d.pkt_id = read_fault_pkt;
     end else if (signal && !admit) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_OUTPUT_FULL;
@@ -476,28 +505,36 @@ module sgb_decision
       fault_d.index  = 16'(score_i.etag.instrument);
       fault_d.pkt_id = score_i.etag.tag.pkt_id;
     end else if (out_ue) begin
-      fault_d.valid = 1'b1;
-      fault_d.code  = FAULT_ECC_UNCORRECTED;
-      fault_d.array = 8'(ARR_OUT_FIFO);
-      fault_d.index = 16'(out_entry);
+      fault_d.valid  = 1'b1;
+      fault_d.code   = FAULT_ECC_UNCORRECTED;
+      fault_d.array  = 8'(ARR_OUT_FIFO);
+      fault_d.index  = 16'(out_entry);
+      fault_d.pkt_id = out_pkt_id;
     end else if (read_ce) begin
-      fault_d.valid = 1'b1;
-      fault_d.code  = FAULT_ECC_CORRECTED;
-      fault_d.array = 8'(ARR_THRESHOLD);
-      fault_d.index = 16'(read_addr_q);
+      fault_d.valid  = 1'b1;
+      fault_d.code   = FAULT_ECC_CORRECTED;
+      fault_d.array  = 8'(ARR_THRESHOLD);
+      fault_d.index  = 16'(read_addr_q);
+      fault_d.pkt_id = read_fault_pkt;
     end else if (out_ce) begin
-      fault_d.valid = 1'b1;
-      fault_d.code  = FAULT_ECC_CORRECTED;
-      fault_d.array = 8'(ARR_OUT_FIFO);
-      fault_d.index = 16'(out_entry);
+      fault_d.valid  = 1'b1;
+      fault_d.code   = FAULT_ECC_CORRECTED;
+      fault_d.array  = 8'(ARR_OUT_FIFO);
+      fault_d.index  = 16'(out_entry);
+      fault_d.pkt_id = out_pkt_id;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_o <= '0;
+      fault_o     <= '0;
+      ecc_count_o <= '0;
     end else begin
-      fault_o <= fault_d;
+      fault_o                                <= fault_d;
+      ecc_count_o[ARR_THRESHOLD].corrected   <= ECC_COUNT_W'(read_ce);
+      ecc_count_o[ARR_THRESHOLD].uncorrected <= ECC_COUNT_W'(read_ue);
+      ecc_count_o[ARR_OUT_FIFO].corrected    <= out_ce_count;
+      ecc_count_o[ARR_OUT_FIFO].uncorrected  <= out_ue_count;
     end
   end
 

@@ -22,9 +22,11 @@ module sgb_leaf_banks
   output leaf_bank_rsp_t leaf_rsp_o,
 
   // Errors
-  output logic   ue_event_o,
-  output logic   ue_slot_o,
-  output fault_t fault_o,
+  output logic        ue_event_o,
+  output logic        ue_slot_o,
+  output pkt_id_t     ue_pkt_id_o,
+  output fault_t      fault_o,
+  output ecc_counts_t ecc_count_o,
 
   // Scrub, injection and initialization
   input  scrub_cfg_t  scrub_cfg_i,
@@ -414,17 +416,26 @@ module sgb_leaf_banks
   // Faults and slot events
   // ===========================================================================
 
-  logic [MODEL_SLOTS-1:0] ue_pending_q;
-  logic [MODEL_SLOTS-1:0] ue_new;
-  logic [MODEL_SLOTS-1:0] ue_all;
+  logic    [MODEL_SLOTS-1:0] ue_pending_q;
+  logic    [MODEL_SLOTS-1:0] ue_new;
+  logic    [MODEL_SLOTS-1:0] ue_all;
+  pkt_id_t [MODEL_SLOTS-1:0] ue_pkt_new;
+  pkt_id_t [MODEL_SLOTS-1:0] ue_pkt_all;
+  pkt_id_t [MODEL_SLOTS-1:0] ue_pkt_pending_q;
 
+  // The evaluation's packet, or 0 when only a host or scrub read found one
   always_comb begin
-    ue_new = '0;
-    if (eval_any_ue) begin
-      ue_new[read_slot_q.model_slot] = 1'b1;
-    end
+    ue_new     = '0;
+    ue_pkt_new = '0;
     if (side_ue) begin
       ue_new[side_slot_q] = 1'b1;
+    end
+    if (eval_any_ue) begin
+      ue_new[read_slot_q.model_slot]     = 1'b1;
+      ue_pkt_new[read_slot_q.model_slot] = read_slot_q.etag.tag.pkt_id;
+    end
+    for (int m = 0; m < MODEL_SLOTS; m++) begin
+      ue_pkt_all[m] = ue_pending_q[m] ? ue_pkt_pending_q[m] : ue_pkt_new[m];
     end
   end
 
@@ -433,15 +444,28 @@ module sgb_leaf_banks
   // Slot 0 goes first when both slots report in one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ue_pending_q <= '0;
-      ue_event_o   <= 1'b0;
-      ue_slot_o    <= 1'b0;
+      ue_pending_q     <= '0;
+      ue_pkt_pending_q <= '0;
+      ue_event_o       <= 1'b0;
+      ue_slot_o        <= 1'b0;
+      ue_pkt_id_o      <= '0;
     end else begin
-      ue_event_o   <= |ue_all;
-      ue_slot_o    <= !ue_all[0];
-      ue_pending_q <= ue_all & ~(ue_all[0] ? 2'b01 : 2'b10);
+      ue_event_o       <= |ue_all;
+      ue_slot_o        <= !ue_all[0];
+      ue_pkt_id_o      <= ue_all[0] ? ue_pkt_all[0] : ue_pkt_all[1];
+      ue_pending_q     <= ue_all & ~(ue_all[0] ? 2'b01 : 2'b10);
+      ue_pkt_pending_q <= ue_pkt_all;
     end
   end
+
+  // Lower lane, then lower slot, between the evaluation and a host or scrub read
+  logic side_first_ue;
+  logic side_first_ce;
+
+  assign side_first_ue = (side_lane_q < eval_ue_lane)
+                         || ((side_lane_q == eval_ue_lane) && (side_slot_q < read_slot_q.model_slot));
+  assign side_first_ce = (side_lane_q < eval_ce_lane)
+                         || ((side_lane_q == eval_ce_lane) && (side_slot_q < read_slot_q.model_slot));
 
   // Fault index in MODEL_ADDR layout, naming the even leaf of the pair
   function automatic logic [15:0] leaf_index(logic slot, logic [LANE_W-1:0] lane,
@@ -454,7 +478,7 @@ module sgb_leaf_banks
   always_comb begin
     fault_d       = '0;
     fault_d.array = 8'(ARR_LEAF);
-    if (eval_any_ue) begin
+    if (eval_any_ue && !(side_ue && side_first_ue)) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_UNCORRECTED;
       fault_d.index  = leaf_index(read_slot_q.model_slot, eval_ue_lane, read_word_q[eval_ue_lane]);
@@ -463,7 +487,7 @@ module sgb_leaf_banks
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_UNCORRECTED;
       fault_d.index = leaf_index(side_slot_q, side_lane_q, side_word_q);
-    end else if (eval_any_ce) begin
+    end else if (eval_any_ce && !(side_ce && side_first_ce)) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_CORRECTED;
       fault_d.index  = leaf_index(read_slot_q.model_slot, eval_ce_lane, read_word_q[eval_ce_lane]);
@@ -484,8 +508,53 @@ module sgb_leaf_banks
   end
 
   // ===========================================================================
+  // ECC counts
+  // ===========================================================================
+
+  // Every checked word adds. The lanes are summed as a balanced tree in the
+  // cycle after the check, so the count follows the fault entry by two cycles.
+  function automatic logic [ECC_COUNT_W-1:0] lane_total(logic [LANES-1:0] events);
+    logic [LANES-1:0][ECC_COUNT_W-1:0] partial;
+    for (int l = 0; l < LANES; l++) begin
+      partial[l] = ECC_COUNT_W'(events[l]);
+    end
+    for (int width = LANES; width > 1; width = width >> 1) begin
+      for (int i = 0; i < (width >> 1); i++) begin
+        partial[i] = partial[2*i] + partial[2*i+1];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  logic [LANES-1:0] count_ce_q;
+  logic [LANES-1:0] count_ue_q;
+  logic             count_side_ce_q;
+  logic             count_side_ue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_ce_q      <= '0;
+      count_ue_q      <= '0;
+      count_side_ce_q <= 1'b0;
+      count_side_ue_q <= 1'b0;
+      ecc_count_o     <= '0;
+    end else begin
+      count_ce_q                        <= read_slot_q.valid ? eval_ce : '0;
+      count_ue_q                        <= read_slot_q.valid ? eval_ue : '0;
+      count_side_ce_q                   <= side_ce;
+      count_side_ue_q                   <= side_ue;
+      ecc_count_o[ARR_LEAF].corrected   <= lane_total(count_ce_q) + ECC_COUNT_W'(count_side_ce_q);
+      ecc_count_o[ARR_LEAF].uncorrected <= lane_total(count_ue_q) + ECC_COUNT_W'(count_side_ue_q);
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  `SGB_ASSERT(side_bank_apart,
+              side_read_q && read_slot_q.valid |-> side_slot_q != read_slot_q.model_slot)
+  `SGB_ASSERT(write_back_held, wb_valid_q && !wb_go && !wb_clash |=> wb_valid_q)
 
   `SGB_ASSERT(no_eval_before_init, leaf_slot_i.valid |-> init_done_q)
   `SGB_ASSERT(host_request_held,

@@ -20,9 +20,10 @@ module sgb_output_fifo
 
   input  ecc_inject_t                                ecc_inject_i,
   output logic                                       inject_done_o,
-  output logic                                       ecc_ce_o,
-  output logic                                       ecc_ue_o,
-  output logic        [$clog2(OUT_FIFO_RECORDS)-1:0] ecc_entry_o
+  output logic        [            RECORD_BEATS-1:0] ecc_ce_o,
+  output logic        [            RECORD_BEATS-1:0] ecc_ue_o,
+  output logic        [$clog2(OUT_FIFO_RECORDS)-1:0] ecc_entry_o,
+  output pkt_id_t                                    ecc_pkt_id_o
 );
 
   `include "sgb_assert.svh"
@@ -63,16 +64,20 @@ module sgb_output_fifo
   logic                  in_to_out;
   logic                  in_to_staged;
   logic                  in_to_ram;
+  logic                  inject_armed;
   logic                  read_issue;
   record_t               land_record;
 
   assign last_beat_done = out_valid_q && out_beat_q && m_axis_tready_i;
   assign out_free = !out_valid_q || last_beat_done;
   assign staged_to_out = out_free && staged_valid_q;
+  // While an injection is armed for this array every record is stored, so
+  // that one takes the flip
+  assign inject_armed = ecc_inject_i.arm && (ecc_inject_i.array == ARR_OUT_FIFO);
   assign in_to_out      = record_valid_i && out_free && !staged_valid_q && !land_q
-                          && (ram_count_q == '0);
+                          && (ram_count_q == '0) && !inject_armed;
   assign in_to_staged   = record_valid_i && !in_to_out && !land_q && (ram_count_q == '0)
-                          && (!staged_valid_q || staged_to_out);
+                          && (!staged_valid_q || staged_to_out) && !inject_armed;
   assign in_to_ram = record_valid_i && !in_to_out && !in_to_staged;
   assign read_issue = (ram_count_q != '0) && !land_q && (!staged_valid_q || staged_to_out);
 
@@ -102,10 +107,12 @@ module sgb_output_fifo
         staged_valid_q <= 1'b0;
       end
 
-      if (in_to_ram) begin
+      // A record that passes by the RAM still takes its entry number, so a
+      // record's entry is its position in the order of records modulo 32
+      if (record_valid_i) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
-      if (read_issue) begin
+      if (read_issue || in_to_out || in_to_staged) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
       if (in_to_ram && !read_issue) begin
@@ -206,9 +213,12 @@ module sgb_output_fifo
 
   // A record is read once, so a corrected word is not written back. An
   // uncorrectable one still leaves, to keep the record framing whole.
-  assign ecc_ce_o    = land_q && (|beat_ce);
-  assign ecc_ue_o    = land_q && (|beat_ue);
-  assign ecc_entry_o = land_entry_q;
+  assign ecc_ce_o     = land_q ? beat_ce : '0;
+  assign ecc_ue_o     = land_q ? beat_ue : '0;
+  assign ecc_entry_o  = land_entry_q;
+
+  // The packet ID is taken from beat 0 of the record as read
+  assign ecc_pkt_id_o = land_record[0][DATA_W-1-:PKT_ID_W];
 
   // ===========================================================================
   // Assertions
@@ -216,6 +226,7 @@ module sgb_output_fifo
 
   `SGB_ASSERT(no_overfill, record_valid_i |-> occupancy_q < COUNT_W'(RECORDS))
   `SGB_ASSERT(ram_bounded, ram_count_q <= COUNT_W'(RECORDS))
+  `SGB_ASSERT(pointers_follow_count, PTR_W'(write_ptr_q - read_ptr_q) == PTR_W'(ram_count_q))
   `SGB_ASSERT(ram_not_full_on_write, in_to_ram |-> ram_count_q < COUNT_W'(RECORDS))
   `SGB_ASSERT(landing_has_room, land_q |-> !staged_valid_q || staged_to_out)
   `SGB_ASSERT(

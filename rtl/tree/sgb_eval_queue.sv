@@ -14,15 +14,16 @@ module sgb_eval_queue
   output logic       eval_ready_o,
 
   // Head evaluation toward issue
-  output logic                               head_valid_o,
-  output logic                               head_after_token_o,
-  output eval_tag_t                          head_etag_o,
-  output logic      [FEATURES-1:0]           head_missing_o,
-  output logic      [FEATURES-1:0][FP_W-1:0] head_feature_o,
-  output logic                               head_model_slot_o,
-  output logic                               head_ce_o,
-  output logic                               head_ue_o,
-  input  logic                               head_pop_i,
+  output logic                                               head_valid_o,
+  output logic                                               head_after_token_o,
+  output eval_tag_t                                          head_etag_o,
+  output logic      [                FEATURES-1:0]           head_missing_o,
+  output logic      [                FEATURES-1:0][FP_W-1:0] head_feature_o,
+  output logic                                               head_model_slot_o,
+  output logic                                               head_ce_o,
+  output logic                                               head_ue_o,
+  output logic      [$clog2(EVAL_QUEUE_DEPTH)-1:0]           head_entry_o,
+  input  logic                                               head_pop_i,
 
   // Token at the front of the order
   output logic   token_valid_o,
@@ -79,6 +80,7 @@ module sgb_eval_queue
   logic               is_eval;
   logic               accept;
   logic               bypass;
+  logic               inject_armed;
   logic               ram_write;
   logic               ram_read;
 
@@ -90,8 +92,11 @@ module sgb_eval_queue
 
   assign eval_ready_o = !eval_i.is_token || token_in_ready;
 
-  // Straight into the head when nothing older waits
-  assign bypass = accept && (ram_count_q == '0) && !read_pending_q && (!head_full_q || head_pop_i);
+  // Straight into the head when nothing older waits. While an injection is
+  // armed for this array every request is stored, so that one takes the flip.
+  assign inject_armed = ecc_inject_i.arm && (ecc_inject_i.array == ARR_EVAL_QUEUE);
+  assign bypass = accept && !inject_armed && (ram_count_q == '0) && !read_pending_q
+                  && (!head_full_q || head_pop_i);
   assign ram_write = accept && !bypass;
 
   // Read only when the head is sure to be free once the word arrives
@@ -166,11 +171,13 @@ module sgb_eval_queue
   // Pointers and head
   // ===========================================================================
 
-  eval_word_t head_q;
-  logic       head_ce_q;
-  logic       head_ue_q;
-  logic       head_slot_q;
-  logic       read_slot_q;
+  eval_word_t             head_q;
+  logic                   head_ce_q;
+  logic                   head_ue_q;
+  logic                   head_slot_q;
+  logic                   read_slot_q;
+  logic       [PTR_W-1:0] head_entry_q;
+  logic       [PTR_W-1:0] read_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,6 +190,8 @@ module sgb_eval_queue
       head_ue_q      <= 1'b0;
       head_slot_q    <= 1'b0;
       read_slot_q    <= 1'b0;
+      read_entry_q   <= '0;
+      head_entry_q   <= '0;
       slot_shadow_q  <= '0;
     end else begin
       if (ram_write) begin
@@ -190,17 +199,19 @@ module sgb_eval_queue
         slot_shadow_q[write_ptr_q] <= eval_i.etag.tag.model_slot;
       end
       if (ram_read) begin
-        read_ptr_q  <= read_ptr_q + 1'b1;
-        read_slot_q <= slot_shadow_q[read_ptr_q];
+        read_ptr_q   <= read_ptr_q + 1'b1;
+        read_slot_q  <= slot_shadow_q[read_ptr_q];
+        read_entry_q <= read_ptr_q;
       end
       ram_count_q    <= ram_count_q + COUNT_W'(ram_write) - COUNT_W'(ram_read);
       read_pending_q <= ram_read;
 
       if (read_pending_q) begin
-        head_full_q <= 1'b1;
-        head_ce_q   <= read_ce;
-        head_ue_q   <= read_ue;
-        head_slot_q <= read_slot_q;
+        head_full_q  <= 1'b1;
+        head_ce_q    <= read_ce;
+        head_ue_q    <= read_ue;
+        head_slot_q  <= read_slot_q;
+        head_entry_q <= read_entry_q;
       end else if (bypass) begin
         head_full_q <= 1'b1;
         head_ce_q   <= 1'b0;
@@ -278,6 +289,7 @@ module sgb_eval_queue
   assign head_model_slot_o = head_slot_q;
   assign head_ce_o = head_ce_q;
   assign head_ue_o = head_ue_q;
+  assign head_entry_o = head_entry_q;
 
   assign busy_o = head_full_q || read_pending_q || (ram_count_q != '0) || token_head_valid;
 

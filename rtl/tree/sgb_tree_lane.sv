@@ -32,8 +32,8 @@ module sgb_tree_lane
   input  logic [            2:0] maint_level_i,
   input  logic [    MAINT_W-1:0] maint_addr_i,
   input  logic [     CODE_W-1:0] maint_wdata_i,
+  input  logic [     CODE_W-1:0] maint_flip_i,
   input  logic                   writeback_load_i,
-  input  logic [     CODE_W-1:0] writeback_flip_i,
   input  logic                   writeback_eval_i,
   input  logic [            2:0] writeback_level_i,
   output logic [NODE_PAIR_W-1:0] maint_rdata_o,
@@ -83,6 +83,10 @@ module sgb_tree_lane
       localparam int unsigned BANK_DEPTH = level_depth(k);
       localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
 
+      // Every initialization address reaches the deepest level, so an armed
+      // flip during initialization lands in its slot 0 bank
+      localparam bit INIT_FLIP = (m == 0) && (k == LEVELS - 1);
+
       logic               eval_hit;
       logic               maint_hit;
       logic               req;
@@ -98,8 +102,8 @@ module sgb_tree_lane
       assign req = eval_hit || maint_hit;
       assign we = maint_hit && (maint_we_i || maint_init_i);
       assign addr = maint_hit ? BANK_AW'(maint_addr_i) : BANK_AW'(eval_addr[k]);
-      assign wdata = maint_init_i ? '0
-                                  : (maint_writeback_i ? (writeback_code ^ writeback_flip_i)
+      assign wdata = maint_init_i ? (INIT_FLIP ? maint_flip_i : '0)
+                                  : (maint_writeback_i ? (writeback_code ^ maint_flip_i)
                                                        : maint_wdata_i);
 
       sgb_ram_1rw #(

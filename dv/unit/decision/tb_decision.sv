@@ -46,6 +46,7 @@ module tb_decision;
   reg_rsp_t           reg_rsp;
   count_inc_t         count_inc;
   fault_t             fault;
+  ecc_counts_t        ecc_count;
   scrub_cfg_t         scrub_cfg;
   ecc_inject_t        ecc_inject;
   logic               inject_done;
@@ -69,6 +70,7 @@ module tb_decision;
     .reg_rsp_o       (reg_rsp),
     .count_inc_o     (count_inc),
     .fault_o         (fault),
+    .ecc_count_o     (ecc_count),
     .scrub_cfg_i     (scrub_cfg),
     .ecc_inject_i    (ecc_inject),
     .inject_done_o   (inject_done),
@@ -184,6 +186,8 @@ module tb_decision;
   int drop_faults;
   int ue_faults;
   int injections;
+  int threshold_ue_count;
+  int other_ecc_count;
 
   always @(posedge clk) begin
     if (rst_n && inject_done) injections++;
@@ -192,6 +196,14 @@ module tb_decision;
   always @(posedge clk) begin
     if (rst_n && fault.valid && fault.code == FAULT_OUTPUT_FULL) drop_faults++;
     if (rst_n && fault.valid && fault.code == FAULT_ECC_UNCORRECTED) ue_faults++;
+    if (rst_n) begin
+      threshold_ue_count += int'(ecc_count[ARR_THRESHOLD].uncorrected);
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (a != int'(ARR_THRESHOLD) && a != int'(ARR_OUT_FIFO) && ecc_count[a] != '0) begin
+          other_ecc_count++;
+        end
+      end
+    end
   end
 
   // ===========================================================================
@@ -276,7 +288,7 @@ module tb_decision;
           item.etag.tag.model_slot  = a[7] != 0;
           item.etag.symbol          = 14'(a[8]);
           @(negedge clk);
-          prefetch = '{valid: 1'b1, instrument: instr_t'(a[0])};
+          prefetch = '{valid: 1'b1, instrument: instr_t'(a[0]), pkt_id: pkt_id_t'(a[1])};
           due_cycle.push_back(cycle + longint'(SCORE_DELAY));
           due_item.push_back(item);
           @(negedge clk);
@@ -320,7 +332,7 @@ module tb_decision;
       item.etag.tag.pkt_id = pkt_id_t'(1000);
       item.score           = 32'h3F80_0000;
       @(negedge clk);
-      prefetch = '{valid: 1'b1, instrument: instr_t'(9)};
+      prefetch = '{valid: 1'b1, instrument: instr_t'(9), pkt_id: pkt_id_t'(1000)};
       due_cycle.push_back(cycle + longint'(SCORE_DELAY));
       due_item.push_back(item);
       @(negedge clk);
@@ -365,6 +377,8 @@ module tb_decision;
     records_seen = 0;
     drop_faults  = 0;
     ue_faults    = 0;
+    threshold_ue_count = 0;
+    other_ecc_count    = 0;
     injections   = 0;
     counters     = '{0, 0, 0, 0, 0, 0};
     rng_state    = 5;
@@ -407,6 +421,8 @@ module tb_decision;
     end
     check(drop_faults == expected_counters[3], "one fault per dropped record");
     check(ue_faults == 1, "one uncorrectable threshold fault");
+    check(threshold_ue_count == 1, "one uncorrectable threshold word counted");
+    check(other_ecc_count == 0, "ECC counts only for the unit's own arrays");
     reg_read(OUT_STATUS, status);
     check(status == '0, "output empty and nothing reserved");
     check(!busy, "idle at the end");

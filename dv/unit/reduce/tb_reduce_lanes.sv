@@ -35,6 +35,7 @@ module tb_reduce_lanes
   logic                             busy;
   count_inc_t                       count_inc;
   fault_t                           fault;
+  ecc_counts_t                      ecc_count;
   scrub_cfg_t                       scrub_cfg;
   ecc_inject_t                      ecc_inject;
   logic                             inject_done;
@@ -59,6 +60,7 @@ module tb_reduce_lanes
     .busy_o           (busy),
     .count_inc_o      (count_inc),
     .fault_o          (fault),
+    .ecc_count_o      (ecc_count),
     .scrub_cfg_i      (scrub_cfg),
     .ecc_inject_i     (ecc_inject),
     .inject_done_o    (inject_done),
@@ -172,6 +174,9 @@ module tb_reduce_lanes
   int          ue_faults;
   logic        free_run;
   int          cancels;
+  int          leaf_ce_count;
+  int          leaf_ue_count;
+  int          multi_cycles;
 
   // Write-backs that a host write overtook
   always @(posedge clk_i) begin
@@ -255,6 +260,19 @@ module tb_reduce_lanes
       if (fault.array != 8'(ARR_LEAF)) begin
         $display("ERROR: " , "LANES=%0d fault names array %0d", LANES, fault.array);
         errors_o++;
+      end
+    end
+    if (rst_n) begin
+      leaf_ce_count += int'(ecc_count[ARR_LEAF].corrected);
+      leaf_ue_count += int'(ecc_count[ARR_LEAF].uncorrected);
+      if (ecc_count[ARR_LEAF].corrected == 7'd2 && ecc_count[ARR_LEAF].uncorrected == 7'd1) begin
+        multi_cycles++;
+      end
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (a != int'(ARR_LEAF) && ecc_count[a] != '0) begin
+          $display("ERROR: ", "LANES=%0d ECC count for array %0d", LANES, a);
+          errors_o++;
+        end
       end
     end
     if (rst_n && count_inc != '0) begin
@@ -373,6 +391,9 @@ module tb_reduce_lanes
     ue_faults      = 0;
     free_run       = 1'b0;
     cancels        = 0;
+    leaf_ce_count  = 0;
+    leaf_ue_count  = 0;
+    multi_cycles   = 0;
     rng_state      = SEED;
     last_slot_at   = -1;
     rst_n          = 1'b0;
@@ -418,6 +439,11 @@ module tb_reduce_lanes
       $display("ERROR: " , "LANES=%0d slot events %0d %0d", LANES, ue_events[0], ue_events[1]);
       errors_o++;
     end
+    if (leaf_ce_count < ce_faults || leaf_ue_count < ue_faults) begin
+      $display("ERROR: ", "LANES=%0d ECC counts %0d %0d below the faults", LANES, leaf_ce_count,
+               leaf_ue_count);
+      errors_o++;
+    end
     if (ce_faults == 0 || ue_faults == 0) begin
       $display("ERROR: " , "LANES=%0d faults corrected %0d uncorrectable %0d", LANES, ce_faults, ue_faults);
       errors_o++;
@@ -461,6 +487,51 @@ module tb_reduce_lanes
         errors_o++;
       end
     end
+
+    // Lanes 0 and 2 corrected and lane 1 uncorrectable in the same read: all
+    // three counted in one cycle, and the entry is the uncorrectable one
+    begin
+      int         ce_before;
+      int         ue_before;
+      int         ue_faults_before;
+      leaf_slot_t slot_value;
+      logic [LANES-1:0][LEAF_IDX_W-1:0] index;
+      ue_site = '{0, 1, 5};
+      inject_write('{0, 0, 5}, 1'b0);
+      inject_write('{0, 1, 5}, 1'b1);
+      inject_write('{0, 2, 5}, 1'b0);
+      ce_before        = leaf_ce_count;
+      ue_before        = leaf_ue_count;
+      ue_faults_before = ue_faults;
+      multi_cycles     = 0;
+      for (int s = 0; s < int'(SLOTS); s++) begin
+        slot_value           = '0;
+        slot_value.valid     = 1'b1;
+        slot_value.slot_idx  = ISSUE_SLOT_W'(s);
+        slot_value.last_slot = (s == int'(SLOTS) - 1);
+        index                = '0;
+        if (s == 0) begin
+          index[0] = LEAF_IDX_W'(10);
+          index[1] = LEAF_IDX_W'(11);
+          index[2] = LEAF_IDX_W'(10);
+        end
+        drive_cycle(1'b1, slot_value, index, 1'b0);
+      end
+      leaf_slot <= '0;
+      repeat (LATENCY + 4) @(posedge clk_i);
+      if (leaf_ce_count - ce_before != 2 || leaf_ue_count - ue_before != 1 || multi_cycles != 1)
+      begin
+        $display("ERROR: ", "LANES=%0d one read counted %0d corrected, %0d uncorrectable", LANES,
+                 leaf_ce_count - ce_before, leaf_ue_count - ue_before);
+        errors_o++;
+      end
+      if (ue_faults - ue_faults_before != 1) begin
+        $display("ERROR: ", "LANES=%0d %0d uncorrectable entries", LANES,
+                 ue_faults - ue_faults_before);
+        errors_o++;
+      end
+    end
+
     $display("LANES=%0d: %0d scores, %0d tokens, latency %0d, %0d CE and %0d UE faults",
              LANES, scores_seen, tokens_seen, LATENCY, ce_faults, ue_faults);
     done_o = 1'b1;

@@ -13,6 +13,8 @@ rtl/common/sgb_ram_1r1w_tile.sv
 rtl/fp/sgb_fp_lt_total.sv
 rtl/tree/sgb_eval_queue.sv
 rtl/tree/sgb_tree_lane.sv
+rtl/tree/sgb_tree_maint.sv
+rtl/tree/sgb_tree_faults.sv
 rtl/tree/sgb_tree_array.sv
 dv/unit/tree_lane/tb_tree_env.sv
 dv/unit/tree_lane/tb_tree_lane.sv

@@ -39,6 +39,7 @@ module tb_tree_env #(
   logic                                        busy;
   count_inc_t                                  count_inc;
   fault_t                                      fault;
+  ecc_counts_t                                 ecc_count;
   scrub_cfg_t                                  scrub_cfg;
   ecc_inject_t                                 ecc_inject;
   logic                                        inject_done;
@@ -68,6 +69,7 @@ module tb_tree_env #(
     .busy_o          (busy),
     .count_inc_o     (count_inc),
     .fault_o         (fault),
+    .ecc_count_o     (ecc_count),
     .scrub_cfg_i     (scrub_cfg),
     .ecc_inject_i    (ecc_inject),
     .inject_done_o   (inject_done),
@@ -153,6 +155,57 @@ module tb_tree_env #(
       @(posedge clk_i);
       #1;
     end
+  endtask
+
+  // The word at slot 0, lane 0, level 5, address 0 (node 31 of tree 0) takes a
+  // flip armed across initialization. A corrected read writes it back, an uncorrectable one is
+  // rewritten here.
+  task automatic check_init_flip(logic double_bit);
+    int ce_before;
+    int ue_before;
+    int ue_faults_before;
+    ce_before        = node_ce_count;
+    ue_before        = node_ue_count;
+    ue_faults_before = node_ue_faults;
+    last_ce_fault    = '0;
+    host_access(1'b0, 1'b0, 0, DEPTH - 1, 0, '0);
+    repeat (4) @(posedge clk_i);
+    #1;
+    if (read_ue !== double_bit) fail("initialization flip: wrong read status");
+    if (double_bit) begin
+      if (node_ue_count - ue_before != 1 || node_ue_faults - ue_faults_before != 1
+          || last_ue_fault.index != 16'h001F) begin
+        fail("initialization flip: uncorrectable word not reported");
+      end
+      host_access(1'b1, 1'b0, 0, DEPTH - 1, 0, '0);
+    end else begin
+      if (read_data !== '0 || node_ce_count - ce_before != 1 || !last_ce_fault.valid
+          || last_ce_fault.index != 16'h001F) begin
+        fail("initialization flip: corrected word not reported");
+      end
+    end
+    host_access(1'b0, 1'b0, 0, DEPTH - 1, 0, '0);
+    repeat (4) @(posedge clk_i);
+    #1;
+    if (read_ue || read_data !== '0 || node_ce_count - ce_before != 32'(!double_bit)) begin
+      fail("initialization flip: word not repaired");
+    end
+  endtask
+
+  // Rewrites a clean word with one flip, or two when bit_b is not negative
+  task automatic inject_node(logic slot, int lane, int level, int addr, int bit_a, int bit_b,
+                             output logic [NODE_PAIR_W-1:0] word);
+    host_access(1'b0, slot, lane, level, addr, '0);
+    word       = read_data;
+    ecc_inject = '{
+      arm: 1'b1,
+      array: ARR_NODE,
+      bit_a: 8'(bit_a),
+      bit_b: 8'(bit_b),
+      double_bit: bit_b >= 0
+    };
+    host_access(1'b1, slot, lane, level, addr, word);
+    ecc_inject = '0;
   endtask
 
   task automatic load_nodes();
@@ -242,6 +295,17 @@ module tb_tree_env #(
   int drop_faults;
   int last_id;
   bit expect_node_ue;
+  int node_ce_count;
+  int node_ue_count;
+  int queue_ce_count;
+  int queue_ue_count;
+  int node_ue_faults;
+  int multi_cycles;
+  int ecc_cycle_ce;
+  int ecc_cycle_ue;
+  fault_t last_ue_fault;
+  fault_t last_ce_fault;
+  fault_t last_queue_fault;
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -302,8 +366,29 @@ module tb_tree_env #(
       if (fault.valid && fault.array == 8'(ARR_EVAL_QUEUE)) begin
         if (fault.code == FAULT_ECC_CORRECTED) queue_ce_faults++;
         if (fault.code == FAULT_ECC_UNCORRECTED) queue_ue_faults++;
+        if (fault.code != FAULT_EVAL_QUEUE_FULL) last_queue_fault = fault;
       end
       if (inject_done) injections++;
+      node_ce_count  += int'(ecc_count[ARR_NODE].corrected);
+      node_ue_count  += int'(ecc_count[ARR_NODE].uncorrected);
+      queue_ce_count += int'(ecc_count[ARR_EVAL_QUEUE].corrected);
+      queue_ue_count += int'(ecc_count[ARR_EVAL_QUEUE].uncorrected);
+      if (int'(ecc_count[ARR_NODE].corrected) == ecc_cycle_ce
+          && int'(ecc_count[ARR_NODE].uncorrected) == ecc_cycle_ue) begin
+        multi_cycles++;
+      end
+      for (int a = 0; a < ARRAYS; a++) begin
+        if (a != int'(ARR_NODE) && a != int'(ARR_EVAL_QUEUE) && ecc_count[a] != '0) begin
+          fail($sformatf("ECC count for array %0d", a));
+        end
+      end
+      if (fault.valid && fault.array == 8'(ARR_NODE)) begin
+        if (fault.code == FAULT_ECC_UNCORRECTED) begin
+          node_ue_faults++;
+          last_ue_fault = fault;
+        end
+        if (fault.code == FAULT_ECC_CORRECTED) last_ce_fault = fault;
+      end
     end else if (leaf_slot.valid || token_valid || node_req_ready || prefetch.valid) begin
       fail("output while in reset");
     end
@@ -325,7 +410,7 @@ module tb_tree_env #(
     int waited;
     errors          = 0;
     done_o          = 1'b0;
-    rst_n           = 1'b0;
+    rst_n           = 1'b1;
     eval_item       = '0;
     eval_valid      = 1'b0;
     node_req        = '0;
@@ -352,12 +437,33 @@ module tb_tree_env #(
     drop_faults     = 0;
     last_id         = -1;
     expect_node_ue  = 1'b0;
+    node_ce_count   = 0;
+    node_ue_count   = 0;
+    queue_ce_count  = 0;
+    queue_ue_count  = 0;
+    node_ue_faults  = 0;
+    multi_cycles    = 0;
+    ecc_cycle_ce    = -1;
+    ecc_cycle_ue    = -1;
+    last_ue_fault   = '0;
+    last_ce_fault   = '0;
+    last_queue_fault = '0;
     load_vectors();
 
+    // An edge asserts the reset, so no flop keeps its initial value
+    #1;
+    rst_n = 1'b0;
+
+    // A flip armed across initialization lands on the first initialization write
+    ecc_inject = '{arm: 1'b1, array: ARR_NODE, bit_a: 8'd5, bit_b: 8'd0, double_bit: 1'b0};
     repeat (4) @(posedge clk_i);
     #1;
     rst_n = 1'b1;
     do @(posedge clk_i); while (!init_done);
+    #1;
+    ecc_inject = '0;
+    if (injections != 1) fail($sformatf("%0d injections during initialization", injections));
+    check_init_flip(1'b0);
 
     $display("[%0d lanes] %0t: initialized", LANES, $time);
 
@@ -607,8 +713,8 @@ module tb_tree_env #(
       $display("[%0d lanes] host read of a busy bank waited %0d cycles", LANES, waited);
     end
 
-    // Queue word errors: the third of three back-to-back evaluations is the
-    // first one stored, so it takes the flips
+    // Queue word errors: an armed injection stores the first of three
+    // back-to-back evaluations, which takes the flips
     for (int double_bit = 0; double_bit < 2; double_bit++) begin
       int done_before;
       int suppressed_before;
@@ -635,11 +741,108 @@ module tb_tree_env #(
       if (injections - injections_before != 1) fail("queue injection not applied once");
       if (completed - done_before != 3 - double_bit) fail("queue error outcome");
       if (suppressed - suppressed_before != double_bit) fail("queue error not suppressed");
+      if (last_queue_fault.pkt_id != pkt_id_t'(id - 3)) fail("queue error names another packet");
     end
     if (queue_ce_faults != 1 || queue_ue_faults != 1) fail("queue error faults");
 
+    // Several lanes and levels in one cycle: tree roots of lanes 0 to 3 (three
+    // corrected, one uncorrectable) are checked together, then the level 1 word
+    // of tree 0 beside the root of issue slot 1 in lane 0.
+    begin
+      int                     e;
+      int                     ce_before;
+      int                     ue_before;
+      int                     ue_faults_before;
+      int                     waited_scrub;
+      logic [NODE_PAIR_W-1:0] saved[6];
+      scrub_cfg = '{enable: 1'b0, interval: 16'd16};
+      e         = 0;
+      while (eval_slot[e]) e++;
+      repeat (8) @(posedge clk_i);
+      #1;
+      inject_node(1'b0, 0, 0, 0, 2, -1, saved[0]);
+      inject_node(1'b0, 1, 0, 0, 9, -1, saved[1]);
+      inject_node(1'b0, 2, 0, 0, 30, -1, saved[2]);
+      inject_node(1'b0, 3, 0, 0, 4, 50, saved[3]);
+      inject_node(1'b0, 0, 1, 0, 12, -1, saved[4]);
+      inject_node(1'b0, 0, 0, 1, 13, -1, saved[5]);
+      ce_before        = node_ce_count;
+      ue_before        = node_ue_count;
+      ue_faults_before = node_ue_faults;
+      multi_cycles     = 0;
+      ecc_cycle_ce     = 3;
+      ecc_cycle_ue     = 1;
+      last_ce_fault    = '0;
+      expect_node_ue   = 1'b1;
+      push_eval(e, id);
+      id++;
+      wait_idle();
+      repeat (20) @(posedge clk_i);
+      #1;
+      expect_node_ue = 1'b0;
+      if (node_ce_count - ce_before != 5 || node_ue_count - ue_before != 1) begin
+        fail($sformatf("evaluation counted %0d corrected and %0d uncorrectable",
+                       node_ce_count - ce_before, node_ue_count - ue_before));
+      end
+      if (multi_cycles != 1) fail("three corrected and one uncorrectable word not in one cycle");
+      if (node_ue_faults - ue_faults_before != 1
+          || last_ue_fault.index != 16'(3 << 6)) begin
+        fail($sformatf("uncorrectable entry %h", last_ue_fault.index));
+      end
+      if (!last_ce_fault.valid || last_ce_fault.index != 16'(LANES << 6)
+          || last_ce_fault.pkt_id != pkt_id_t'(id - 1)) begin
+        fail($sformatf("corrected entry %h", last_ce_fault.index));
+      end
+      for (int l = 0; l < 4; l++) host_access(1'b1, 1'b0, l, 0, 0, saved[l]);
+      host_access(1'b1, 1'b0, 0, 1, 0, saved[4]);
+      host_access(1'b1, 1'b0, 0, 0, 1, saved[5]);
+
+      // One scrub read finds two corrected lanes and one uncorrectable lane
+      inject_node(1'b1, 1, 2, 3, 17, -1, saved[0]);
+      inject_node(1'b1, 2, 2, 3, 33, -1, saved[1]);
+      inject_node(1'b1, 3, 2, 3, 1, 70, saved[2]);
+      ce_before        = node_ce_count;
+      ue_before        = node_ue_count;
+      ue_faults_before = node_ue_faults;
+      multi_cycles     = 0;
+      ecc_cycle_ce     = 2;
+      ecc_cycle_ue     = 1;
+      scrub_cfg        = '{enable: 1'b1, interval: 16'd2};
+      waited_scrub     = 0;
+      while (node_ue_count == ue_before && waited_scrub < 2 * 32 * TPL * 4 + 64) begin
+        @(posedge clk_i);
+        waited_scrub++;
+      end
+      #1;
+      scrub_cfg = '{enable: 1'b0, interval: 16'd2};
+      repeat (8) @(posedge clk_i);
+      #1;
+      if (multi_cycles != 1 || node_ue_count - ue_before != 1) begin
+        fail($sformatf("scrub counted %0d corrected and %0d uncorrectable in %0d cycles",
+                       node_ce_count - ce_before, node_ue_count - ue_before, multi_cycles));
+      end
+      if (node_ue_faults - ue_faults_before != 1 || last_ue_fault.index
+          != 16'((1 << 14) | ((LANES + 3) << 6) | 5)) begin
+        fail($sformatf("scrub uncorrectable entry %h", last_ue_fault.index));
+      end
+      host_access(1'b1, 1'b1, 3, 2, 3, saved[2]);
+      ce_before = node_ce_count;
+      ue_before = node_ue_count;
+      for (int l = 1; l < 4; l++) begin
+        host_access(1'b0, 1'b1, l, 2, 3, '0);
+        if (read_ue || read_data !== saved[l-1]) fail("scrubbed word not restored");
+      end
+      repeat (4) @(posedge clk_i);
+      #1;
+      if (node_ce_count != ce_before || node_ue_count != ue_before) fail("scrub write-back missing");
+      ecc_cycle_ce = -1;
+      ecc_cycle_ue = -1;
+      scrub_cfg    = '{enable: 1'b1, interval: 16'd16};
+    end
+
     // Reset in mid-traffic, a host write presented in the first cycle after it,
-    // then evaluations against the cleared banks
+    // then evaluations against the cleared banks. A double flip armed across
+    // the reset lands on the first initialization write.
     for (int e = 0; e < 3; e++) begin
       push_eval(e, id);
       id++;
@@ -650,10 +853,15 @@ module tb_tree_env #(
     repeat (3) @(posedge clk_i);
     #1;
     expected_slot = 0;
+    injections    = 0;
+    ecc_inject    = '{arm: 1'b1, array: ARR_NODE, bit_a: 8'd3, bit_b: 8'd60, double_bit: 1'b1};
     rst_n         = 1'b1;
     zero_model    = 1'b1;
     host_access(1'b1, 1'b0, 0, 0, 0, '0);
     if (!init_done) fail("host write completed before initialization");
+    ecc_inject = '0;
+    if (injections != 1) fail("double flip not taken by initialization");
+    check_init_flip(1'b1);
     begin
       int done_before;
       done_before = completed;
