@@ -11,10 +11,11 @@ module sgb_error_mgr
   input  reg_req_t reg_req_i,
   output reg_rsp_t reg_rsp_o,
 
-  input fault_t [FAULT_SOURCES-1:0] fault_i,
-  input logic                       init_done_units_i,
-  input logic   [       ARRAYS-1:0] scrub_wrap_i,
-  input logic                       inject_done_i,
+  input fault_t      [FAULT_SOURCES-1:0] fault_i,
+  input ecc_counts_t [FAULT_SOURCES-1:0] ecc_count_i,
+  input logic                            init_done_units_i,
+  input logic        [       ARRAYS-1:0] scrub_wrap_i,
+  input logic                            inject_done_i,
 
   output scrub_cfg_t  scrub_cfg_o,
   output ecc_inject_t ecc_inject_o,
@@ -33,9 +34,16 @@ module sgb_error_mgr
   localparam int unsigned CODE_W = ENTRY_W + secded_check_w(ENTRY_W);
   localparam int unsigned PTR_W = $clog2(FAULT_QUEUE_DEPTH);
   localparam int unsigned OCC_W = $clog2(FAULT_QUEUE_DEPTH + 1);
-  localparam int unsigned SOURCE_W = $clog2(FAULT_SOURCES);
-  localparam int unsigned EVENT_W = $clog2(FAULT_SOURCES + 1);
+  localparam int unsigned AHEAD_W = $clog2(FAULT_SOURCES + 1);
   localparam int unsigned ARRAY_W = $clog2(ARRAYS);
+  localparam int unsigned EVENT_W = ECC_COUNT_W + $clog2(FAULT_SOURCES + 1);
+
+  // Interleaved banks, one write port each, so the faults of one cycle land in
+  // distinct banks at consecutive positions
+  localparam int unsigned BANKS = 16;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_DEPTH = FAULT_QUEUE_DEPTH / BANKS;
+  localparam int unsigned ROW_W = PTR_W - BANK_W;
 
   localparam logic [OCC_W-1:0] OCC_FULL = OCC_W'(FAULT_QUEUE_DEPTH);
 
@@ -53,81 +61,98 @@ module sgb_error_mgr
 
   localparam logic [ARRAYS-1:0] SCRUBBED = ARRAYS'((1 << ARR_FILTER) | (1 << ARR_TYPE)
       | (1 << ARR_FIELD) | (1 << ARR_SYMBOL) | (1 << ARR_STATE) | (1 << ARR_UPDATE)
-      | (1 << ARR_FEATURE) | (1 << ARR_NODE) | (1 << ARR_LEAF) | (1 << ARR_THRESHOLD));
+      | (1 << ARR_FEATURE) | (1 << ARR_NODE) | (1 << ARR_LEAF) | (1 << ARR_THRESHOLD)
+      | (1 << ARR_MAP));
+
+  if (FAULT_SOURCES > BANKS) begin : g_bad_banks
+    $error("every fault of one cycle needs its own bank");
+  end
 
   function automatic logic [ENTRY_W-1:0] pack_entry(pkt_id_t pkt_id, logic [15:0] index,
                                                     logic [7:0] array, fault_code_e code);
     return {pkt_id, index, array, code};
   endfunction
 
+  // Faults of lower sources in this cycle
+  function automatic logic [AHEAD_W-1:0] valid_below(logic [FAULT_SOURCES-1:0] valid,
+                                                     int unsigned source);
+    logic [AHEAD_W-1:0] count;
+    count = '0;
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      if (s < source) begin
+        count = count + AHEAD_W'(valid[s]);
+      end
+    end
+    return count;
+  endfunction
+
   // ===========================================================================
-  // Holding stages
+  // Acceptance
   // ===========================================================================
 
-  // One entry per source. Held faults already count against the 64 entries,
-  // so a fault is dropped when the queue and the held faults fill them, or
-  // when its source's previous fault is still held.
-  logic [FAULT_SOURCES-1:0]              hold_valid_q;
-  logic [FAULT_SOURCES-1:0][ENTRY_W-1:0] hold_q;
-  logic [     SOURCE_W-1:0]              next_source_q;
-  logic [FAULT_SOURCES-1:0]              drain;
+  // Every fault is taken in source order while the queue has room. An entry
+  // counts from the cycle it is taken until the host removes it, so entries
+  // still in the write stage are part of the 64.
+  logic [FAULT_SOURCES-1:0]              fault_valid;
+  logic [FAULT_SOURCES-1:0][AHEAD_W-1:0] ahead;
   logic [FAULT_SOURCES-1:0]              take;
   logic [FAULT_SOURCES-1:0]              dropped;
-  logic [     SOURCE_W-1:0]              grant_source;
-  logic                                  grant;
+  logic [      AHEAD_W-1:0]              arrived;
+  logic [      AHEAD_W-1:0]              taken;
+  logic [        OCC_W-1:0]              count_q;
+  logic [        OCC_W-1:0]              room;
+  logic [        PTR_W-1:0]              write_ptr_q;
+  logic                                  pop;
 
-  logic [        OCC_W-1:0]              occupancy;
-  logic [        OCC_W-1:0]              total;
+  assign room    = OCC_FULL - count_q;
+  assign arrived = AHEAD_W'($countones(fault_valid));
+  assign taken   = (OCC_W'(arrived) < room) ? arrived : AHEAD_W'(room);
 
-  assign total = occupancy + OCC_W'($countones(hold_valid_q));
-
-  // Round robin from the source after the last one granted
   always_comb begin
-    grant        = 1'b0;
-    grant_source = '0;
-    for (int unsigned step = 0; step < FAULT_SOURCES; step++) begin
-      int unsigned source;
-      source = 32'(next_source_q) + step;
-      if (source >= FAULT_SOURCES) begin
-        source -= FAULT_SOURCES;
-      end
-      if (!grant && hold_valid_q[source]) begin
-        grant        = 1'b1;
-        grant_source = SOURCE_W'(source);
-      end
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      fault_valid[s] = fault_i[s].valid;
+    end
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      ahead[s]   = valid_below(fault_valid, s);
+      take[s]    = fault_i[s].valid && (OCC_W'(ahead[s]) < room);
+      dropped[s] = fault_i[s].valid && !take[s];
     end
   end
 
-  logic [FAULT_SOURCES-1:0] fault_valid;
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
 
-  always_comb begin
-    logic [OCC_W-1:0] room;
-    room = OCC_FULL - total;
-    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
-      fault_valid[s] = fault_i[s].valid;
-      drain[s]       = grant && (32'(grant_source) == s);
-      take[s]        = fault_i[s].valid && (room != '0) && (!hold_valid_q[s] || drain[s]);
-      dropped[s]     = fault_i[s].valid && !take[s];
-      if (take[s]) begin
-        room = room - 1'b1;
-      end
-    end
+  logic [FAULT_SOURCES-1:0]             stage_valid_q;
+  logic [FAULT_SOURCES-1:0][ PTR_W-1:0] stage_slot_q;
+  logic [FAULT_SOURCES-1:0][CODE_W-1:0] stage_code_q;
+  logic [FAULT_SOURCES-1:0][CODE_W-1:0] fault_code;
+  logic [      AHEAD_W-1:0]             stage_count_q;
+  logic [       BANK_W-1:0]             stage_first_q;
+
+  for (genvar s = 0; s < FAULT_SOURCES; s++) begin : g_encode
+    sgb_secded_enc #(
+      .DATA_W(ENTRY_W)
+    ) u_encode (
+      .data_i(pack_entry(fault_i[s].pkt_id, fault_i[s].index, fault_i[s].array, fault_i[s].code)),
+      .code_o(fault_code[s])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q  <= '0;
-      next_source_q <= '0;
+      stage_valid_q <= '0;
+      stage_slot_q  <= '0;
+      stage_count_q <= '0;
+      stage_first_q <= '0;
+      write_ptr_q   <= '0;
     end else begin
+      stage_valid_q <= take;
+      stage_count_q <= taken;
+      stage_first_q <= write_ptr_q[BANK_W-1:0];
+      write_ptr_q   <= write_ptr_q + PTR_W'(taken);
       for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
-        if (take[s]) begin
-          hold_valid_q[s] <= 1'b1;
-        end else if (drain[s]) begin
-          hold_valid_q[s] <= 1'b0;
-        end
-      end
-      if (grant) begin
-        next_source_q <= (32'(grant_source) == FAULT_SOURCES - 1) ? '0 : grant_source + 1'b1;
+        stage_slot_q[s] <= write_ptr_q + PTR_W'(ahead[s]);
       end
     end
   end
@@ -135,44 +160,25 @@ module sgb_error_mgr
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
       if (take[s]) begin
-        hold_q[s] <=
-          pack_entry(fault_i[s].pkt_id, fault_i[s].index, fault_i[s].array, fault_i[s].code);
+        stage_code_q[s] <= fault_code[s];
       end
     end
   end
 
   // ===========================================================================
-  // Queue storage
+  // Queue banks
   // ===========================================================================
 
-  logic        [  PTR_W-1:0] write_ptr_q;
-  logic        [  PTR_W-1:0] read_ptr_q;
-  logic        [  OCC_W-1:0] stored_q;
-  logic                      fetch_q;
-  logic                      head_valid_q;
-  logic        [ENTRY_W-1:0] head_q;
-  logic                      fetch;
-  logic                      pop;
+  logic        [ BANKS-1:0]             bank_write;
+  logic        [ BANKS-1:0][ ROW_W-1:0] bank_write_row;
+  logic        [ BANKS-1:0][CODE_W-1:0] bank_write_code;
+  logic        [ BANKS-1:0]             bank_read;
+  logic        [ BANKS-1:0][CODE_W-1:0] bank_read_code;
+  logic        [CODE_W-1:0]             inject_flip;
+  logic                                 own_inject_done;
+  ecc_inject_t                          inject_q;
 
-  logic        [ CODE_W-1:0] write_code;
-  logic        [ CODE_W-1:0] write_code_injected;
-  logic        [ CODE_W-1:0] read_code;
-  logic        [ENTRY_W-1:0] read_entry;
-  logic                      read_ce;
-  logic                      read_ue;
-  logic                      own_inject_done;
-  ecc_inject_t               inject_q;
-
-  assign occupancy = stored_q + OCC_W'(fetch_q) + OCC_W'(head_valid_q);
-  assign fetch     = (stored_q != '0) && !fetch_q && (!head_valid_q || pop);
-
-  sgb_secded_enc #(
-    .DATA_W(ENTRY_W)
-  ) u_encode (
-    .data_i(hold_q[grant_source]),
-    .code_o(write_code)
-  );
-
+  // The flip goes to the first entry written in the cycle
   sgb_ecc_inject #(
     .CODE_W(CODE_W),
     .ARRAY (ARR_FAULT_QUEUE)
@@ -180,29 +186,68 @@ module sgb_error_mgr
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .inject_i(inject_q),
-    .write_i (grant),
-    .code_i  (write_code),
-    .code_o  (write_code_injected),
+    .write_i (|stage_valid_q),
+    .code_i  ('0),
+    .code_o  (inject_flip),
     .done_o  (own_inject_done)
   );
 
-  sgb_ram_1r1w #(
-    .WIDTH(CODE_W),
-    .DEPTH(FAULT_QUEUE_DEPTH)
-  ) u_queue (
-    .clk_i  (clk_i),
-    .we_i   (grant),
-    .waddr_i(write_ptr_q),
-    .wdata_i(write_code_injected),
-    .re_i   (fetch),
-    .raddr_i(read_ptr_q),
-    .rdata_o(read_code)
-  );
+  always_comb begin
+    bank_write      = '0;
+    bank_write_row  = '0;
+    bank_write_code = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+        if (stage_valid_q[s] && (32'(stage_slot_q[s][BANK_W-1:0]) == b)) begin
+          bank_write[b]      = 1'b1;
+          bank_write_row[b]  = bank_write_row[b] | stage_slot_q[s][PTR_W-1:BANK_W];
+          bank_write_code[b] = bank_write_code[b] | stage_code_q[s];
+        end
+      end
+      if (32'(stage_first_q) == b) begin
+        bank_write_code[b] = bank_write_code[b] ^ inject_flip;
+      end
+    end
+  end
+
+  logic [  PTR_W-1:0] read_ptr_q;
+  logic [  OCC_W-1:0] stored_q;
+  logic               fetch_q;
+  logic [ BANK_W-1:0] fetch_bank_q;
+  logic               head_valid_q;
+  logic [ENTRY_W-1:0] head_q;
+  logic               fetch;
+  logic [ENTRY_W-1:0] read_entry;
+  logic               read_ce;
+  logic               read_ue;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign bank_read[b] = fetch && (read_ptr_q[BANK_W-1:0] == BANK_W'(b));
+
+    sgb_ram_1r1w #(
+      .WIDTH(CODE_W),
+      .DEPTH(BANK_DEPTH)
+    ) u_bank (
+      .clk_i  (clk_i),
+      .we_i   (bank_write[b]),
+      .waddr_i(bank_write_row[b]),
+      .wdata_i(bank_write_code[b]),
+      .re_i   (bank_read[b]),
+      .raddr_i(read_ptr_q[PTR_W-1:BANK_W]),
+      .rdata_o(bank_read_code[b])
+    );
+  end
+
+  // ===========================================================================
+  // Read side
+  // ===========================================================================
+
+  assign fetch = (stored_q != '0) && !fetch_q && (!head_valid_q || pop);
 
   sgb_secded_dec #(
     .DATA_W(ENTRY_W)
   ) u_decode (
-    .code_i(read_code),
+    .code_i(bank_read_code[fetch_bank_q]),
     .data_o(read_entry),
     .ce_o  (read_ce),
     .ue_o  (read_ue)
@@ -210,21 +255,21 @@ module sgb_error_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q  <= '0;
+      count_q      <= '0;
       read_ptr_q   <= '0;
       stored_q     <= '0;
       fetch_q      <= 1'b0;
+      fetch_bank_q <= '0;
       head_valid_q <= 1'b0;
       head_q       <= '0;
     end else begin
-      if (grant) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (fetch) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      stored_q <= stored_q + OCC_W'(grant) - OCC_W'(fetch);
+      count_q  <= count_q + OCC_W'(taken) - OCC_W'(pop);
+      stored_q <= stored_q + OCC_W'(stage_count_q) - OCC_W'(fetch);
       fetch_q  <= fetch;
+      if (fetch) begin
+        read_ptr_q   <= read_ptr_q + 1'b1;
+        fetch_bank_q <= read_ptr_q[BANK_W-1:0];
+      end
 
       if (pop) begin
         head_valid_q <= 1'b0;
@@ -241,6 +286,8 @@ module sgb_error_mgr
   // Error counters
   // ===========================================================================
 
+  // Events of one cycle are summed over the sources first and added to the
+  // counters a cycle later
   logic [ARRAYS-1:0][EVENT_W-1:0] corrected_events_q;
   logic [ARRAYS-1:0][EVENT_W-1:0] uncorrected_events_q;
   logic [ARRAYS-1:0][       31:0] corrected_q;
@@ -252,9 +299,23 @@ module sgb_error_mgr
   logic                           queue_ce_q;
   logic                           queue_ue_q;
 
+  logic [ARRAYS-1:0][EVENT_W-1:0] corrected_events;
+  logic [ARRAYS-1:0][EVENT_W-1:0] uncorrected_events;
+
   assign round_seen = round_seen_q | (scrub_wrap_i & SCRUBBED);
 
-  // A word that marks a program table bad counts as uncorrectable too
+  // The queue's own words count with the events of the units
+  always_comb begin
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      corrected_events[a]   = EVENT_W'((a == 32'(ARR_FAULT_QUEUE)) && queue_ce_q);
+      uncorrected_events[a] = EVENT_W'((a == 32'(ARR_FAULT_QUEUE)) && queue_ue_q);
+      for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+        corrected_events[a]   = corrected_events[a] + EVENT_W'(ecc_count_i[s][a].corrected);
+        uncorrected_events[a] = uncorrected_events[a] + EVENT_W'(ecc_count_i[s][a].uncorrected);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corrected_events_q   <= '0;
@@ -262,27 +323,10 @@ module sgb_error_mgr
       queue_ce_q           <= 1'b0;
       queue_ue_q           <= 1'b0;
     end else begin
-      for (int unsigned a = 0; a < ARRAYS; a++) begin
-        logic [EVENT_W-1:0] corrected;
-        logic [EVENT_W-1:0] uncorrected;
-        corrected   = '0;
-        uncorrected = '0;
-        for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
-          if (fault_i[s].valid && (32'(fault_i[s].array) == a)) begin
-            if (fault_i[s].code == FAULT_ECC_CORRECTED) begin
-              corrected = corrected + 1'b1;
-            end
-            if ((fault_i[s].code == FAULT_ECC_UNCORRECTED)
-                || (fault_i[s].code == FAULT_TABLE_CORRUPT)) begin
-              uncorrected = uncorrected + 1'b1;
-            end
-          end
-        end
-        corrected_events_q[a]   <= corrected;
-        uncorrected_events_q[a] <= uncorrected;
-      end
-      queue_ce_q <= fetch_q && read_ce;
-      queue_ue_q <= fetch_q && read_ue;
+      corrected_events_q   <= corrected_events;
+      uncorrected_events_q <= uncorrected_events;
+      queue_ce_q           <= fetch_q && read_ce;
+      queue_ue_q           <= fetch_q && read_ue;
     end
   end
 
@@ -295,12 +339,8 @@ module sgb_error_mgr
       rounds_q       <= '0;
     end else begin
       for (int unsigned a = 0; a < ARRAYS; a++) begin
-        logic own_ce;
-        logic own_ue;
-        own_ce = (a == 32'(ARR_FAULT_QUEUE)) && queue_ce_q;
-        own_ue = (a == 32'(ARR_FAULT_QUEUE)) && queue_ue_q;
-        corrected_q[a]   <= corrected_q[a] + 32'(corrected_events_q[a]) + 32'(own_ce);
-        uncorrected_q[a] <= uncorrected_q[a] + 32'(uncorrected_events_q[a]) + 32'(own_ue);
+        corrected_q[a]   <= corrected_q[a] + 32'(corrected_events_q[a]);
+        uncorrected_q[a] <= uncorrected_q[a] + 32'(uncorrected_events_q[a]);
         if (scrub_wrap_i[a]) begin
           scrub_passes_q[a] <= scrub_passes_q[a] + 32'd1;
         end
@@ -326,7 +366,7 @@ module sgb_error_mgr
   logic [15:0] scrub_interval_q;
 
   assign init_done_o          = init_done_q;
-  assign fault_pending_o      = total != '0;
+  assign fault_pending_o      = count_q != '0;
   assign fault_overflow_o     = overflow_pulse_q;
   assign scrub_cfg_o.enable   = init_done_q && (scrub_interval_q != '0);
   assign scrub_cfg_o.interval = scrub_interval_q;
@@ -353,9 +393,9 @@ module sgb_error_mgr
   assign reg_rsp_o = rsp_q;
   assign offset = reg_req_i.addr[7:0];
 
-  // The head entry may still be held or on its way from the RAM
+  // The head entry may still be in the write stage or on its way from a bank
   assign access_wait = !reg_req_i.write && (offset == OFF_FAULT_LO || offset == OFF_FAULT_HI)
-                    && !head_valid_q && (total != '0);
+                    && !head_valid_q && (count_q != '0);
   assign access = reg_req_i.valid && !rsp_q.ready && !access_wait;
 
   assign counter_offset = (offset >= OFF_ECC_COUNTERS)
@@ -375,7 +415,7 @@ module sgb_error_mgr
       read_data = scrub_passes_q[passes_array];
     end else begin
       unique case (offset)
-        OFF_FAULT_COUNT: read_data = 32'(total);
+        OFF_FAULT_COUNT: read_data = 32'(count_q);
         OFF_FAULT_LO: read_data = head_valid_q ? head_q[31:0] : '0;
         OFF_FAULT_HI: read_data = head_valid_q ? head_q[63:32] : '0;
         OFF_FAULT_FLAGS: read_data = {31'd0, overflow_q};
@@ -443,14 +483,33 @@ module sgb_error_mgr
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(total_in_range, total <= OCC_FULL)
-  `SGB_ASSERT(no_write_when_full, grant |-> (occupancy != OCC_FULL))
+  logic [BANKS-1:0] bank_claims;
+
+  always_comb begin
+    bank_claims = '0;
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      if (stage_valid_q[s]) begin
+        bank_claims = bank_claims ^ (BANKS'(1) << stage_slot_q[s][BANK_W-1:0]);
+      end
+    end
+  end
+
+  `SGB_ASSERT(count_in_range, count_q <= OCC_FULL)
+  `SGB_ASSERT(count_matches_entries,
+              32'(count_q) == 32'(stage_count_q) + 32'(stored_q) + 32'(fetch_q) + 32'(head_valid_q))
+  `SGB_ASSERT(stage_count_matches, 32'(stage_count_q) == $countones(stage_valid_q))
+  `SGB_ASSERT(one_entry_per_bank, $countones(bank_claims) == $countones(stage_valid_q))
+  `SGB_ASSERT(taken_count, $countones(take) == 32'(taken))
+  `SGB_ASSERT(drop_only_when_full, (|dropped) |-> (32'(count_q) + 32'(taken) == FAULT_QUEUE_DEPTH))
   `SGB_ASSERT(no_fetch_when_empty, fetch |-> (stored_q != '0))
   `SGB_ASSERT(pop_only_valid_head, pop |-> head_valid_q)
+  `SGB_ASSERT(fetch_lands_in_head, fetch_q |-> !head_valid_q)
   `SGB_ASSERT(ready_is_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT(ready_only_for_request, rsp_q.ready |-> reg_req_i.valid)
+  `SGB_ASSERT(request_held_while_waiting,
+              reg_req_i.valid && access_wait && !rsp_q.ready |=> reg_req_i.valid && $stable
+              (reg_req_i))
   `SGB_ASSERT(request_window, reg_req_i.valid |-> (reg_req_i.addr[15:8] == REG_BASE_ERROR[15:8]))
-  `SGB_ASSERT(fetch_lands_in_head, fetch_q |-> !head_valid_q)
   `SGB_ASSERT_KNOWN(fault_valid_known, fault_valid)
   `SGB_ASSERT_KNOWN(request_valid_known, reg_req_i.valid)
 

@@ -24,11 +24,13 @@ module sgb_model_store
   input  logic           leaf_req_ready_i,
   input  leaf_bank_rsp_t leaf_rsp_i,
 
-  input logic [1:0] slot_inflight_i,
-  input logic       node_ue_event_i,
-  input logic       node_ue_slot_i,
-  input logic       leaf_ue_event_i,
-  input logic       leaf_ue_slot_i,
+  input logic    [1:0] slot_inflight_i,
+  input logic          node_ue_event_i,
+  input logic          node_ue_slot_i,
+  input pkt_id_t       node_ue_pkt_id_i,
+  input logic          leaf_ue_event_i,
+  input logic          leaf_ue_slot_i,
+  input pkt_id_t       leaf_ue_pkt_id_i,
 
   output logic       retired_event_o,
   output logic       verify_done_o,
@@ -351,11 +353,13 @@ module sgb_model_store
         end
       end
 
-      // Writes and uncorrectable words spoil a slot
+      // Writes and uncorrectable words spoil a slot. A write cancels a pending
+      // activation of its slot at once, an uncorrectable word at the frame start.
       if (spoiled[0]) verified_q[0] <= 1'b0;
       if (spoiled[1]) verified_q[1] <= 1'b0;
-      if (spoiled[!active_next] && !swap) begin
+      if (pending_q && write_hit[inactive]) begin
         pending_q <= 1'b0;
+        refused_q <= 1'b1;
       end
       if (retire) begin
         retired_q <= 1'b1;
@@ -584,17 +588,24 @@ module sgb_model_store
   // Events and faults
   // ===========================================================================
 
-  logic   walk_failed;
-  fault_t fault_d;
+  logic    walk_failed;
+  logic    retire_by_node;
+  pkt_id_t retire_pkt_id;
+  fault_t  fault_d;
 
-  assign walk_failed = walk_cancel || (walk_finish && !walk_pass);
+  assign walk_failed    = walk_cancel || (walk_finish && !walk_pass);
+
+  // A node word before a leaf word found in the same cycle
+  assign retire_by_node = node_ue_event_i && (node_ue_slot_i == active_next);
+  assign retire_pkt_id  = retire_by_node ? node_ue_pkt_id_i : leaf_ue_pkt_id_i;
 
   always_comb begin
     fault_d = '0;
     if (retire) begin
-      fault_d.valid = 1'b1;
-      fault_d.code  = FAULT_SLOT_RETIRED;
-      fault_d.index = 16'(active_next);
+      fault_d.valid  = 1'b1;
+      fault_d.code   = FAULT_SLOT_RETIRED;
+      fault_d.index  = 16'(active_next);
+      fault_d.pkt_id = retire_pkt_id;
     end else if (walk_failed) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_VERIFY_FAILED;
@@ -632,6 +643,8 @@ module sgb_model_store
               leaf_req_o.valid && !leaf_req_ready_i |=> leaf_req_o.valid && $stable(leaf_req_o))
   `SGB_ASSERT(one_request_kind, !(node_req_o.valid && leaf_req_o.valid))
   `SGB_ASSERT(swap_only_verified, swap |-> verified_q[inactive])
+  `SGB_ASSERT(no_walk_while_pending, !(pending_q && walk_active_q))
+  `SGB_ASSERT(retired_not_verified, retired_q |-> !verified_q[active_q])
   `SGB_ASSERT(response_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT_KNOWN(frame_start_known, frame_start_i)
   `SGB_ASSERT_KNOWN(reg_valid_known, reg_req_i.valid)

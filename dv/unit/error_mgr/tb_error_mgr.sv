@@ -1,0 +1,628 @@
+// =============================================================================
+// tb_error_mgr.sv : error manager testbench
+// =============================================================================
+
+module tb_error_mgr;
+
+  import sgb_pkg::*;
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned DEPTH = FAULT_QUEUE_DEPTH;
+
+  localparam logic [REG_ADDR_W-1:0] FAULT_COUNT = REG_BASE_ERROR + 16'h00;
+  localparam logic [REG_ADDR_W-1:0] FAULT_LO = REG_BASE_ERROR + 16'h04;
+  localparam logic [REG_ADDR_W-1:0] FAULT_HI = REG_BASE_ERROR + 16'h08;
+  localparam logic [REG_ADDR_W-1:0] FAULT_FLAGS = REG_BASE_ERROR + 16'h0C;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_INTERVAL = REG_BASE_ERROR + 16'h10;
+  localparam logic [REG_ADDR_W-1:0] ECC_INJECT = REG_BASE_ERROR + 16'h14;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_ROUNDS = REG_BASE_ERROR + 16'h20;
+  localparam logic [REG_ADDR_W-1:0] ECC_COUNTERS = REG_BASE_ERROR + 16'h40;
+  localparam logic [REG_ADDR_W-1:0] SCRUB_PASSES = REG_BASE_ERROR + 16'hC0;
+
+  localparam logic [ARRAYS-1:0] SCRUBBED_ARRAYS = 16'b1001_1101_1011_1101;
+
+  // ===========================================================================
+  // Clock, reset and device
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  reg_req_t                         reg_req = '0;
+  reg_rsp_t                         reg_rsp;
+  fault_t      [FAULT_SOURCES-1:0]  fault = '0;
+  ecc_counts_t [FAULT_SOURCES-1:0]  ecc_count = '0;
+  logic                             init_done_units = 1'b0;
+  logic        [       ARRAYS-1:0]  scrub_wrap = '0;
+  logic                             inject_done = 1'b0;
+  scrub_cfg_t                       scrub_cfg;
+  ecc_inject_t                      ecc_inject;
+  logic                             init_done;
+  logic                             fault_pending;
+  logic                             fault_overflow;
+
+  sgb_error_mgr u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .reg_req_i        (reg_req),
+    .reg_rsp_o        (reg_rsp),
+    .fault_i          (fault),
+    .ecc_count_i      (ecc_count),
+    .init_done_units_i(init_done_units),
+    .scrub_wrap_i     (scrub_wrap),
+    .inject_done_i    (inject_done),
+    .scrub_cfg_o      (scrub_cfg),
+    .ecc_inject_o     (ecc_inject),
+    .init_done_o      (init_done),
+    .fault_pending_o  (fault_pending),
+    .fault_overflow_o (fault_overflow)
+  );
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference queue
+  // ===========================================================================
+
+  // Faults of one cycle are taken in source order while fewer than 64 entries
+  // are held. A read of FAULT_HI removes the head, and the queue sees the
+  // removal from the cycle after the read is taken.
+  logic [63:0] model_queue [$];
+  logic [63:0] popped [$];
+  bit          model_overflow = 1'b0;
+  int unsigned size_at_access = 0;
+  reg_req_t    request_at_access = '0;
+  int unsigned drops_seen = 0;
+  int unsigned overflow_pulses = 0;
+  longint unsigned model_corrected [ARRAYS];
+  longint unsigned model_uncorrected [ARRAYS];
+
+  function automatic logic [63:0] entry_of(fault_t f);
+    return {f.pkt_id, f.index, f.array, f.code};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_queue.delete();
+      popped.delete();
+      model_overflow    = 1'b0;
+      size_at_access    = 0;
+      request_at_access = '0;
+    end else begin
+      // Removal by the read answered now, taken at the previous edge
+      if (reg_rsp.ready && request_at_access.valid && !request_at_access.write
+          && (request_at_access.addr == FAULT_HI) && (size_at_access != 0)) begin
+        popped.push_back(model_queue.pop_front());
+      end
+      size_at_access    = model_queue.size();
+      request_at_access = reg_req;
+      for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+        if (fault[s].valid) begin
+          if (model_queue.size() < DEPTH) begin
+            model_queue.push_back(entry_of(fault[s]));
+          end else begin
+            model_overflow = 1'b1;
+            drops_seen++;
+          end
+        end
+      end
+      for (int unsigned a = 0; a < ARRAYS; a++) begin
+        for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+          model_corrected[a] += ecc_count[s][a].corrected;
+          model_uncorrected[a] += ecc_count[s][a].uncorrected;
+        end
+      end
+      if (fault_overflow) begin
+        overflow_pulses++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+
+  // Tasks start and end at a falling edge. The request is held until the
+  // edge that ends the one-cycle ready, as the register file does.
+  task automatic release_request();
+    @(posedge clk);
+    reg_req <= '0;
+    @(negedge clk);
+  endtask
+
+  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [REG_DATA_W-1:0] wdata, output logic [REG_DATA_W-1:0] rdata,
+                            output logic error);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = addr;
+    reg_req.wdata = wdata;
+    @(negedge clk);
+    while (!reg_rsp.ready) @(negedge clk);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    release_request();
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                           input logic expect_error, input string what);
+    logic [REG_DATA_W-1:0] unused;
+    logic                  error;
+    reg_access(1'b1, addr, data, unused, error);
+    check(error == expect_error, $sformatf("%s: write 0x%04h error %0d", what, addr, error));
+  endtask
+
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [REG_DATA_W-1:0] data);
+    logic error;
+    reg_access(1'b0, addr, '0, data, error);
+    check(!error, $sformatf("read 0x%04h answered with an error", addr));
+  endtask
+
+  task automatic read_expect(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                             input string what);
+    logic [REG_DATA_W-1:0] value;
+    reg_read(addr, value);
+    check(value == data, $sformatf("%s: read 0x%04h = 0x%08h, expected 0x%08h", what, addr, value,
+                                   data));
+  endtask
+
+  // Reads the head entry and compares it with the one the model removed
+  task automatic pop_expect(input string what);
+    logic [REG_DATA_W-1:0] low;
+    logic [REG_DATA_W-1:0] high;
+    reg_read(FAULT_LO, low);
+    reg_read(FAULT_HI, high);
+    @(negedge clk);
+    if (popped.size() == 0) begin
+      errors++;
+      $error("%s: read an entry the model does not hold (0x%08h_%08h)", what, high, low);
+    end else begin
+      logic [63:0] expected;
+      expected = popped.pop_front();
+      check({high, low} == expected, $sformatf("%s: entry 0x%08h_%08h, expected 0x%016h", what,
+                                               high, low, expected));
+    end
+  endtask
+
+  task automatic drain_expect(input string what);
+    int unsigned guard = 0;
+    while ((model_queue.size() != 0) && (guard < 2 * DEPTH)) begin
+      pop_expect(what);
+      guard++;
+    end
+    repeat (3) @(negedge clk);
+    read_expect(FAULT_COUNT, 32'd0, {what, ": count after draining"});
+    read_expect(FAULT_LO, 32'd0, {what, ": FAULT_LO when empty"});
+    read_expect(FAULT_HI, 32'd0, {what, ": FAULT_HI when empty"});
+    check(!fault_pending, {what, ": no fault pending when empty"});
+    check(popped.size() == 0, {what, ": every removed entry was read"});
+  endtask
+
+  // ===========================================================================
+  // Fault sources
+  // ===========================================================================
+
+  int unsigned serial = 0;
+
+  function automatic fault_t make_fault(int unsigned source);
+    fault_t f;
+    serial++;
+    f.valid  = 1'b1;
+    f.code   = fault_code_e'(8'(1 + (serial % 10)));
+    f.array  = 8'(serial % ARRAYS);
+    f.index  = 16'(serial * 37 + source);
+    f.pkt_id = {4'(source), 28'(serial)};
+    return f;
+  endfunction
+
+  // Drives the sources in mask for one cycle
+  task automatic fire(input logic [FAULT_SOURCES-1:0] mask);
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      fault[s] = mask[s] ? make_fault(s) : fault_t'('0);
+    end
+    @(negedge clk);
+    fault = '0;
+  endtask
+
+  task automatic settle();
+    repeat (6) @(negedge clk);
+  endtask
+
+  // Fills the queue to a number of entries, one source at a time
+  task automatic fill_to(input int unsigned entries);
+    while (model_queue.size() < entries) begin
+      fire(FAULT_SOURCES'(1) << (model_queue.size() % FAULT_SOURCES));
+    end
+    settle();
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_reset_values();
+    logic [REG_DATA_W-1:0] value;
+    read_expect(FAULT_COUNT, 32'd0, "FAULT_COUNT after reset");
+    read_expect(FAULT_LO, 32'd0, "FAULT_LO after reset");
+    read_expect(FAULT_HI, 32'd0, "FAULT_HI after reset");
+    read_expect(FAULT_FLAGS, 32'd0, "FAULT_FLAGS after reset");
+    read_expect(SCRUB_INTERVAL, 32'h40, "SCRUB_INTERVAL after reset");
+    read_expect(ECC_INJECT, 32'd0, "ECC_INJECT after reset");
+    read_expect(SCRUB_ROUNDS, 32'd0, "SCRUB_ROUNDS after reset");
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      read_expect(ECC_COUNTERS + 16'(8 * a), 32'd0, $sformatf("ECC_CORRECTED[%0d] after reset", a));
+      read_expect(ECC_COUNTERS + 16'(8 * a + 4), 32'd0,
+                  $sformatf("ECC_UNCORRECTABLE[%0d] after reset", a));
+      read_expect(SCRUB_PASSES + 16'(4 * a), 32'd0, $sformatf("SCRUB_PASSES[%0d] after reset", a));
+    end
+    check(!scrub_cfg.enable, "scrub disabled before initialization");
+    check(!init_done, "initialization not done after reset");
+    check(!fault_pending && !fault_overflow, "no fault after reset");
+
+    // Read-only registers refuse writes
+    reg_write(FAULT_COUNT, 32'h1, 1'b1, "write to FAULT_COUNT");
+    reg_write(FAULT_HI, 32'h1, 1'b1, "write to FAULT_HI");
+    reg_write(SCRUB_ROUNDS, 32'h1, 1'b1, "write to SCRUB_ROUNDS");
+    reg_write(ECC_COUNTERS + 16'h0C, 32'h1, 1'b1, "write to an ECC counter");
+    reg_write(SCRUB_PASSES + 16'h3C, 32'h1, 1'b1, "write to a scrub pass counter");
+    reg_read(16'h2218, value);
+    check(value == 32'd0, "unused offset reads 0");
+  endtask
+
+  task automatic test_init_and_scrub();
+    int unsigned passes [ARRAYS];
+    check(!init_done, "init_done low while the units initialize");
+    init_done_units = 1'b1;
+    repeat (2) @(negedge clk);
+    check(init_done, "init_done follows the units");
+    check(scrub_cfg.enable && (scrub_cfg.interval == 16'd64), "scrub enabled at 64 cycles");
+
+    reg_write(SCRUB_INTERVAL, 32'hABCD_0123, 1'b0, "SCRUB_INTERVAL write");
+    read_expect(SCRUB_INTERVAL, 32'h0000_0123, "SCRUB_INTERVAL keeps bits 15:0");
+    check(scrub_cfg.enable && (scrub_cfg.interval == 16'h0123), "scrub interval driven");
+    reg_write(SCRUB_INTERVAL, 32'h0, 1'b0, "SCRUB_INTERVAL 0");
+    @(negedge clk);
+    check(!scrub_cfg.enable, "interval 0 stops the scrub");
+    reg_write(SCRUB_INTERVAL, 32'h40, 1'b0, "SCRUB_INTERVAL back to 64");
+    @(negedge clk);
+    check(scrub_cfg.enable, "scrub enabled again");
+
+    // Passes per array and rounds over the scrubbed arrays
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      passes[a] = 0;
+    end
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      if (a != ARR_MAP) begin
+        scrub_wrap = ARRAYS'(1) << a;
+        passes[a]++;
+        @(negedge clk);
+      end
+    end
+    scrub_wrap = '0;
+    settle();
+    read_expect(SCRUB_ROUNDS, 32'd0, "no round before the map wraps");
+    scrub_wrap = ARRAYS'(1) << ARR_MAP;
+    passes[ARR_MAP]++;
+    @(negedge clk);
+    scrub_wrap = SCRUBBED_ARRAYS & ~(ARRAYS'(1) << ARR_NODE);
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      passes[a] += scrub_wrap[a];
+    end
+    @(negedge clk);
+    scrub_wrap = '0;
+    settle();
+    read_expect(SCRUB_ROUNDS, 32'd1, "one round after every scrubbed array wrapped");
+    scrub_wrap = ARRAYS'(1) << ARR_NODE;
+    passes[ARR_NODE]++;
+    @(negedge clk);
+    scrub_wrap = ~SCRUBBED_ARRAYS;
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      passes[a] += scrub_wrap[a];
+    end
+    @(negedge clk);
+    scrub_wrap = '0;
+    settle();
+    read_expect(SCRUB_ROUNDS, 32'd2, "second round, unscrubbed arrays do not count");
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      read_expect(SCRUB_PASSES + 16'(4 * a), passes[a], $sformatf("SCRUB_PASSES[%0d]", a));
+    end
+  endtask
+
+  task automatic test_all_sources();
+    fire('1);
+    settle();
+    check(model_queue.size() == FAULT_SOURCES, "ten faults of one cycle held");
+    read_expect(FAULT_COUNT, FAULT_SOURCES, "ten faults of one cycle counted");
+    check(fault_pending, "fault pending with entries");
+    fire(10'b10_1010_0101);
+    fire(10'b01_0000_0001);
+    settle();
+    read_expect(FAULT_COUNT, FAULT_SOURCES + 7, "faults of later cycles counted");
+    drain_expect("all sources");
+    read_expect(FAULT_FLAGS, 32'd0, "no overflow for simultaneous sources");
+  endtask
+
+  // A source that faults in consecutive cycles while other sources are
+  // written loses nothing while the queue has room
+  task automatic test_burst_almost_empty();
+    fill_to(2);
+    fire('1);
+    for (int unsigned i = 0; i < 12; i++) begin
+      fire(10'b00_0010_0000 | ((i % 3 == 0) ? 10'b10_0000_0001 : 10'b0));
+    end
+    settle();
+    check(model_queue.size() == 32, "burst into an almost empty queue all held");
+    read_expect(FAULT_COUNT, 32'd32, "burst into an almost empty queue counted");
+    read_expect(FAULT_FLAGS, 32'd0, "no overflow for a burst with room");
+    check(drops_seen == 0, "model saw no drop");
+    drain_expect("burst into an almost empty queue");
+  endtask
+
+  // Faults enter until the 64 entries are taken, and only then are dropped
+  task automatic test_burst_almost_full();
+    int unsigned pulses_before;
+    pulses_before = overflow_pulses;
+    fill_to(DEPTH - 14);
+    fire('1);
+    for (int unsigned i = 0; i < 6; i++) begin
+      fire(10'b00_1000_0000);
+    end
+    settle();
+    check(model_queue.size() == DEPTH, "burst into an almost full queue fills it");
+    check(drops_seen == 2, $sformatf("two faults dropped, model saw %0d", drops_seen));
+    read_expect(FAULT_COUNT, DEPTH, "full queue counted");
+    read_expect(FAULT_FLAGS, 32'd1, "OVERFLOW after the drops");
+    check(overflow_pulses - pulses_before == 2, "one overflow event per dropping cycle");
+    drain_expect("burst into an almost full queue");
+    reg_write(FAULT_FLAGS, 32'h1, 1'b0, "clear OVERFLOW");
+    read_expect(FAULT_FLAGS, 32'd0, "OVERFLOW cleared");
+    drops_seen = 0;
+  endtask
+
+  task automatic test_full_and_overflow();
+    fill_to(DEPTH);
+    read_expect(FAULT_FLAGS, 32'd0, "a full queue alone sets no OVERFLOW");
+    fire(10'b00_0000_1000);
+    settle();
+    check(drops_seen == 1, "fault at a full queue dropped");
+    read_expect(FAULT_FLAGS, 32'd1, "OVERFLOW set by the drop");
+    read_expect(FAULT_COUNT, DEPTH, "count stays at 64");
+    reg_write(FAULT_FLAGS, 32'h0, 1'b0, "write 0 to FAULT_FLAGS");
+    read_expect(FAULT_FLAGS, 32'd1, "writing 0 keeps OVERFLOW");
+
+    // One removal makes room for exactly one of the next faults
+    pop_expect("head of the full queue");
+    settle();
+    fire(10'b00_0110_0000);
+    settle();
+    check(drops_seen == 2, "second fault of the cycle dropped");
+    read_expect(FAULT_COUNT, DEPTH, "queue full again");
+    drain_expect("full queue");
+    reg_write(FAULT_FLAGS, 32'h1, 1'b0, "clear OVERFLOW");
+    read_expect(FAULT_FLAGS, 32'd0, "OVERFLOW cleared");
+    drops_seen = 0;
+  endtask
+
+  task automatic test_pending_level();
+    check(!fault_pending, "pending low when empty");
+    fire(10'b00_0000_0010);
+    repeat (2) @(negedge clk);
+    check(fault_pending, "pending rises with the first entry");
+    pop_expect("single entry");
+    @(negedge clk);
+    check(!fault_pending, "pending falls when the last entry is read");
+  endtask
+
+  task automatic test_ecc_counters();
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      model_corrected[a]   = 0;
+      model_uncorrected[a] = 0;
+    end
+
+    // Every source reports the most events on every array in one cycle
+    for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+      for (int unsigned a = 0; a < ARRAYS; a++) begin
+        ecc_count[s][a].corrected   = '1;
+        ecc_count[s][a].uncorrected = '1;
+      end
+    end
+    @(negedge clk);
+
+    // Random events from several lanes and banks in one cycle
+    for (int unsigned step = 0; step < 300; step++) begin
+      for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+        for (int unsigned a = 0; a < ARRAYS; a++) begin
+          ecc_count[s][a].corrected   = ($urandom_range(3) == 0) ? 7'($urandom_range(16)) : 7'd0;
+          ecc_count[s][a].uncorrected = ($urandom_range(7) == 0) ? 7'($urandom_range(4)) : 7'd0;
+        end
+      end
+      @(negedge clk);
+    end
+    ecc_count = '0;
+    settle();
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      read_expect(ECC_COUNTERS + 16'(8 * a), 32'(model_corrected[a]),
+                  $sformatf("ECC_CORRECTED[%0d]", a));
+      read_expect(ECC_COUNTERS + 16'(8 * a + 4), 32'(model_uncorrected[a]),
+                  $sformatf("ECC_UNCORRECTABLE[%0d]", a));
+    end
+  endtask
+
+  // Errors planted in the queue's own words
+  task automatic test_queue_injection();
+    logic [REG_DATA_W-1:0] low;
+    logic [REG_DATA_W-1:0] high;
+    logic [          63:0] expected;
+    logic [REG_DATA_W-1:0] inject_word;
+
+    // Single flip in the first entry of a cycle with three faults
+    inject_word = {9'd0, 1'b0, 8'd0, 8'd5, 5'(ARR_FAULT_QUEUE), 1'b1};
+    reg_write(ECC_INJECT, inject_word, 1'b0, "arm a single flip");
+    read_expect(ECC_INJECT, inject_word, "ECC_INJECT reads back");
+    check(ecc_inject.arm && (ecc_inject.array == ARR_FAULT_QUEUE), "injection driven");
+    fire(10'b10_0001_0010);
+    settle();
+    read_expect(ECC_INJECT, inject_word & ~32'h1, "ARM clears after the flip");
+    pop_expect("corrected first entry");
+    read_expect(ECC_COUNTERS + 16'(8 * ARR_FAULT_QUEUE), 32'(model_corrected[ARR_FAULT_QUEUE]) + 1,
+                "corrected queue word counted");
+    pop_expect("second entry clean");
+    pop_expect("third entry clean");
+    read_expect(ECC_COUNTERS + 16'(8 * ARR_FAULT_QUEUE), 32'(model_corrected[ARR_FAULT_QUEUE]) + 1,
+                "clean words not counted");
+
+    // Double flip: the entry is returned as read and counted
+    inject_word = {9'd0, 1'b1, 8'd40, 8'd2, 5'(ARR_FAULT_QUEUE), 1'b1};
+    reg_write(ECC_INJECT, inject_word, 1'b0, "arm a double flip");
+    fire(10'b00_0100_0000);
+    fire(10'b00_0000_0100);
+    settle();
+    reg_read(FAULT_LO, low);
+    reg_read(FAULT_HI, high);
+    @(negedge clk);
+    expected = popped.pop_front();
+    check({high, low} != expected, "double flip reaches the host");
+    read_expect(ECC_COUNTERS + 16'(8 * ARR_FAULT_QUEUE + 4),
+                32'(model_uncorrected[ARR_FAULT_QUEUE]) + 1, "uncorrectable queue word counted");
+    pop_expect("entry after the double flip");
+
+    // Another unit applying the flip disarms it
+    inject_word = {9'd0, 1'b0, 8'd0, 8'd1, 5'(ARR_NODE), 1'b1};
+    reg_write(ECC_INJECT, inject_word, 1'b0, "arm for another array");
+    fire(10'b00_0000_0001);
+    settle();
+    read_expect(ECC_INJECT, inject_word, "a queue write leaves another array's flip armed");
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    @(negedge clk);
+    read_expect(ECC_INJECT, inject_word & ~32'h1, "inject_done disarms");
+    pop_expect("entry written while another array was armed");
+    read_expect(ECC_COUNTERS + 16'(8 * ARR_FAULT_QUEUE), 32'(model_corrected[ARR_FAULT_QUEUE]) + 1,
+                "no flip in that entry");
+  endtask
+
+  // Random faults and reads in parallel, checked against the reference queue
+  task automatic test_random();
+    bit done = 1'b0;
+    fork
+      begin
+        for (int unsigned step = 0; step < 3000; step++) begin
+          logic [FAULT_SOURCES-1:0] mask;
+          mask = '0;
+          if ($urandom_range(2) == 0) begin
+            for (int unsigned s = 0; s < FAULT_SOURCES; s++) begin
+              mask[s] = $urandom_range(4) == 0;
+            end
+          end
+          fire(mask);
+        end
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          if (model_queue.size() != 0 && $urandom_range(1) == 0) begin
+            pop_expect("random");
+          end else begin
+            @(negedge clk);
+          end
+        end
+      end
+    join
+    settle();
+    check(drops_seen != 0, "random traffic reached a full queue");
+    drain_expect("random");
+    reg_write(FAULT_FLAGS, 32'h1, 1'b0, "clear OVERFLOW after random traffic");
+    drops_seen = 0;
+  endtask
+
+  // Reset with entries queued and faults arriving, then a fault and a read in
+  // the first cycle after reset
+  task automatic test_reset_mid_traffic();
+    logic [REG_DATA_W-1:0] value;
+    fill_to(20);
+    fork
+      fire('1);
+      begin
+        #1;
+        rst_n = 1'b0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    check(!fault_pending && !fault_overflow && !init_done, "outputs cleared in reset");
+    check(!reg_rsp.ready, "no response in reset");
+    init_done_units = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    fault[4] = make_fault(4);
+    reg_req.valid = 1'b1;
+    reg_req.addr = SCRUB_INTERVAL;
+    @(negedge clk);
+    fault = '0;
+    while (!reg_rsp.ready) @(negedge clk);
+    check(reg_rsp.rdata == 32'h40, "read in the first cycle after reset");
+    release_request();
+    settle();
+    read_expect(FAULT_COUNT, 32'd1, "only the fault after reset is held");
+    read_expect(FAULT_FLAGS, 32'd0, "no overflow after reset");
+    reg_read(ECC_COUNTERS + 16'(8 * ARR_STATE), value);
+    check(value == 0, "counters cleared by reset");
+    drain_expect("after reset");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      model_corrected[a]   = 0;
+      model_uncorrected[a] = 0;
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_reset_values();
+    test_init_and_scrub();
+    test_all_sources();
+    test_burst_almost_empty();
+    test_burst_almost_full();
+    test_full_and_overflow();
+    test_pending_level();
+    test_ecc_counters();
+    test_queue_injection();
+    test_random();
+    test_reset_mid_traffic();
+
+    repeat (5) @(negedge clk);
+    $display("%0d cycles", cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

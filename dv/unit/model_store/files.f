@@ -1,0 +1,4 @@
+rtl/sgb_pkg.sv
+rtl/model/sgb_crc32.sv
+rtl/model/sgb_model_store.sv
+dv/unit/model_store/tb_model_store.sv

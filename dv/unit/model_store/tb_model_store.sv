@@ -1,0 +1,808 @@
+// =============================================================================
+// tb_model_store.sv : model store testbench with node and leaf bank models
+// =============================================================================
+
+module tb_model_store;
+
+  import sgb_pkg::*;
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned WALK_CYCLES = 200000;
+  localparam int unsigned IMAGE_NODES = TREES * NODES_PER_TREE;
+  localparam int unsigned IMAGE_LEAVES = TREES * LEAVES_PER_TREE;
+  localparam int unsigned HOST_WRITES = 48;
+
+  localparam logic [REG_ADDR_W-1:0] MODEL_ADDR = REG_BASE_MODEL + 16'h00;
+  localparam logic [REG_ADDR_W-1:0] MODEL_DATA0 = REG_BASE_MODEL + 16'h04;
+  localparam logic [REG_ADDR_W-1:0] MODEL_DATA1 = REG_BASE_MODEL + 16'h08;
+  localparam logic [REG_ADDR_W-1:0] MODEL_CMD = REG_BASE_MODEL + 16'h0C;
+  localparam logic [REG_ADDR_W-1:0] MODEL_STATUS = REG_BASE_MODEL + 16'h10;
+  localparam logic [REG_ADDR_W-1:0] MODEL_CRC = REG_BASE_MODEL + 16'h14;
+  localparam logic [REG_ADDR_W-1:0] MODEL_CRC_RESULT = REG_BASE_MODEL + 16'h18;
+
+  localparam logic [31:0] CMD_WRITE = 32'd1;
+  localparam logic [31:0] CMD_READ = 32'd2;
+  localparam logic [31:0] CMD_VERIFY = 32'd3;
+  localparam logic [31:0] CMD_ACTIVATE = 32'd4;
+  localparam logic [31:0] CMD_REVERT = 32'd5;
+
+  // MODEL_STATUS bits
+  localparam int unsigned ST_ACTIVE = 0;
+  localparam int unsigned ST_VERIFIED0 = 1;
+  localparam int unsigned ST_VERIFIED1 = 2;
+  localparam int unsigned ST_RETIRED = 3;
+  localparam int unsigned ST_BUSY = 4;
+  localparam int unsigned ST_DONE = 5;
+  localparam int unsigned ST_PASS = 6;
+  localparam int unsigned ST_PENDING = 7;
+  localparam int unsigned ST_REFUSED = 8;
+  localparam int unsigned ST_READ_UE = 9;
+
+  // ===========================================================================
+  // Clock, reset and device
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  reg_req_t       reg_req = '0;
+  reg_rsp_t       reg_rsp;
+  logic           frame_start = 1'b0;
+  logic           frame_slot;
+  model_state_t   model_state;
+  node_bank_req_t node_req;
+  logic           node_req_ready;
+  node_bank_rsp_t node_rsp;
+  leaf_bank_req_t leaf_req;
+  logic           leaf_req_ready;
+  leaf_bank_rsp_t leaf_rsp;
+  logic [1:0]     slot_inflight = '0;
+  logic           node_ue_event;
+  logic           node_ue_slot;
+  logic           leaf_ue_event;
+  logic           leaf_ue_slot;
+  pkt_id_t        node_ue_pkt_id;
+  pkt_id_t        leaf_ue_pkt_id;
+  logic           bank_node_ue;
+  logic           bank_node_slot;
+  logic           bank_leaf_ue;
+  logic           bank_leaf_slot;
+  logic           eval_node_ue = 1'b0;
+  logic           eval_leaf_ue = 1'b0;
+  logic           eval_slot = 1'b0;
+  pkt_id_t        eval_node_pkt_id = '0;
+  pkt_id_t        eval_leaf_pkt_id = '0;
+  logic           retired_event;
+  logic           verify_done;
+  count_inc_t     count_inc;
+  fault_t         fault;
+
+  sgb_model_store #(
+    .LANES(LANES)
+  ) u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .reg_req_i       (reg_req),
+    .reg_rsp_o       (reg_rsp),
+    .frame_start_i   (frame_start),
+    .frame_slot_o    (frame_slot),
+    .model_state_o   (model_state),
+    .node_req_o      (node_req),
+    .node_req_ready_i(node_req_ready),
+    .node_rsp_i      (node_rsp),
+    .leaf_req_o      (leaf_req),
+    .leaf_req_ready_i(leaf_req_ready),
+    .leaf_rsp_i      (leaf_rsp),
+    .slot_inflight_i (slot_inflight),
+    .node_ue_event_i (node_ue_event),
+    .node_ue_slot_i  (node_ue_slot),
+    .node_ue_pkt_id_i(node_ue_pkt_id),
+    .leaf_ue_event_i (leaf_ue_event),
+    .leaf_ue_slot_i  (leaf_ue_slot),
+    .leaf_ue_pkt_id_i(leaf_ue_pkt_id),
+    .retired_event_o (retired_event),
+    .verify_done_o   (verify_done),
+    .count_inc_o     (count_inc),
+    .fault_o         (fault)
+  );
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Bank models
+  // ===========================================================================
+
+  // Words are kept by slot, lane, level and pair address in the layout the
+  // tree lanes read: level k >= 1 of issue slot s holds its pair q at
+  // s * 2^(k-1) + q, the root of issue slot s sits alone at word s, and the
+  // even node or leaf of a pair is the low half. Unwritten words read as 0.
+  logic [NODE_PAIR_W-1:0] node_mem       [longint unsigned];
+  logic [LEAF_PAIR_W-1:0] leaf_mem       [longint unsigned];
+  bit                     node_bad       [longint unsigned];
+  bit                     leaf_bad       [longint unsigned];
+  bit                     bank_stall     [2];
+  int unsigned            ready_percent = 70;
+  int unsigned            node_writes = 0;
+  int unsigned            leaf_writes = 0;
+
+  function automatic longint unsigned node_key(logic slot, int unsigned lane, int unsigned level,
+                                               int unsigned addr);
+    return (longint'(slot) << 40) | (longint'(lane) << 32) | (longint'(level) << 24)
+        | longint'(addr);
+  endfunction
+
+  function automatic longint unsigned leaf_key(logic slot, int unsigned lane, int unsigned addr);
+    return (longint'(slot) << 40) | (longint'(lane) << 32) | longint'(addr);
+  endfunction
+
+  typedef struct {
+    longint unsigned key;
+    int unsigned     half;
+  } place_t;
+
+  function automatic place_t node_place(logic slot, int unsigned tree, int unsigned index);
+    int unsigned level;
+    int unsigned position;
+    int unsigned issue;
+    int unsigned addr;
+    place_t      place;
+    level = $clog2(index + 2) - 1;
+    position = index + 1 - (1 << level);
+    issue = tree / LANES;
+    addr = (level == 0) ? issue : issue * (1 << (level - 1)) + position / 2;
+    place.key = node_key(slot, tree % LANES, level, addr);
+    place.half = position % 2;
+    return place;
+  endfunction
+
+  function automatic place_t leaf_place(logic slot, int unsigned tree, int unsigned index);
+    place_t place;
+    place.key  = leaf_key(slot, tree % LANES, (tree / LANES) * (LEAVES_PER_TREE / 2) + index / 2);
+    place.half = index % 2;
+    return place;
+  endfunction
+
+  function automatic logic [NODE_W-1:0] node_word(logic [31:0] threshold, logic [31:0] ctrl);
+    return {ctrl[8], ctrl[FEATURE_W-1:0], threshold};
+  endfunction
+
+  function automatic logic [NODE_W-1:0] stored_node(logic slot, int unsigned tree,
+                                                    int unsigned index);
+    place_t                 place;
+    logic   [NODE_PAIR_W-1:0] pair;
+    place = node_place(slot, tree, index);
+    pair  = node_mem.exists(place.key) ? node_mem[place.key] : '0;
+    return place.half ? pair[NODE_PAIR_W-1:NODE_W] : pair[NODE_W-1:0];
+  endfunction
+
+  function automatic logic [31:0] stored_leaf(logic slot, int unsigned tree, int unsigned index);
+    place_t                 place;
+    logic   [LEAF_PAIR_W-1:0] pair;
+    place = leaf_place(slot, tree, index);
+    pair  = leaf_mem.exists(place.key) ? leaf_mem[place.key] : '0;
+    return place.half ? pair[LEAF_PAIR_W-1:FP_W] : pair[FP_W-1:0];
+  endfunction
+
+  task automatic put_node(logic slot, int unsigned tree, int unsigned index,
+                          logic [NODE_W-1:0] node);
+    place_t                 place;
+    logic   [NODE_PAIR_W-1:0] pair;
+    place = node_place(slot, tree, index);
+    pair  = node_mem.exists(place.key) ? node_mem[place.key] : '0;
+    if (place.half) pair[NODE_PAIR_W-1:NODE_W] = node;
+    else pair[NODE_W-1:0] = node;
+    node_mem[place.key] = pair;
+  endtask
+
+  task automatic put_leaf(logic slot, int unsigned tree, int unsigned index, logic [31:0] value);
+    place_t                 place;
+    logic   [LEAF_PAIR_W-1:0] pair;
+    place = leaf_place(slot, tree, index);
+    pair  = leaf_mem.exists(place.key) ? leaf_mem[place.key] : '0;
+    if (place.half) pair[LEAF_PAIR_W-1:FP_W] = value;
+    else pair[FP_W-1:0] = value;
+    leaf_mem[place.key] = pair;
+  endtask
+
+  // Requests are granted at random unless the slot is stalled, and reads are
+  // answered two cycles after the grant
+  logic                   node_grant;
+  logic                   leaf_grant;
+  logic [1:0]             node_read_q;
+  logic [1:0]             leaf_read_q;
+  logic [NODE_PAIR_W-1:0] node_data_q   [2];
+  logic [LEAF_PAIR_W-1:0] leaf_data_q   [2];
+  logic [1:0]             node_bad_q;
+  logic [1:0]             leaf_bad_q;
+  logic [1:0]             node_slot_q;
+  logic [1:0]             leaf_slot_q;
+
+  always @(negedge clk) begin
+    node_grant = node_req.valid && !bank_stall[node_req.slot] && ($urandom_range(99) < ready_percent);
+    leaf_grant = leaf_req.valid && !bank_stall[leaf_req.slot] && ($urandom_range(99) < ready_percent);
+  end
+
+  assign node_req_ready = node_grant && rst_n;
+  assign leaf_req_ready = leaf_grant && rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_read_q   <= '0;
+      leaf_read_q   <= '0;
+      node_bad_q    <= '0;
+      leaf_bad_q    <= '0;
+      node_rsp      <= '0;
+      leaf_rsp      <= '0;
+      bank_node_ue  <= 1'b0;
+      bank_leaf_ue  <= 1'b0;
+    end else begin
+      longint unsigned key;
+      node_read_q[0] <= 1'b0;
+      leaf_read_q[0] <= 1'b0;
+      node_bad_q[0]  <= 1'b0;
+      leaf_bad_q[0]  <= 1'b0;
+      if (node_req_ready) begin
+        key = node_key(node_req.slot, node_req.lane, node_req.level, node_req.addr);
+        if (node_req.write) begin
+          node_mem[key] = node_req.wdata;
+          node_writes++;
+          node_bad.delete(key);
+        end else begin
+          node_read_q[0] <= 1'b1;
+          node_data_q[0] <= node_mem.exists(key) ? node_mem[key] : '0;
+          node_bad_q[0]  <= node_bad.exists(key);
+          node_slot_q[0] <= node_req.slot;
+        end
+      end
+      if (leaf_req_ready) begin
+        key = leaf_key(leaf_req.slot, leaf_req.lane, leaf_req.addr);
+        if (leaf_req.write) begin
+          leaf_mem[key] = leaf_req.wdata;
+          leaf_writes++;
+          leaf_bad.delete(key);
+        end else begin
+          leaf_read_q[0] <= 1'b1;
+          leaf_data_q[0] <= leaf_mem.exists(key) ? leaf_mem[key] : '0;
+          leaf_bad_q[0]  <= leaf_bad.exists(key);
+          leaf_slot_q[0] <= leaf_req.slot;
+        end
+      end
+      node_read_q[1] <= node_read_q[0];
+      leaf_read_q[1] <= leaf_read_q[0];
+      node_data_q[1] <= node_data_q[0];
+      leaf_data_q[1] <= leaf_data_q[0];
+      node_bad_q[1]  <= node_bad_q[0];
+      leaf_bad_q[1]  <= leaf_bad_q[0];
+      node_slot_q[1] <= node_slot_q[0];
+      leaf_slot_q[1] <= leaf_slot_q[0];
+
+      node_rsp.valid <= node_read_q[1];
+      node_rsp.ue    <= node_read_q[1] && node_bad_q[1];
+      node_rsp.rdata <= node_bad_q[1] ? ~node_data_q[1] : node_data_q[1];
+      leaf_rsp.valid <= leaf_read_q[1];
+      leaf_rsp.ue    <= leaf_read_q[1] && leaf_bad_q[1];
+      leaf_rsp.rdata <= leaf_bad_q[1] ? ~leaf_data_q[1] : leaf_data_q[1];
+
+      // The bank reports its uncorrectable words to the store as well
+      bank_node_ue   <= node_read_q[1] && node_bad_q[1];
+      bank_node_slot <= node_slot_q[1];
+      bank_leaf_ue   <= leaf_read_q[1] && leaf_bad_q[1];
+      bank_leaf_slot <= leaf_slot_q[1];
+    end
+  end
+
+  // Errors found by evaluations are driven by the tests
+  assign node_ue_event = bank_node_ue || eval_node_ue;
+  assign node_ue_slot  = eval_node_ue ? eval_slot : bank_node_slot;
+  assign leaf_ue_event = bank_leaf_ue || eval_leaf_ue;
+  assign leaf_ue_slot  = eval_leaf_ue ? eval_slot : bank_leaf_slot;
+
+  // Host and walk reads carry no packet
+  assign node_ue_pkt_id = eval_node_ue ? eval_node_pkt_id : '0;
+  assign leaf_ue_pkt_id = eval_leaf_ue ? eval_leaf_pkt_id : '0;
+
+  task automatic evaluation_errors(input logic node, input logic leaf, input logic slot,
+                                   input pkt_id_t node_pkt_id, input pkt_id_t leaf_pkt_id);
+    eval_slot        = slot;
+    eval_node_ue     = node;
+    eval_leaf_ue     = leaf;
+    eval_node_pkt_id = node_pkt_id;
+    eval_leaf_pkt_id = leaf_pkt_id;
+    @(negedge clk);
+    eval_node_ue = 1'b0;
+    eval_leaf_ue = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic evaluation_error(input logic leaf, input logic slot, input pkt_id_t pkt_id);
+    evaluation_errors(!leaf, leaf, slot, pkt_id, pkt_id);
+  endtask
+
+  // ===========================================================================
+  // Faults
+  // ===========================================================================
+
+  fault_t      faults [$];
+  int unsigned retired_events = 0;
+  int unsigned verify_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fault.valid) faults.push_back(fault);
+      if (retired_event) retired_events++;
+      if (verify_done) verify_events++;
+    end
+  end
+
+  task automatic expect_fault(input fault_code_e code, input int unsigned index, input string what,
+                              input pkt_id_t pkt_id = '0);
+    if (faults.size() == 0) begin
+      errors++;
+      $error("%s: no fault queued", what);
+    end else begin
+      fault_t f;
+      f = faults.pop_front();
+      check(f.code == code && f.index == 16'(index) && f.array == 8'd0 && f.pkt_id == pkt_id,
+            $sformatf("%s: fault code %0d index %0d packet %0d", what, f.code, f.index,
+                      f.pkt_id));
+    end
+  endtask
+
+  task automatic expect_no_fault(input string what);
+    check(faults.size() == 0, $sformatf("%s: %0d unexpected faults", what, faults.size()));
+    faults.delete();
+  endtask
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+
+  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [REG_DATA_W-1:0] wdata, output logic [REG_DATA_W-1:0] rdata,
+                            output logic error);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = addr;
+    reg_req.wdata = wdata;
+    @(negedge clk);
+    while (!reg_rsp.ready) @(negedge clk);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    @(posedge clk);
+    reg_req <= '0;
+    @(negedge clk);
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                           input logic expect_error, input string what);
+    logic [REG_DATA_W-1:0] unused;
+    logic                  error;
+    reg_access(1'b1, addr, data, unused, error);
+    check(error == expect_error, $sformatf("%s: write 0x%04h error %0d", what, addr, error));
+  endtask
+
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [REG_DATA_W-1:0] data);
+    logic error;
+    reg_access(1'b0, addr, '0, data, error);
+    check(!error, $sformatf("read 0x%04h answered with an error", addr));
+  endtask
+
+  task automatic read_expect(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                             input string what);
+    logic [REG_DATA_W-1:0] value;
+    reg_read(addr, value);
+    check(value == data, $sformatf("%s: read 0x%04h = 0x%08h, expected 0x%08h", what, addr, value,
+                                   data));
+  endtask
+
+  function automatic logic [31:0] address_of(logic slot, logic leaf, int unsigned tree,
+                                              int unsigned index);
+    return {17'd0, slot, leaf, 7'(tree), 6'(index)};
+  endfunction
+
+  task automatic status(output logic [31:0] value);
+    reg_read(MODEL_STATUS, value);
+  endtask
+
+  task automatic status_expect(input int unsigned bit_number, input logic value, input string what);
+    logic [31:0] word;
+    status(word);
+    check(word[bit_number] == value, $sformatf("%s: MODEL_STATUS 0x%03h bit %0d", what, word,
+                                               bit_number));
+  endtask
+
+  task automatic model_write(input logic slot, input logic leaf, input int unsigned tree,
+                             input int unsigned index, input logic [31:0] data0,
+                             input logic [31:0] data1, input logic expect_error,
+                             input string what);
+    reg_write(MODEL_ADDR, address_of(slot, leaf, tree, index), 1'b0, what);
+    reg_write(MODEL_DATA0, data0, 1'b0, what);
+    reg_write(MODEL_DATA1, data1, 1'b0, what);
+    reg_write(MODEL_CMD, CMD_WRITE, expect_error, what);
+  endtask
+
+  task automatic start_verify(input logic [31:0] crc, input logic expect_error, input string what);
+    reg_write(MODEL_CRC, crc, 1'b0, what);
+    reg_write(MODEL_CMD, CMD_VERIFY, expect_error, what);
+  endtask
+
+  task automatic wait_verify(input string what);
+    logic [31:0] word;
+    int unsigned polls = 0;
+    do begin
+      repeat (200) @(negedge clk);
+      status(word);
+      polls++;
+    end while (word[ST_BUSY] && polls < WALK_CYCLES / 200);
+    check(!word[ST_BUSY] && word[ST_DONE], $sformatf("%s: verify walk ended", what));
+  endtask
+
+  task automatic pulse_frame_start();
+    frame_start = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Image
+  // ===========================================================================
+
+  logic [63:0] image_nodes  [IMAGE_NODES];
+  logic [31:0] image_leaves [IMAGE_LEAVES];
+  logic [95:0] host_writes  [HOST_WRITES];
+  logic [31:0] crcs         [3];
+
+  localparam int unsigned CRC_ZERO = 0;
+  localparam int unsigned CRC_IMAGE = 1;
+  localparam int unsigned CRC_WRITTEN = 2;
+
+  task automatic preload(input logic slot);
+    for (int unsigned t = 0; t < TREES; t++) begin
+      for (int unsigned n = 0; n < NODES_PER_TREE; n++) begin
+        logic [63:0] entry;
+        entry = image_nodes[t*NODES_PER_TREE+n];
+        put_node(slot, t, n, node_word(entry[31:0], entry[63:32]));
+      end
+      for (int unsigned l = 0; l < LEAVES_PER_TREE; l++) begin
+        put_leaf(slot, t, l, image_leaves[t*LEAVES_PER_TREE+l]);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_reset_state();
+    read_expect(MODEL_STATUS, 32'd0, "MODEL_STATUS after reset");
+    read_expect(MODEL_ADDR, 32'd0, "MODEL_ADDR after reset");
+    read_expect(MODEL_CRC_RESULT, 32'd0, "MODEL_CRC_RESULT after reset");
+    check(model_state.active_slot == 1'b0 && model_state.usable == 2'b00,
+          "slot 0 active and no slot usable after reset");
+    check(frame_slot == 1'b0, "frames use slot 0");
+    reg_write(MODEL_STATUS, 32'h1, 1'b1, "write to MODEL_STATUS");
+    reg_write(MODEL_CRC_RESULT, 32'h1, 1'b1, "write to MODEL_CRC_RESULT");
+    reg_write(MODEL_CMD, 32'd9, 1'b1, "unknown command");
+    reg_write(MODEL_ADDR, 32'hFFFF_FFFF, 1'b0, "MODEL_ADDR write");
+    read_expect(MODEL_ADDR, 32'h0000_7FFF, "MODEL_ADDR keeps bits 14:0");
+    reg_write(MODEL_DATA1, 32'h1234_5678, 1'b0, "MODEL_DATA1 write");
+    read_expect(MODEL_DATA1, 32'h1234_5678, "MODEL_DATA1 reads back");
+  endtask
+
+  task automatic test_write_refusals();
+    int unsigned writes_before;
+    writes_before = node_writes + leaf_writes;
+    model_write(1'b0, 1'b0, 3, 4, 32'h1, 32'h1, 1'b1, "write to the active slot");
+    model_write(1'b1, 1'b0, 3, 63, 32'h1, 32'h1, 1'b1, "node index 63");
+    reg_write(MODEL_CMD, CMD_READ, 1'b1, "read of node index 63");
+    slot_inflight = 2'b10;
+    model_write(1'b1, 1'b1, 3, 4, 32'h1, 32'h1, 1'b1, "write to a slot in flight");
+    slot_inflight = 2'b00;
+    check(node_writes + leaf_writes == writes_before, "refused writes reach no bank");
+  endtask
+
+  // The CRC walk of a preloaded image, then host writes over it
+  task automatic test_verify_image();
+    logic [31:0] value;
+    preload(1'b1);
+    start_verify(crcs[CRC_IMAGE], 1'b0, "verify the preloaded image");
+    status_expect(ST_BUSY, 1'b1, "BUSY during the walk");
+    start_verify(crcs[CRC_IMAGE], 1'b1, "VERIFY while a walk runs");
+
+    // A read of the other slot meanwhile leaves the walk intact
+    reg_write(MODEL_ADDR, address_of(1'b0, 1'b0, 5, 7), 1'b0, "address in the active slot");
+    reg_write(MODEL_CMD, CMD_READ, 1'b0, "READ during the walk");
+    read_expect(MODEL_DATA0, 32'd0, "active slot holds zeros");
+    wait_verify("preloaded image");
+    read_expect(MODEL_CRC_RESULT, crcs[CRC_IMAGE], "CRC of the preloaded image");
+    status(value);
+    check(value[ST_PASS] && value[ST_VERIFIED1] && !value[ST_VERIFIED0], "slot 1 verified");
+    check(model_state.usable == 2'b10, "slot 1 usable");
+    check(verify_events == 1, "one verify done event");
+    expect_no_fault("passing verify");
+
+    // READ of nodes and leaves at their bank positions
+    for (int unsigned i = 0; i < 40; i++) begin
+      int unsigned tree;
+      int unsigned index;
+      logic        leaf;
+      tree  = $urandom_range(TREES - 1);
+      leaf  = i[0];
+      index = leaf ? $urandom_range(LEAVES_PER_TREE - 1) : $urandom_range(NODES_PER_TREE - 1);
+      if (i < 4) index = (i < 2) ? 0 : (leaf ? 63 : 62);
+      reg_write(MODEL_ADDR, address_of(1'b1, leaf, tree, index), 1'b0, "READ address");
+      reg_write(MODEL_CMD, CMD_READ, 1'b0, "READ");
+      if (leaf) begin
+        read_expect(MODEL_DATA0, image_leaves[tree*LEAVES_PER_TREE+index],
+                    $sformatf("leaf %0d of tree %0d", index, tree));
+        read_expect(MODEL_DATA1, 32'd0, "leaf READ clears MODEL_DATA1");
+      end else begin
+        logic [63:0] entry;
+        entry = image_nodes[tree*NODES_PER_TREE+index];
+        read_expect(MODEL_DATA0, entry[31:0], $sformatf("threshold of node %0d tree %0d", index,
+                                                        tree));
+        read_expect(MODEL_DATA1, entry[63:32], $sformatf("control of node %0d tree %0d", index,
+                                                         tree));
+      end
+    end
+    status_expect(ST_VERIFIED1, 1'b1, "READ keeps VERIFIED");
+
+    // Host writes land at the bank positions and clear VERIFIED
+    for (int unsigned w = 0; w < HOST_WRITES; w++) begin
+      logic [95:0] entry;
+      logic [31:0] addr;
+      entry = host_writes[w];
+      addr  = entry[95:64];
+      reg_write(MODEL_ADDR, addr, 1'b0, "write address");
+      reg_write(MODEL_DATA0, entry[63:32], 1'b0, "write data 0");
+      reg_write(MODEL_DATA1, entry[31:0], 1'b0, "write data 1");
+      reg_write(MODEL_CMD, CMD_WRITE, 1'b0, "WRITE");
+      if (addr[13]) begin
+        check(stored_leaf(1'b1, addr[12:6], addr[5:0]) == entry[63:32],
+              $sformatf("leaf write %0d at its bank position", w));
+      end else begin
+        check(stored_node(1'b1, addr[12:6], addr[5:0]) == node_word(entry[63:32], entry[31:0]),
+              $sformatf("node write %0d at its bank position", w));
+      end
+    end
+    status_expect(ST_VERIFIED1, 1'b0, "a write clears VERIFIED");
+
+    // Wrong CRC first, then the right one
+    start_verify(crcs[CRC_WRITTEN] ^ 32'h0000_0100, 1'b0, "verify with a wrong CRC");
+    wait_verify("wrong CRC");
+    read_expect(MODEL_CRC_RESULT, crcs[CRC_WRITTEN], "computed CRC after a mismatch");
+    status(value);
+    check(!value[ST_PASS] && !value[ST_VERIFIED1], "mismatch leaves slot 1 unverified");
+    repeat (3) @(negedge clk);
+    expect_fault(FAULT_VERIFY_FAILED, 1, "mismatch");
+    start_verify(crcs[CRC_WRITTEN], 1'b0, "verify after the host writes");
+    wait_verify("written image");
+    read_expect(MODEL_CRC_RESULT, crcs[CRC_WRITTEN], "CRC after the host writes");
+    status_expect(ST_VERIFIED1, 1'b1, "written image verified");
+    expect_no_fault("second verify");
+  endtask
+
+  // A write to the slot under verify fails the walk whatever it writes
+  task automatic test_write_during_verify();
+    logic [31:0] value;
+    logic [63:0] entry;
+    entry = image_nodes[9*NODES_PER_TREE+3];
+    start_verify(crcs[CRC_WRITTEN], 1'b0, "verify before the write");
+    repeat (500) @(negedge clk);
+    model_write(1'b1, 1'b0, 9, 3, stored_node(1'b1, 9, 3) [31:0],
+                {23'd0, stored_node(1'b1, 9, 3) [38], 2'd0, stored_node(1'b1, 9, 3) [37:32]}, 1'b0,
+                "same data written during the walk");
+    repeat (20) @(negedge clk);
+    status(value);
+    check(!value[ST_BUSY] && value[ST_DONE] && !value[ST_PASS] && !value[ST_VERIFIED1],
+          "walk failed by the write");
+    read_expect(MODEL_CRC_RESULT, 32'd0, "cancelled walk reports CRC 0");
+    expect_fault(FAULT_VERIFY_FAILED, 1, "write during verify");
+    start_verify(crcs[CRC_WRITTEN], 1'b0, "verify again");
+    wait_verify("after the cancelled walk");
+    status_expect(ST_VERIFIED1, 1'b1, "slot 1 verified again");
+  endtask
+
+  task automatic test_activate();
+    logic [31:0] value;
+    reg_write(MODEL_CMD, CMD_ACTIVATE, 1'b0, "ACTIVATE slot 1");
+    status(value);
+    check(value[ST_PENDING] && !value[ST_REFUSED] && !value[ST_ACTIVE], "activation pending");
+    check(frame_slot == 1'b1, "the next frame takes slot 1");
+    start_verify(crcs[CRC_ZERO], 1'b1, "VERIFY while an activation is pending");
+    reg_write(MODEL_CMD, CMD_REVERT, 1'b0, "REVERT while pending changes nothing");
+    status_expect(ST_PENDING, 1'b1, "still pending");
+    repeat (50) @(negedge clk);
+    check(model_state.active_slot == 1'b0, "no swap without a frame start");
+    pulse_frame_start();
+    status(value);
+    check(value[ST_ACTIVE] && !value[ST_PENDING] && value[ST_VERIFIED1], "slot 1 active");
+    check(model_state.active_slot == 1'b1 && frame_slot == 1'b1, "slot 1 drives evaluation");
+
+    // The old slot is writable once drained
+    slot_inflight = 2'b01;
+    model_write(1'b0, 1'b1, 0, 0, 32'h5, 32'h0, 1'b1, "old slot still in flight");
+    slot_inflight = 2'b00;
+    model_write(1'b1, 1'b1, 0, 0, 32'h5, 32'h0, 1'b1, "write to the new active slot");
+    model_write(1'b0, 1'b1, 0, 0, 32'h0, 32'h0, 1'b0, "old slot written after draining");
+
+    // ACTIVATE of an unverified slot
+    reg_write(MODEL_CMD, CMD_ACTIVATE, 1'b0, "ACTIVATE unverified slot 0");
+    status(value);
+    check(value[ST_REFUSED] && !value[ST_PENDING], "activation refused");
+    expect_no_fault("activation");
+  endtask
+
+  // A write to a slot that waits for activation cancels the activation
+  task automatic test_write_during_activation();
+    logic [31:0] value;
+    start_verify(crcs[CRC_ZERO], 1'b0, "verify slot 0 of zeros");
+    wait_verify("slot 0");
+    status_expect(ST_VERIFIED0, 1'b1, "slot 0 verified");
+    reg_write(MODEL_CMD, CMD_REVERT, 1'b0, "REVERT to slot 0");
+    status(value);
+    check(value[ST_PENDING] && !value[ST_REFUSED], "revert pending");
+    model_write(1'b0, 1'b0, 20, 2, 32'h3F80_0000, 32'h0000_0005, 1'b0, "write to the pending slot");
+    status(value);
+    check(!value[ST_PENDING] && value[ST_REFUSED] && !value[ST_VERIFIED0],
+          "write cancelled the activation");
+    check(frame_slot == 1'b1, "frames keep slot 1");
+    pulse_frame_start();
+    status_expect(ST_ACTIVE, 1'b1, "no swap after the cancel");
+
+    // Restore slot 0 and revert for real
+    model_write(1'b0, 1'b0, 20, 2, 32'h0, 32'h0, 1'b0, "restore slot 0");
+    start_verify(crcs[CRC_ZERO], 1'b0, "verify slot 0 again");
+    wait_verify("slot 0 again");
+    reg_write(MODEL_CMD, CMD_REVERT, 1'b0, "REVERT");
+    status_expect(ST_REFUSED, 1'b0, "accepted REVERT clears REFUSED");
+    pulse_frame_start();
+    status(value);
+    check(!value[ST_ACTIVE] && value[ST_VERIFIED0] && value[ST_VERIFIED1],
+          "reverted to slot 0, slot 1 still verified");
+    check(model_state.usable == 2'b11, "both slots usable");
+    expect_no_fault("revert");
+  endtask
+
+  // Uncorrectable words: evaluation in the active slot, a verify walk, a READ
+  task automatic test_retire();
+    logic [31:0] value;
+    place_t      place;
+    int unsigned retired_before;
+    retired_before = retired_events;
+
+    // Inactive slot: VERIFIED cleared only
+    evaluation_error(1'b0, 1'b1, 32'd17);
+    status(value);
+    check(!value[ST_VERIFIED1] && value[ST_VERIFIED0] && !value[ST_RETIRED],
+          "inactive slot unverified by an uncorrectable word");
+    expect_no_fault("inactive slot error");
+
+    // Reverify slot 1 and make it pending, then retire the active slot
+    start_verify(crcs[CRC_WRITTEN], 1'b0, "verify slot 1");
+    wait_verify("slot 1 before retire");
+    reg_write(MODEL_CMD, CMD_ACTIVATE, 1'b0, "ACTIVATE slot 1");
+    evaluation_error(1'b1, 1'b0, 32'h0001_2345);
+    status(value);
+    check(value[ST_RETIRED] && !value[ST_VERIFIED0] && value[ST_PENDING],
+          "active slot retired, activation still pending");
+    check(model_state.usable == 2'b10, "retired slot not usable");
+    check(retired_events == retired_before + 1, "one retired event");
+    expect_fault(FAULT_SLOT_RETIRED, 0, "retire", 32'h0001_2345);
+    evaluation_error(1'b0, 1'b0, 32'd18);
+    expect_no_fault("second error in a retired slot");
+    pulse_frame_start();
+    status(value);
+    check(value[ST_ACTIVE] && !value[ST_RETIRED] && !value[ST_PENDING], "swap clears RETIRED");
+
+    // Uncorrectable word met by a walk and by a READ of slot 0
+    place = node_place(1'b0, 77, 12);
+    node_bad[place.key] = 1'b1;
+    start_verify(crcs[CRC_ZERO], 1'b0, "verify over an uncorrectable word");
+    wait_verify("uncorrectable word");
+    status(value);
+    check(!value[ST_PASS] && !value[ST_VERIFIED0], "walk failed on the word");
+    read_expect(MODEL_CRC_RESULT, 32'd0, "failed walk reports CRC 0");
+    expect_fault(FAULT_VERIFY_FAILED, 0, "walk over an uncorrectable word");
+    reg_write(MODEL_ADDR, address_of(1'b0, 1'b0, 77, 11), 1'b0, "READ address of the bad word");
+    reg_write(MODEL_CMD, CMD_READ, 1'b0, "READ the bad word");
+    status_expect(ST_READ_UE, 1'b1, "READ_UE set");
+    reg_write(MODEL_ADDR, address_of(1'b0, 1'b0, 77, 10), 1'b0, "READ address of a good word");
+    reg_write(MODEL_CMD, CMD_READ, 1'b0, "READ a good word");
+    status_expect(ST_READ_UE, 1'b0, "READ_UE cleared");
+    expect_no_fault("reads");
+
+    // Node and leaf words of the active slot in one cycle: the node's packet
+    evaluation_errors(1'b1, 1'b1, 1'b1, 32'd41, 32'd40);
+    status(value);
+    check(value[ST_RETIRED] && !value[ST_VERIFIED1], "slot 1 retired by node and leaf words");
+    expect_fault(FAULT_SLOT_RETIRED, 1, "node and leaf words in one cycle", 32'd41);
+    expect_no_fault("one entry for both words");
+  endtask
+
+  task automatic test_reset_mid_walk();
+    logic [31:0] value;
+    model_write(1'b0, 1'b0, 77, 11, 32'h0, 32'h0, 1'b0, "rewrite the bad word");
+    start_verify(crcs[CRC_ZERO], 1'b0, "verify before reset");
+    repeat (300) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    check(!node_req.valid && !leaf_req.valid && !fault.valid, "no request in reset");
+    rst_n = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr  = MODEL_STATUS;
+    @(negedge clk);
+    while (!reg_rsp.ready) @(negedge clk);
+    check(reg_rsp.rdata == 32'd0, "status in the first cycle after reset");
+    @(posedge clk);
+    reg_req <= '0;
+    @(negedge clk);
+    faults.delete();
+
+    // The banks keep their words, so slot 1 still holds the written image
+    start_verify(crcs[CRC_WRITTEN], 1'b0, "verify after reset");
+    wait_verify("after reset");
+    status(value);
+    check(value[ST_PASS] && value[ST_VERIFIED1] && !value[ST_ACTIVE], "slot 1 verified after reset");
+    expect_no_fault("after reset");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    bank_stall[0] = 1'b0;
+    bank_stall[1] = 1'b0;
+    $readmemh("nodes.mem", image_nodes);
+    $readmemh("leaves.mem", image_leaves);
+    $readmemh("writes.mem", host_writes);
+    $readmemh("crc.mem", crcs);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_reset_state();
+    test_write_refusals();
+    test_verify_image();
+    test_write_during_verify();
+    test_activate();
+    test_write_during_activation();
+    test_retire();
+    test_reset_mid_walk();
+
+    repeat (5) @(negedge clk);
+    $display("%0d cycles", cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
