@@ -55,33 +55,43 @@ module sgb_ram_1r1w #(
 
   end else begin : g_flops
 
-    logic [WIDTH-1:0] mem_q   [DEPTH];
-    logic [WIDTH-1:0] rdata_q;
+    // The flow takes flop arrays of at most FLOP_LIMIT_BITS, so a wide and shallow
+    // array (the evaluation queue) is stored as column slices of that size.
+    localparam int unsigned SLICE_W = (FLOP_LIMIT_BITS / DEPTH > 0) ? FLOP_LIMIT_BITS / DEPTH : 1;
+    localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
 
-    always @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
-      end
-    end
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      localparam int unsigned LOW = s * SLICE_W;
+      localparam int unsigned BITS = (WIDTH - LOW < SLICE_W) ? WIDTH - LOW : SLICE_W;
 
-    // Nonblocking update, so a read of the address being written gets the old word
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
-      end
-    end
+      logic [BITS-1:0] mem_q   [DEPTH];
+      logic [BITS-1:0] rdata_q;
 
-    assign rdata_o = rdata_q;
-
-`ifndef SYNTHESIS
-    initial begin
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        for (int unsigned b = 0; b < WIDTH; b++) begin
-          mem_q[i][b] = 1'($urandom);
+      always @(posedge clk_i) begin
+        if (we_i) begin
+          mem_q[waddr_i] <= wdata_i[LOW+:BITS];
         end
       end
-    end
+
+      // Nonblocking update, so a read of the address being written gets the old word
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rdata_q <= mem_q[raddr_i];
+        end
+      end
+
+      assign rdata_o[LOW+:BITS] = rdata_q;
+
+`ifndef SYNTHESIS
+      initial begin
+        for (int unsigned i = 0; i < DEPTH; i++) begin
+          for (int unsigned b = 0; b < BITS; b++) begin
+            mem_q[i][b] = 1'($urandom);
+          end
+        end
+      end
 `endif
+    end
 
   end
 
@@ -89,14 +99,14 @@ module sgb_ram_1r1w #(
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
-  write_address_in_range :
-  assert property (@(posedge clk_i) (we_i === 1'b1) |-> (32'(waddr_i) < DEPTH))
-  else $error("%m: write address out of range");
-
-  read_address_in_range :
-  assert property (@(posedge clk_i) (re_i === 1'b1) |-> (32'(raddr_i) < DEPTH))
-  else $error("%m: read address out of range");
-`endif
+  // The ports have no reset, so these hold from the second clock edge on. A
+  // read and a write of one address in the same cycle are allowed, and the
+  // read returns the old word.
+  `SGB_ASSERT_ALWAYS(enables_known, !$isunknown({we_i, re_i}))
+  `SGB_ASSERT_ALWAYS(write_address_known, (we_i === 1'b1) |-> !$isunknown(waddr_i))
+  `SGB_ASSERT_ALWAYS(read_address_known, (re_i === 1'b1) |-> !$isunknown(raddr_i))
+  `SGB_ASSERT_ALWAYS(write_address_in_range, (we_i === 1'b1) |-> (32'(waddr_i) < DEPTH))
+  `SGB_ASSERT_ALWAYS(read_address_in_range, (re_i === 1'b1) |-> (32'(raddr_i) < DEPTH))
+  `SGB_ASSERT_ALWAYS(write_data_known, (we_i === 1'b1) |-> !$isunknown(wdata_i))
 
 endmodule

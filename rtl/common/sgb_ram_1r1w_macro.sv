@@ -144,4 +144,12 @@ module sgb_ram_1r1w_macro #(
   assign selected = WIDTH'(row_rdata[read_row_q]);
   assign rdata_o  = read_q ? selected : hold_q;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SGB_ASSERT_ALWAYS(write_row_in_range, (we_i === 1'b1) |-> (32'(write_row) < ROWS))
+  `SGB_ASSERT_ALWAYS(read_row_in_range, (re_i === 1'b1) |-> (32'(read_row) < ROWS))
+  `SGB_ASSERT_ALWAYS(held_row_in_range, (read_q === 1'b1) |-> (32'(read_row_q) < ROWS))
+
 endmodule

@@ -85,10 +85,11 @@ module sgb_ram_1rw #(
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
-  address_in_range :
-  assert property (@(posedge clk_i) (req_i === 1'b1) |-> (32'(addr_i) < DEPTH))
-  else $error("%m: address out of range");
-`endif
+  // The port has no reset, so these hold from the second clock edge on. One
+  // port reads or writes, never both, by the single write enable.
+  `SGB_ASSERT_ALWAYS(request_known, !$isunknown(req_i))
+  `SGB_ASSERT_ALWAYS(access_known, (req_i === 1'b1) |-> !$isunknown({we_i, addr_i}))
+  `SGB_ASSERT_ALWAYS(address_in_range, (req_i === 1'b1) |-> (32'(addr_i) < DEPTH))
+  `SGB_ASSERT_ALWAYS(write_data_known, (req_i === 1'b1) && (we_i === 1'b1) |-> !$isunknown(wdata_i))
 
 endmodule

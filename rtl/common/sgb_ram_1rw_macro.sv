@@ -179,4 +179,11 @@ module sgb_ram_1rw_macro #(
   assign selected = WIDTH'(row_rdata[read_row_q]);
   assign rdata_o  = read_q ? selected : hold_q;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SGB_ASSERT_ALWAYS(row_in_range, (req_i === 1'b1) |-> (32'(row) < ROWS))
+  `SGB_ASSERT_ALWAYS(read_row_in_range, (read_q === 1'b1) |-> (32'(read_row_q) < ROWS))
+
 endmodule

@@ -63,6 +63,8 @@ module sgb_scrub_walker #(
   // ===========================================================================
 
   `SGB_ASSERT(request_only_when_idle, req_o |-> idle_i)
+  `SGB_ASSERT(request_only_when_enabled, req_o |-> cfg_i.enable)
+  `SGB_ASSERT(wrap_at_last_address, wrap_o |-> (addr_q == LAST_ADDR) && req_o)
   if (DEPTH != (1 << ADDR_W)) begin : g_range_check
     `SGB_ASSERT(address_in_range, addr_q <= LAST_ADDR)
   end

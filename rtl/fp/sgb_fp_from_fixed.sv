@@ -131,5 +131,8 @@ module sgb_fp_from_fixed
 
   `SGB_ASSERT_KNOWN(a_valid_known, valid_i)
   `SGB_ASSERT(a_result_known, valid_o |-> !$isunknown(result_o))
+  `SGB_ASSERT(a_latency, valid_o |-> $past(valid_i, 2))
+  `SGB_ASSERT(a_issue_completes, valid_i |-> ##2 valid_o)
+  `SGB_ASSERT(a_result_finite, valid_o |-> (result_o[30:23] != 8'hFF))
 
 endmodule
