@@ -5,21 +5,40 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
+import traceback
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build"
+BUILD = Path(os.environ.get("SGB_BUILD", ROOT / "build")).resolve()
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-O2", "--x-assign", "unique", "--x-initial", "unique",
-    "-CFLAGS", "-O1", "-Irtl", "rtl/sgb_lint.vlt",
+    "-Irtl", "rtl/sgb_lint.vlt",
 ]
+
+# C++ optimization: unit simulations are short, so their builds are kept
+# cheap. The top-level simulations run about 1.5 times faster at -O2.
+UNIT_CFLAGS = "-O1"
+TOP_CFLAGS = "-O2"
 CONFIGS = {"full": (16, 1024), "reduced": (4, 256)}
+UNIT_SEEDS = ROOT / "dv" / "unit" / "seeds.txt"
+TOP_LIST = ROOT / "dv" / "tests" / "top_tests.txt"
+
+# Run times of an earlier run order the queue. Without them a top-level test
+# is ranked by the size of its stimulus and a unit test by that of its sources.
+DURATIONS = "durations.json"
+
+
+def sim_args(seed):
+    # Every simulation starts from random initial state on its own fixed seed
+    return ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
 
 
 def known_failures():
@@ -39,6 +58,13 @@ def read_list(path):
     return items
 
 
+def show(path):
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
 def run(cmd, cwd, log, timeout):
     with open(log, "a") as out:
         out.write("$ " + " ".join(str(c) for c in cmd) + "\n")
@@ -52,12 +78,14 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode
 
 
-def verilate(top, files, outdir, params, log, jobs):
+def verilate(top, files, outdir, params, log, jobs, cflags):
+    # Sources are named relative to the checkout, so that copies of it produce
+    # the same C++ and a compiler cache serves them
     outdir.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "--Mdir", str(outdir),
-           "-j", str(jobs), "--build-jobs", str(jobs), "-o", "sim"]
+    cmd = ["verilator", *VERILATOR_FLAGS, "-CFLAGS", cflags, "--top-module", top,
+           "--Mdir", str(outdir), "-j", str(jobs), "--build-jobs", str(jobs), "-o", "sim"]
     cmd += [f"-G{name}={value}" for name, value in params.items()]
-    cmd += ["-f", str(files)] if isinstance(files, Path) else files
+    cmd += files
     return run(cmd, ROOT, log, 1800)
 
 
@@ -65,22 +93,27 @@ def passed(log):
     return "TEST PASSED" in Path(log).read_text(errors="replace")
 
 
-def unit_test(name, jobs):
+# =============================================================================
+# Tasks
+# =============================================================================
+
+def unit_test(name, seed, jobs):
     folder = ROOT / "dv" / "unit" / name
     outdir = BUILD / "unit" / name
     rundir = outdir / "run"
     rundir.mkdir(parents=True, exist_ok=True)
     log = outdir / "test.log"
     log.write_text("")
+    if seed is None:
+        log.write_text(f"no seed for unit {name} in {show(UNIT_SEEDS)}\n")
+        return False, log
     if (folder / "gen.py").exists():
         if run([sys.executable, str(folder / "gen.py"), str(rundir)], ROOT, log, 600):
             return False, log
-    files = []
-    for entry in read_list(folder / "files.f"):
-        files.append(entry if entry.startswith(("-", "+")) else str(ROOT / entry))
-    if verilate(f"tb_{name}", files, outdir / "obj", {}, log, jobs):
+    files = read_list(folder / "files.f")
+    if verilate(f"tb_{name}", files, outdir / "obj", {}, log, jobs, UNIT_CFLAGS):
         return False, log
-    status = run([str(outdir / "obj" / "sim")], rundir, log, 900)
+    status = run([str(outdir / "obj" / "sim"), *sim_args(seed)], rundir, log, 900)
     return status == 0 and passed(log), log
 
 
@@ -90,84 +123,225 @@ def top_build(config, jobs):
     log = outdir / "build.log"
     outdir.mkdir(parents=True, exist_ok=True)
     log.write_text("")
-    files = ["-f", str(ROOT / "rtl" / "sgb.f"), "-f", str(ROOT / "dv" / "tb" / "files.f")]
+    files = ["-f", "rtl/sgb.f", "-f", "dv/tb/files.f"]
     status = verilate("tb_top", files, outdir / "obj",
-                      {"LANES": lanes, "INSTRUMENTS": instruments}, log, jobs)
+                      {"LANES": lanes, "INSTRUMENTS": instruments}, log, jobs, TOP_CFLAGS)
     return status == 0, log
 
 
-def top_test(name, config):
+def top_generate(name, config, seed):
     lanes, instruments = CONFIGS[config]
-    outdir = BUILD / "top" / config
-    rundir = outdir / name
+    rundir = BUILD / "top" / config / name
     rundir.mkdir(parents=True, exist_ok=True)
     log = rundir / "test.log"
     log.write_text("")
+    if seed is None:
+        log.write_text(f"no seed for {name} {config} in {show(TOP_LIST)}\n")
+        return False, log
     gen = [sys.executable, str(ROOT / "dv" / "model" / "gen_test.py"), "--test", name,
            "--out", str(rundir), "--lanes", str(lanes), "--instruments", str(instruments)]
     if run(gen, ROOT, log, 900):
         return False, log
-    status = run([str(outdir / "obj" / "sim")], rundir, log, 1800)
+    return True, log
+
+
+def top_simulate(name, config, seed):
+    outdir = BUILD / "top" / config
+    rundir = outdir / name
+    log = rundir / "test.log"
+    status = run([str(outdir / "obj" / "sim"), *sim_args(seed)], rundir, log, 1800)
     return status == 0 and passed(log), log
 
+
+def source_size(unit):
+    files = read_list(ROOT / "dv" / "unit" / unit / "files.f")
+    return sum((ROOT / f).stat().st_size for f in files if (ROOT / f).is_file())
+
+
+def stimulus_size(name, config):
+    rundir = BUILD / "top" / config / name
+    return sum(p.stat().st_size for p in rundir.glob("*.txt"))
+
+
+# =============================================================================
+# Scheduler
+# =============================================================================
+
+class Task:
+    """A step of the run. Its action is called with the number of CPU tokens
+    that it was given, between one and the number it asked for."""
+
+    def __init__(self, key, tokens, rank, action, needs=()):
+        self.key = key
+        self.tokens = tokens
+        self.rank = rank
+        self.action = action
+        self.needs = list(needs)
+        self.result = None
+        self.seconds = 0.0
+
+    def priority(self):
+        return self.rank() if callable(self.rank) else self.rank
+
+
+def schedule(tasks, jobs):
+    """Run tasks on a budget of jobs CPU tokens, highest rank first.
+
+    A task starts once every task it needs has finished. If one of them
+    failed, the task is not run and takes that task's result.
+    """
+    pending = list(tasks)
+    running = {}
+    free = jobs
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while pending or running:
+            for task in list(pending):
+                if all(n.result is not None for n in task.needs):
+                    failed = [n for n in task.needs if not n.result[0]]
+                    if failed:
+                        task.result = failed[0].result
+                        pending.remove(task)
+            ready = [t for t in pending if all(n.result is not None for n in t.needs)]
+            ready.sort(key=lambda t: -t.priority())
+            for task in ready:
+                if free == 0:
+                    break
+                tokens = min(task.tokens, free)
+                free -= tokens
+                pending.remove(task)
+                running[pool.submit(timed, task, tokens)] = (task, tokens)
+            if not running:
+                continue
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                task, tokens = running.pop(future)
+                task.result = future.result()
+                free += tokens
+
+
+def timed(task, tokens):
+    start = time.time()
+    try:
+        result = task.action(tokens)
+    except Exception:
+        log = BUILD / "errors" / (re.sub(r"[^A-Za-z0-9_.]+", "_", task.key) + ".log")
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.write_text(traceback.format_exc())
+        result = (False, log)
+    task.seconds = time.time() - start
+    return result
+
+
+# =============================================================================
+# Main
+# =============================================================================
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", nargs="*", help="unit tests to run (default all)")
     parser.add_argument("--top", nargs="*", help="top-level tests to run (default all)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-dir", help="build folder (default build/)")
     args = parser.parse_args()
+    if args.build_dir:
+        global BUILD
+        BUILD = Path(args.build_dir).resolve()
+    BUILD.mkdir(parents=True, exist_ok=True)
 
-    units = sorted(p.name for p in (ROOT / "dv" / "unit").iterdir()
-                   if (p / "files.f").exists())
-    if args.unit:
-        units = [u for u in units if u in args.unit]
-    top_list = ROOT / "dv" / "tests" / "top_tests.txt"
+    # Verilator compiles through ccache where it is installed
+    if "OBJCACHE" not in os.environ and shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+
+    # --unit alone runs unit tests only and --top alone top-level tests only,
+    # each all of them when no name follows
+    units = []
+    if args.unit is not None or args.top is None:
+        units = sorted(p.name for p in (ROOT / "dv" / "unit").iterdir()
+                       if (p / "files.f").exists())
+        if args.unit:
+            units = [u for u in units if u in args.unit]
     tops = []
-    if top_list.exists():
-        for entry in read_list(top_list):
-            name, config = entry.split()
-            tops.append((name, config))
-    if args.top is not None:
-        tops = [t for t in tops if t[0] in args.top] if args.top else tops
-    elif args.unit:
-        tops = []
+    if args.top is not None or args.unit is None:
+        for entry in read_list(TOP_LIST):
+            fields = entry.split()
+            seed = int(fields[2]) if len(fields) > 2 else None
+            tops.append((fields[0], fields[1], seed))
+        if args.top:
+            tops = [t for t in tops if t[0] in args.top]
+
+    seeds = {}
+    for entry in read_list(UNIT_SEEDS):
+        unit, seed = entry.split()
+        seeds[unit] = int(seed)
+
+    durations_path = BUILD / DURATIONS
+    durations = json.loads(durations_path.read_text()) if durations_path.exists() else {}
+
+    # Unit builds are small and gain little from more than two compiler jobs
+    jobs = max(1, args.jobs)
+    unit_jobs = min(jobs, 2)
+    tasks = []
+    reported = {}
+
+    # The top-level builds start together, because each configuration has a long
+    # simulation that waits for its build
+    builds = {}
+    configs = sorted({t[1] for t in tops})
+    top_jobs = max(1, min(jobs // max(1, len(configs)), 4))
+    for config in configs:
+        builds[config] = Task(f"build[{config}]", top_jobs, 1e9,
+                              lambda j, c=config: top_build(c, j))
+        tasks.append(builds[config])
+
+    for name, config, seed in tops:
+        key = f"{name}[{config}]"
+        gen = Task(f"gen {key}", 1, 1e8,
+                   lambda j, n=name, c=config, s=seed: top_generate(n, c, s))
+
+        def rank(n=name, c=config, k=key):
+            return durations.get(k, stimulus_size(n, c) / 1000.0)
+
+        sim = Task(key, 1, rank, lambda j, n=name, c=config, s=seed: top_simulate(n, c, s),
+                   needs=[builds[config], gen])
+        tasks += [gen, sim]
+        reported[key] = sim
+
+    for unit in units:
+        task = Task(unit, unit_jobs, durations.get(unit, source_size(unit) / 5000.0),
+                    lambda j, u=unit: unit_test(u, seeds.get(u), j))
+        tasks.append(task)
+        reported[unit] = task
+
+    start = time.time()
+    schedule(tasks, jobs)
+
+    # Another run may have written the file meanwhile, so it is read again
+    if durations_path.exists():
+        durations = json.loads(durations_path.read_text())
+    for key, task in reported.items():
+        if task.seconds:
+            durations[key] = round(task.seconds, 1)
+    durations_path.write_text(json.dumps(durations, indent=1, sort_keys=True) + "\n")
 
     known = known_failures()
-    results = {}
-    start = time.time()
-    build_jobs = max(1, args.jobs // 4)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // build_jobs)) as pool:
-        futures = {pool.submit(unit_test, u, build_jobs): u for u in units}
-        configs = sorted({c for _, c in tops})
-        builds = {c: pool.submit(top_build, c, build_jobs) for c in configs}
-        for future in concurrent.futures.as_completed(futures):
-            results[futures[future]] = future.result()
-        built = {c: builds[c].result() for c in configs}
-        top_futures = {}
-        for name, config in tops:
-            ok, log = built[config]
-            if not ok:
-                results[f"{name}[{config}]"] = (False, log)
-                continue
-            top_futures[pool.submit(top_test, name, config)] = f"{name}[{config}]"
-        for future in concurrent.futures.as_completed(top_futures):
-            results[top_futures[future]] = future.result()
-
     npass = nfail = nknown = 0
-    for key in sorted(results):
-        ok, log = results[key]
+    for key in sorted(reported):
+        ok, log = reported[key].result
         base = key.split("[")[0]
+        seconds = f"{reported[key].seconds:6.0f} s"
         if ok:
             npass += 1
             note = " (listed as known issue, now passes)" if base in known else ""
-            print(f"PASS  {key}{note}")
+            print(f"PASS  {key:<48} {seconds}{note}")
         elif base in known:
             nknown += 1
-            print(f"KNOWN {key}  log: {log.relative_to(ROOT)}")
+            print(f"KNOWN {key:<48} {seconds}  log: {show(log)}")
         else:
             nfail += 1
-            print(f"FAIL  {key}  log: {log.relative_to(ROOT)}")
+            print(f"FAIL  {key:<48} {seconds}  log: {show(log)}")
+    for config, task in builds.items():
+        print(f"build {config:<48} {task.seconds:6.0f} s")
     print(f"elapsed {time.time() - start:.0f} s, {nknown} known failures")
     print(f"test: {npass} passed, {nfail} failed")
     if npass + nfail + nknown == 0:

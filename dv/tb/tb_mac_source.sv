@@ -20,6 +20,7 @@ module tb_mac_source (
   localparam int CREDIT_PER_BEAT  = 256;
   localparam int WIRE_OVERHEAD    = 24;  // FCS, preamble and inter-frame gap
   localparam int MODE_LINE        = 0;
+  localparam int MODE_FLOOD       = 2;
 
   // ===========================================================================
   // Stimulus
@@ -154,7 +155,12 @@ module tb_mac_source (
       tuser_o  = 1'b0;
     end
     sending = 1'b0;
-    credit -= (frame_bytes[f] + WIRE_OVERHEAD - 8 * frame_beats[f]) * 32;
+    // A flood frame pays nothing back, so the input runs above line rate on purpose
+    if (frame_mode[f] == MODE_FLOOD) begin
+      credit = CREDIT_PER_BEAT;
+    end else begin
+      credit -= (frame_bytes[f] + WIRE_OVERHEAD - 8 * frame_beats[f]) * 32;
+    end
     frames_sent++;
   endtask
 

@@ -153,6 +153,7 @@ module tb_top #(
   longint      watchdog = 64'd10_000_000;
   int          phase_count = 1;
   int          latency_limit[int];
+  bit          loose_group[int];
   int          rec_phase[$];
   logic [63:0] rec_beat0[$];
   logic [63:0] rec_beat1[$];
@@ -183,6 +184,9 @@ module tb_top #(
       end else if (key == "latency_limit") begin
         void'($sscanf(line, "latency_limit %d %d", a, b));
         latency_limit[a] = b;
+      end else if (key == "loose_group") begin
+        void'($sscanf(line, "loose_group %d", a));
+        loose_group[a] = 1'b1;
       end
     end
     $fclose(fd);
@@ -235,6 +239,7 @@ module tb_top #(
   int          latency_count[MAX_GROUPS];
   int          open_signals[longint];
   bit          closed[longint];
+  int          skipped_signals;
 
   function automatic string describe(input logic [63:0] beat0, input logic [63:0] beat1);
     return $sformatf("kind %0d dropped %0d side %0d slot %0d flags %02h msg %0d packet %0d | %016h",
@@ -265,20 +270,44 @@ module tb_top #(
     end
   endfunction
 
+  // Kind, message and packet name a record whatever its content
+  function automatic bit same_record(input logic [63:0] expected, input logic [63:0] observed);
+    return expected[7:0] == observed[7:0] && expected[23:16] == observed[23:16]
+        && expected[63:32] == observed[63:32];
+  endfunction
+
   function automatic void compare(input logic [63:0] beat0, input logic [63:0] beat1);
     int index;
     int mark;
     int group;
+    bit loose;
+    logic [63:0] beat1_mask;
     longint latency;
     check_protocol(beat0, beat1);
+
+    // A loose group may lose evaluations to a full evaluation queue, so its
+    // expected records are matched as a superset of the records sent
+    index = phase_first[phase] + received;
+    while (received < phase_size[phase] && loose_group.exists(rec_group[index])
+           && !same_record(rec_beat0[index], beat0)) begin
+      if (rec_beat0[index][7:0] == 8'h01) begin
+        skipped_signals++;
+      end
+      received++;
+      index++;
+    end
+
     if (received >= phase_size[phase]) begin
       fail($sformatf("unexpected record %0d of phase %0d: %s", received, phase,
                      describe(beat0, beat1)));
       received++;
       return;
     end
-    index = phase_first[phase] + received;
-    if (beat0 !== rec_beat0[index] || beat1 !== rec_beat1[index]) begin
+    loose = loose_group.exists(rec_group[index]);
+    // the signal count of a loose confirm or retract is checked by check_protocol
+    beat1_mask = (loose && beat0[7:0] != 8'h01) ? 64'hFFFF_FFFF_FFFF_FF00 : '1;
+    if (beat0 !== rec_beat0[index] || (beat1 & beat1_mask) !== (rec_beat1[index] & beat1_mask))
+    begin
       fail($sformatf("record %0d of phase %0d\n  expected %s\n  observed %s", received, phase,
                      describe(rec_beat0[index], rec_beat1[index]), describe(beat0, beat1)));
     end
@@ -517,6 +546,161 @@ module tb_top #(
              host.read_accept_cycles, host.write_accept_cycles);
   endtask
 
+  // ===========================================================================
+  // Reports and measurements
+  // ===========================================================================
+
+  task automatic reg_report(input logic [15:0] addr, input string label, input int check);
+    logic [31:0] data;
+    logic [1:0]  resp;
+    host.read(addr, data, resp);
+    if (resp !== 2'd0) begin
+      fail($sformatf("read %04h (%s): response %0d", addr, label, resp));
+    end
+    $display("report %s: %0d", label, data);
+    if (check == 1 && data == 0) begin
+      fail($sformatf("read %04h (%s): 0, expected a nonzero count", addr, label));
+    end
+    if (check == 2 && data != skipped_signals) begin
+      fail($sformatf("read %04h (%s): %0d, but %0d expected signals were not sent", addr,
+                     label, data, skipped_signals));
+    end
+  endtask
+
+  // Time between the first two increments of SCRUB_PASSES and of each
+  // SCRUB_PASSES_ARRAY[a] selected by the mask. Arrays in open_mask, and with them
+  // SCRUB_PASSES, may stay incomplete: once every other array has passed and bound
+  // cycles have run, the watch ends, reports them and fails.
+  task automatic scrub_watch(input longint timeout, input logic [31:0] mask,
+                             input logic [15:0] passes_addr, input logic [15:0] array_base,
+                             input longint bound, input logic [31:0] open_mask);
+    logic [31:0] data;
+    logic [1:0]  resp;
+    logic [15:0] addr;
+    logic [31:0] last[int];
+    int          changes[int];
+    longint      first_change[int];
+    longint      second_change[int];
+    longint      start;
+    longint      worst;
+    bit          done;
+    bit          closed;
+    string       open_list;
+    start = mac.cycle;
+    for (int a = -1; a < 32; a++) begin
+      if (a < 0 || mask[a]) begin
+        addr = (a < 0) ? passes_addr : array_base + 16'(4 * a);
+        host.read(addr, data, resp);
+        last[a]    = data;
+        changes[a] = 0;
+      end
+    end
+    done = 1'b0;
+    while (!done) begin
+      done   = 1'b1;
+      closed = 1'b1;
+      foreach (last[a]) begin
+        if (changes[a] < 2) begin
+          addr = (a < 0) ? passes_addr : array_base + 16'(4 * a);
+          host.read(addr, data, resp);
+          if (data != last[a]) begin
+            changes[a]++;
+            if (changes[a] == 1) begin
+              first_change[a] = mac.cycle;
+            end else begin
+              second_change[a] = mac.cycle;
+            end
+            last[a] = data;
+          end
+          done &= changes[a] >= 2;
+          if (a >= 0 && !open_mask[a]) begin
+            closed &= changes[a] >= 2;
+          end
+        end
+      end
+      if (!done && (mac.cycle - start > timeout
+                    || (open_mask != 0 && closed && mac.cycle - start >= bound))) begin
+        open_list = "";
+        foreach (last[a]) begin
+          if (changes[a] >= 2) begin
+            $display("scrub %0d: pass of %0d cycles", a, second_change[a] - first_change[a]);
+          end else begin
+            $display("scrub %0d: %0d increments from cycle %0d to %0d", a, changes[a], start,
+                     mac.cycle);
+            if (a >= 0) begin
+              open_list = {open_list, $sformatf(" %0d", a)};
+            end
+          end
+        end
+        $display("scrub watch ended after %0d cycles, arrays without a complete pass:%s",
+                 mac.cycle - start, open_list);
+        fail($sformatf("scrub passes of arrays%s not seen twice within %0d cycles", open_list,
+                       mac.cycle - start));
+        return;
+      end
+    end
+    worst = 0;
+    foreach (last[a]) begin
+      if (a >= 0) begin
+        $display("scrub array %0d: pass of %0d cycles", a, second_change[a] - first_change[a]);
+        if (second_change[a] - first_change[a] > worst) begin
+          worst = second_change[a] - first_change[a];
+        end
+      end
+    end
+    $display("scrub round (SCRUB_PASSES): %0d cycles, longest array pass %0d cycles",
+             second_change[-1] - first_change[-1], worst);
+  endtask
+
+  // Reads count fault entries and matches them, in any order, with the next count
+  // lines of the host program, because faults of different units can arrive in
+  // either order
+  task automatic read_faults(input int fd, input int count, input string label);
+    string       line;
+    logic [31:0] want_lo[$];
+    logic [31:0] want_hi[$];
+    logic [31:0] mask_lo[$];
+    logic [31:0] mask_hi[$];
+    bit          taken[$];
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] v[4];
+    logic [1:0]  resp;
+    bit          found;
+    for (int k = 0; k < count; k++) begin
+      void'($fgets(line, fd));
+      host_line++;
+      void'($sscanf(line, "f %h %h %h %h", v[0], v[1], v[2], v[3]));
+      want_lo.push_back(v[0]);
+      want_hi.push_back(v[1]);
+      mask_lo.push_back(v[2]);
+      mask_hi.push_back(v[3]);
+      taken.push_back(1'b0);
+    end
+    for (int k = 0; k < count; k++) begin
+      host.read(REG_BASE_ERROR + 16'h04, lo, resp);
+      host.read(REG_BASE_ERROR + 16'h08, hi, resp);
+      found = 1'b0;
+      for (int j = 0; j < count && !found; j++) begin
+        if (!taken[j] && (lo & mask_lo[j]) === (want_lo[j] & mask_lo[j])
+            && (hi & mask_hi[j]) === (want_hi[j] & mask_hi[j])) begin
+          taken[j] = 1'b1;
+          found    = 1'b1;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("fault entry %0d (%s): %08h_%08h matches no expected entry", k, label,
+                       hi, lo));
+      end
+    end
+    for (int j = 0; j < count; j++) begin
+      if (!taken[j]) begin
+        fail($sformatf("expected fault entry (%s) %08h_%08h not read", label, want_hi[j],
+                       want_lo[j]));
+      end
+    end
+  endtask
+
   task automatic finish_test();
     if (received != phase_size[phase]) begin
       fail($sformatf("%0d of %0d records of the last phase", received, phase_size[phase]));
@@ -537,6 +721,9 @@ module tb_top #(
       end else if (latency_limit.exists(g)) begin
         fail($sformatf("latency group %0d has a limit and no measured signal", g));
       end
+    end
+    if (loose_group.num() > 0) begin
+      $display("loose groups: %0d expected signals were not sent", skipped_signals);
     end
     $display("cycles %0d, records %0d, errors %0d", mac.cycle, received, errors);
     if (errors != 0) begin
@@ -560,6 +747,10 @@ module tb_top #(
     int          a;
     int          b;
     int          c;
+    logic [31:0] passes_addr;
+    logic [31:0] array_base;
+    longint      bound;
+    logic [31:0] open_mask;
     fd = $fopen("host.txt", "r");
     if (fd == 0) begin
       $fatal(1, "cannot open host.txt");
@@ -620,6 +811,27 @@ module tb_top #(
         "C": begin
           $display("cycle %0d: %s", mac.cycle, line.substr(2, line.len() - 2));
         end
+        "F": begin
+          void'($sscanf(line, "F %d %s", a, label));
+          read_faults(fd, a, label);
+        end
+        "Y": begin
+          // irq_o follows IRQ_STATUS and IRQ_ENABLE within two cycles
+          void'($sscanf(line, "Y %d %s", a, label));
+          repeat (3) @(posedge clk);
+          if (irq !== 1'(a)) begin
+            fail($sformatf("irq_o (%s): %b, expected %0d", label, irq, a));
+          end
+        end
+        "D": begin
+          void'($sscanf(line, "D %h %d %s", addr, a, label));
+          reg_report(addr[15:0], label, a);
+        end
+        "Z": begin
+          void'($sscanf(line, "Z %d %h %h %h %d %h", timeout, mask, passes_addr, array_base,
+                        bound, open_mask));
+          scrub_watch(timeout, mask, passes_addr[15:0], array_base[15:0], bound, open_mask);
+        end
         "E": begin
           finish_test();
           $fclose(fd);
@@ -639,9 +851,10 @@ module tb_top #(
       latency_sum[g]   = 0;
       latency_count[g] = 0;
     end
-    rst_n         = 1'b0;
+    rst_n         = 1'b1;
     errors        = 0;
     host_line     = 0;
+    skipped_signals = 0;
     if (!$value$plusargs("max_errors=%d", max_errors)) begin
       max_errors = 20;
     end
@@ -652,6 +865,10 @@ module tb_top #(
     since_release = 0;
     load_limits();
     load_records();
+    // Power-on reset falls before the first clock edge. Simulation applies an
+    // asynchronous reset at its edge, and one that is low from time zero would
+    // leave the random initial state in place until that clock edge.
+    #1 rst_n = 1'b0;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);

@@ -6,6 +6,7 @@ import collections
 import struct
 import zlib
 
+from . import errors
 from . import fp
 from . import regs
 
@@ -166,12 +167,31 @@ class Evaluation:
         self.outcome = outcome
 
 
+def word_array(word):
+    return regs.ARR_LEAF if word[0] == "leaf" else regs.ARR_NODE
+
+
+def word_order(word):
+    """Order of a model word in the verify walk: tree, its nodes by level, its leaves."""
+    if word[0] == "leaf":
+        return (word[1], 1, 0, word[2])
+    return (word[1], 0, word[2], word[3])
+
+
+def word_index(slot, word):
+    """MODEL_ADDR layout of the first node or leaf of a word of sibling pairs."""
+    if word[0] == "leaf":
+        return regs.encode_model_addr(slot, word[1], 2 * word[2], True)
+    level, pair = word[2], word[3]
+    return regs.encode_model_addr(slot, word[1], 2**level - 1 + 2 * pair, False)
+
+
 # -----------------------------------------------------------------------------
 # Engine
 # -----------------------------------------------------------------------------
 
 
-class Engine:
+class Engine(errors.ErrorPaths):
     def __init__(self, instruments):
         self.instruments = instruments
         self.reset()
@@ -223,8 +243,8 @@ class Engine:
         self.crc_result = 0
 
         self.scrub_interval = 64
-        self.inject = None
-        self.bad_tables = set()
+        self.reset_errors()
+        self.thr_read = (0, 0)
 
         self.fifo_stalled = False
         self.fifo_occupancy = 0
@@ -238,10 +258,6 @@ class Engine:
         self.irq_verify_done = False
         self.verify_running = None
         self.verify_result = False
-
-    def table_corrupt(self):
-        return any(array in (regs.ARR_TYPE, regs.ARR_FIELD, regs.ARR_UPDATE, regs.ARR_FEATURE)
-                   for array, _ in self.bad_tables)
 
     def hit(self, name):
         self.cover[name] += 1
@@ -306,6 +322,10 @@ class Engine:
                 self.irq_retired = False
             if data & regs.IRQ_VERIFY_DONE:
                 self.irq_verify_done = False
+            if data & regs.IRQ_OVERFLOW:
+                self.irq_overflow = False
+            if data & regs.IRQ_INIT_DONE:
+                self.irq_init_done = False
         elif addr == regs.COMMAND_ARG:
             self.command_arg = data
         elif addr == regs.COMMAND:
@@ -364,12 +384,8 @@ class Engine:
         return regs.OKAY
 
     def _table_write(self, array, key):
-        """A table write either repairs a bad word or takes an armed double-bit error."""
-        self.bad_tables.discard((array, key))
-        if self.inject and self.inject["array"] == array:
-            if self.inject["double"]:
-                self.bad_tables.add((array, key))
-            self.inject = None
+        """A table write either repairs a bad word or takes an armed error."""
+        self.write_word(array, key)
 
     def _write_context(self, addr, data):
         if addr == regs.SYMBOL_INDEX:
@@ -378,6 +394,7 @@ class Engine:
             entry = (bool(data >> 31 & 1), data & 0x3FF, (data >> 10) & 0xF)
             if entry[0] and entry[1] >= self.instruments:
                 return regs.SLVERR
+            self.write_word(regs.ARR_SYMBOL, self.symbol_index)
             self.symbols[self.symbol_index] = entry
         else:
             return regs.SLVERR
@@ -392,7 +409,10 @@ class Engine:
             if (data & 0x3FF) >= self.instruments:
                 return regs.SLVERR
             if not data >> 31 & 1:
+                self.write_word(regs.ARR_THRESHOLD, data & 0x3FF)
                 self.thresholds[data & 0x3FF] = (self.thr_upper_shadow, self.thr_lower_shadow)
+            else:
+                self.thr_read = self.read_thresholds(data & 0x3FF, 0)
         else:
             return regs.SLVERR
         return regs.OKAY
@@ -401,12 +421,10 @@ class Engine:
         if addr == regs.SCRUB_INTERVAL:
             self.scrub_interval = data & 0xFFFF
         elif addr == regs.ECC_INJECT:
-            if data & 1:
-                self.inject = dict(array=(data >> 1) & 0x1F, double=bool(data >> 22 & 1))
-            else:
-                self.inject = None
+            self.write_inject(data)
         elif addr == regs.FAULT_FLAGS:
-            pass
+            if data & 1:
+                self.fault_overflow = False
         else:
             return regs.SLVERR
         return regs.OKAY
@@ -456,12 +474,12 @@ class Engine:
                 self.crc_result = 0
             slot.bad_words.discard(word)
             slot.corrected_words.discard(word)
-            if self.inject and self.inject["array"] == array:
-                if self.inject["double"]:
+            armed = self.take_inject(array)
+            if armed is not None:
+                if armed["double"]:
                     slot.bad_words.add(word)
                 else:
                     slot.corrected_words.add(word)
-                self.inject = None
             if self.pending is not None and self.pending[1] == slot_index:
                 self.pending = None
                 self.activate_refused = True
@@ -474,15 +492,7 @@ class Engine:
             passed = self.crc_result == self.model_crc and not slot.bad_words
             if slot.bad_words:
                 self.crc_result = 0
-            # the walk writes corrected words back, taking an armed error
-            if slot.corrected_words and self.inject and self.inject["array"] == regs.ARR_NODE:
-                word = sorted(slot.corrected_words)[0]
-                if word[0] == "node":
-                    slot.corrected_words.discard(word)
-                    if self.inject["double"]:
-                        slot.bad_words.add(word)
-                    self.inject = None
-            slot.corrected_words.clear()
+            self.verify_walk(inactive, slot)
             self.verify_running = inactive
             self.verify_result = passed
             self.verify_done = False
@@ -508,6 +518,8 @@ class Engine:
         if self.verify_running is None:
             return
         self.slots[self.verify_running].verified = self.verify_result
+        if not self.verify_result:
+            self.fault(regs.F_VERIFY_FAILED, 0, self.verify_running, 0)
         self.verify_done = True
         self.verify_pass = self.verify_result
         self.irq_verify_done = True
@@ -548,6 +560,10 @@ class Engine:
         state = InstrumentState()
         state.epoch = self.epoch[partition]
         self.state[slot] = state
+        self.bad_words.pop((regs.ARR_STATE, slot), None)
+        armed = self.take_inject(regs.ARR_STATE)
+        if armed is not None:
+            self.bad_words[(regs.ARR_STATE, slot)] = armed["double"]
         self.count("STATE_WRITES")
 
     def host_read(self, symbol):
@@ -593,7 +609,19 @@ class Engine:
             return self.irq_enable
         if addr == regs.IRQ_STATUS:
             return (int(self.irq_gap) << 2 | int(self.irq_retired) << 3
-                    | int(self.irq_verify_done) << 4)
+                    | int(self.irq_verify_done) << 4 | self.irq_error_bits())
+        if addr in (regs.THR_READ_UPPER, regs.THR_READ_LOWER):
+            return self.thr_read[(addr - regs.THR_READ_UPPER) // 4]
+        if regs.ERROR_BASE + 0x10 < addr < regs.ERROR_BASE + 0x100 or addr in (
+                regs.FAULT_COUNT, regs.FAULT_LO, regs.FAULT_HI, regs.FAULT_FLAGS):
+            return self.read_error_window(addr)
+        if regs.TYPE_BASE <= addr < regs.TYPE_BASE + 0x40:
+            return self.host_table_read(regs.ARR_TYPE, (addr - regs.TYPE_BASE) // 4,
+                                        self.type_reg[(addr - regs.TYPE_BASE) // 4])
+        if regs.FIELD_BASE <= addr < regs.FIELD_BASE + 0x400:
+            offset = addr - regs.FIELD_BASE
+            return self.host_table_read(regs.ARR_FIELD, offset // 4,
+                                        self.field_reg[offset // 64][(offset % 64) // 4])
         if addr == regs.MODEL_STATUS:
             return self.model_status()
         if addr == regs.MODEL_CRC_RESULT:
@@ -632,6 +660,14 @@ class Engine:
         if self.fifo_stalled:
             self.fifo_occupancy += 1
         assert self.fifo_occupancy + self.fifo_reserved <= OUT_FIFO_RECORDS
+        position = self.out_fifo_position
+        self.out_fifo_position = (position + 1) % OUT_FIFO_RECORDS
+        armed = self.take_inject(regs.ARR_OUT_FIFO)
+        if armed is not None:
+            # the record is sent as read
+            if armed["double"]:
+                record.beat0 ^= self._flip_mask(armed, 64)
+            self.ecc_event(regs.ARR_OUT_FIFO, armed["double"], position, record.beat0 >> 32)
         self.records.append(record)
 
     def _admit_signal(self, first):
@@ -681,6 +717,8 @@ class Engine:
         length_error = len(data) < end
         payload = data[frame.payload_offset:min(end, len(data))]
         declared = total - 28
+        armed = self.take_inject(regs.ARR_INGRESS_BUF)
+        self.buffer_error = None if armed is None else armed["double"]
         self._packet(frame, pkt_id, payload, declared, length_error, frame.tuser)
 
     def _acceptance(self, data):
@@ -716,9 +754,13 @@ class Engine:
         port = struct.unpack(">H", data[l2 + 22:l2 + 24])[0]
         for i in range(16):
             entry = self.filter_port[i]
+        # every frame that reaches the filter reads all 32 words
+        words = [(regs.ARR_FILTER, (i, half), i) for i in range(16) for half in (0, 4)]
+        missing = {key[0] for _, key in self.read_group(words, self.next_pkt_id)}
+        for i in range(16):
+            entry = self.filter_port[i]
             if (entry >> 31 & 1 and self.filter_addr[i] == dst and (entry & 0xFFFF) == port
-                    and (regs.ARR_FILTER, (i, 0)) not in self.bad_tables
-                    and (regs.ARR_FILTER, (i, 4)) not in self.bad_tables):
+                    and i not in missing):
                 return None
         return "DROP_FILTER"
 
@@ -729,7 +771,13 @@ class Engine:
     def _packet(self, frame, pkt_id, payload, declared, length_error, tuser):
         slot = self.active_slot
         packet = dict(id=pkt_id, slot=slot, signals=0, read=set(),
-                      spec={}, modified=set(), frame=frame)
+                      spec={}, modified=set(), frame=frame, scb_bad={}, map_bad={},
+                      lost=0)
+        if self.buffer_error is not None:
+            # the first beat written after arming is read back for this packet
+            self.ecc_event(regs.ARR_INGRESS_BUF, self.buffer_error, 0, pkt_id)
+            packet["buffer_ecc"] = self.buffer_error
+            self.buffer_error = None
         format_error = False
         gapped = False
         partition = payload[0] if payload else 0
@@ -738,6 +786,7 @@ class Engine:
             self._end_packet(packet, partition, False, None, False, tuser, length_error)
             return
         flags = payload[1]
+        packet["partition_byte"] = True
         count = struct.unpack("<H", payload[2:4])[0]
         sequence = struct.unpack("<Q", payload[8:16])[0]
 
@@ -805,9 +854,15 @@ class Engine:
     def _end_packet(self, packet, partition, gapped, next_expected, format_error, tuser,
                     length_error):
         table_bad = self.table_corrupt()
-        sequence_commit = not (tuser or length_error or format_error)
+        buffer_ecc = bool(packet.get("buffer_ecc"))
+        sequence_commit = not (tuser or length_error or format_error or buffer_ecc)
         commit = sequence_commit and not table_bad
+        if buffer_ecc:
+            self.count("PKT_BUFFER_ECC")
+            self.hit("abort_buffer_ecc")
         if format_error or length_error:
+            self.fault(regs.F_FORMAT, 0, partition if "partition_byte" in packet else 0,
+                       packet["id"])
             self.count("PKT_FORMAT_ERROR")
             self.hit("abort_length_error" if length_error else "abort_format_error")
         if tuser:
@@ -823,24 +878,34 @@ class Engine:
             self.count("PKT_COMMITTED")
             for instrument, state in packet["spec"].items():
                 self.state[instrument] = state
-            self.count("STATE_WRITES", len(packet["modified"]))
+            self.count("STATE_WRITES", len(packet["modified"]) + packet["lost"])
+            # the drain reads the buffer entries written after arming
+            for instrument, double in packet["scb_bad"].items():
+                self.ecc_event(regs.ARR_SCB, double, instrument, packet["id"])
+                if double:
+                    self.state[instrument] = self.stale_row(packet["epoch_eff"])
         else:
             self.count("PKT_ABORTED")
         # a corrupt table aborts the state but the sequence rules still commit
         if sequence_commit:
             self.expected[partition] = next_expected
             self.synced[partition] = True
-            if gapped:
+            if gapped or table_bad:
+                # a table-corrupt abort declares a gap on its partition
+                if table_bad:
+                    self.hit("abort_corrupt_table_gap" if not gapped
+                             else "abort_corrupt_table_gapped")
                 self.epoch[partition] = (self.epoch[partition] + 1) & 0xFFFFFFFF
                 self.count("GAPS")
                 self.irq_gap = True
+                self.fault(regs.F_GAP, 0, partition, packet["id"])
         if packet["signals"]:
             self.hit("record_confirm" if commit else "record_retract")
             kind = REC_CONFIRM if commit else REC_RETRACT
             self.count("CONFIRMS" if commit else "RETRACTS")
             beat0 = kind | packet["id"] << 32
             self.fifo_reserved -= 1
-            self._queue(Record(beat0, packet["signals"] & 0xFF,
+            self._queue(Record(beat0, packet["signals"] & 0xFF, group=packet["frame"].group,
                                note=f"{'confirm' if commit else 'retract'} packet {packet['id']}"))
 
     # -------------------------------------------------------------------------
@@ -868,6 +933,11 @@ class Engine:
 
     def _message(self, packet, index, message, length, frame_offset):
         msg_type = message[2]
+        if msg_type < 16:
+            # the type word and the 16 field words of the type, enabled or not
+            self.read_group([(regs.ARR_TYPE, msg_type, msg_type)]
+                            + [(regs.ARR_FIELD, 16 * msg_type + f, 16 * msg_type + f)
+                               for f in range(16)], packet["id"])
         type_reg = self.type_reg[msg_type] if msg_type < 16 else 0
         self.hit(f"message_start_lane_{frame_offset % 8}")
         if not type_reg & 1:
@@ -911,6 +981,11 @@ class Engine:
         symbol = int.from_bytes(message[symbol_offset:symbol_offset + 4], order)
         value[symbol_field] = fp.from_fixed(symbol, False, False, (symbol_reg >> 11) & 0x3F)
 
+        if symbol < SYMBOLS and self.read_words(regs.ARR_SYMBOL, [symbol], lambda key: key,
+                                                packet["id"]):
+            # the uncorrectable entry is rewritten invalid
+            self.write_word(regs.ARR_SYMBOL, symbol)
+            self.symbols.pop(symbol, None)
         if symbol >= SYMBOLS or not self.symbols.get(symbol, (False,))[0]:
             self.count("MSG_UNKNOWN_SYMBOL")
             self.hit("message_unknown_symbol")
@@ -934,9 +1009,47 @@ class Engine:
                      else "instrument_return_after_2_or_more")
         history.append(instrument)
 
+        if packet.get("active") not in (None, instrument):
+            # the active context retires into the speculative context buffer
+            armed = self.take_inject(regs.ARR_SCB)
+            if armed is not None:
+                packet["scb_bad"][packet["active"]] = armed["double"]
+        packet["active"] = instrument
+        if instrument in packet["map_bad"]:
+            # the lookup reads the MAP word that took the armed flip
+            double = packet["map_bad"].pop(instrument)
+            self.ecc_event(regs.ARR_MAP, double, instrument, packet["id"])
+            if double:
+                # a lost word opens a poisoned version, which makes no update
+                self.hit("map_word_lost")
+                self.count("STATE_READS")
+                packet["spec"][instrument] = self.stale_row(packet["epoch_eff"])
+                packet["lost"] += 1
+                if evaluate:
+                    self.count("EVAL_SUPPRESSED")
+                    self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
+                                                       "suppressed, MAP word"))
+                return
+        elif instrument not in packet["read"]:
+            # the first message of the instrument writes its MAP word
+            armed = self.take_inject(regs.ARR_MAP)
+            if armed is not None:
+                packet["map_bad"][instrument] = armed["double"]
         if instrument not in packet["read"]:
             packet["read"].add(instrument)
             self.count("STATE_READS")
+            if (instrument not in packet["spec"]
+                    and self.read_words(regs.ARR_STATE, [instrument], lambda key: key,
+                                        packet["id"])):
+                # the row is rewritten stale, and the message has no further effect
+                self.bad_words.pop((regs.ARR_STATE, instrument), None)
+                self.state[instrument] = self.stale_row(packet["epoch_eff"])
+                self.hit("state_row_uncorrectable")
+                if evaluate:
+                    self.count("EVAL_SUPPRESSED")
+                    self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
+                                                       "suppressed, state row"))
+                return
         if instrument in packet["spec"]:
             state = packet["spec"][instrument]
         else:
@@ -955,6 +1068,11 @@ class Engine:
             state = InstrumentState()
             state.epoch = packet["epoch_eff"]
             modified = True
+        # every resolved message reads the 32 update words of its type and the 64
+        # feature words
+        self.read_group([(regs.ARR_UPDATE, (msg_type, w, half), 16 * msg_type + w)
+                         for w in range(16) for half in (0, 1)]
+                        + [(regs.ARR_FEATURE, j, j) for j in range(FEATURES)], packet["id"])
         if snapshot or not stale:
             modified |= self._update(msg_type, state, present, value, before_valid, before_word)
             packet["spec"][instrument] = state
@@ -1060,6 +1178,16 @@ class Engine:
                                                "suppressed, corrupt table"))
             return
         self.count("EVALUATIONS")
+        armed = self.take_inject(regs.ARR_EVAL_QUEUE)
+        position = self.eval_queue_position
+        self.eval_queue_position = (position + 1) % 4
+        if armed is not None:
+            self.ecc_event(regs.ARR_EVAL_QUEUE, armed["double"], position, packet["id"])
+            if armed["double"]:
+                self.count("EVAL_SUPPRESSED_MODEL")
+                self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
+                                                   "suppressed, evaluation queue entry"))
+                return
         slot = self.slots[packet["slot"]]
         if not slot.verified or slot.retired:
             self.hit("evaluation_suppressed_slot")
@@ -1069,6 +1197,12 @@ class Engine:
             return
         if slot.bad_words and slot.bad_words & slot.image.path_words(features, missing):
             self.hit("model_slot_retired")
+            for word in sorted(slot.bad_words & slot.image.path_words(features, missing),
+                               key=word_order):
+                self.ecc_event(word_array(word), True, word_index(packet["slot"], word),
+                               packet["id"])
+                break
+            self.fault(regs.F_SLOT_RETIRED, 0, packet["slot"], packet["id"])
             slot.retired = True
             slot.verified = False
             self.irq_retired = True
@@ -1082,7 +1216,12 @@ class Engine:
                 self.hit(f"score_flag_{name}")
         if (score & 0x7FFFFFFF) == 0x7F800000:
             self.hit("score_infinite")
-        upper, lower = self.thresholds.get(instrument, (fp.POS_INF, fp.NEG_INF))
+        upper, lower = self.read_thresholds(instrument, packet["id"])
+        if upper is None:
+            self.count("EVAL_SUPPRESSED_ECC")
+            self.evaluations.append(Evaluation(packet["id"], index, instrument, score, flags,
+                                               "suppressed, threshold pair"))
+            return
         if fp.is_nan(upper) or fp.is_nan(lower):
             self.hit("threshold_nan")
         if fp.is_nan(score):
@@ -1105,6 +1244,7 @@ class Engine:
         if not self._admit_signal(first):
             self.hit("signal_dropped_first" if first else "signal_dropped_later")
             self.count("RECORDS_DROPPED")
+            self.fault(regs.F_OUTPUT_FULL, 0, instrument, packet["id"])
             self.drop_pending = True
             self.evaluations.append(Evaluation(packet["id"], index, instrument, score, flags,
                                                "signal dropped"))

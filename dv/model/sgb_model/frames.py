@@ -14,6 +14,7 @@ from scapy.packet import Raw  # noqa: E402
 MIN_FRAME_BYTES = 60
 MODE_LINE = 0
 MODE_BURST = 1
+MODE_FLOOD = 2  # one beat per cycle, above line rate
 
 # -----------------------------------------------------------------------------
 # Messages and packets (little-endian headers)

@@ -97,6 +97,7 @@ FAULT_FLAGS = ERROR_BASE + 0x0C
 SCRUB_INTERVAL = ERROR_BASE + 0x10
 ECC_INJECT = ERROR_BASE + 0x14
 SCRUB_PASSES = ERROR_BASE + 0x20
+SCRUB_PASSES_ARRAY = ERROR_BASE + 0xC0
 
 # Arrays (array_e)
 ARR_FILTER = 0
@@ -197,3 +198,37 @@ def encode_model_addr(slot, tree, index, leaf):
 
 def encode_inject(array, bit_a, bit_b, double):
     return 1 | (array & 0x1F) << 1 | (bit_a & 0xFF) << 6 | (bit_b & 0xFF) << 14 | int(double) << 22
+
+
+# -----------------------------------------------------------------------------
+# Arrays without host tables, fault codes and ECC counters
+# -----------------------------------------------------------------------------
+
+ARR_INGRESS_BUF = 1
+ARR_SCB = 6
+ARR_EVAL_QUEUE = 9
+ARR_OUT_FIFO = 13
+ARR_FAULT_QUEUE = 14
+ARR_MAP = 15
+
+F_GAP = 0x01
+F_FORMAT = 0x02
+F_OVERRUN = 0x03
+F_EVAL_QUEUE_FULL = 0x04
+F_OUTPUT_FULL = 0x05
+F_ECC_CORRECTED = 0x06
+F_ECC_UNCORRECTED = 0x07
+F_SLOT_RETIRED = 0x08
+F_VERIFY_FAILED = 0x09
+F_TABLE_CORRUPT = 0x0A
+
+THR_READ_UPPER = DECISION_BASE + 0x10
+THR_READ_LOWER = DECISION_BASE + 0x14
+
+
+def ecc_corrected_addr(array):
+    return ERROR_BASE + 0x40 + 8 * array
+
+
+def ecc_uncorrectable_addr(array):
+    return ERROR_BASE + 0x44 + 8 * array

@@ -28,12 +28,16 @@ class Scenario:
         self.batch = 0
         self.phases = []
         self.limits = {}
+        # groups whose evaluations may be dropped for a full evaluation queue
+        self.loose_groups = set()
         self.budget = 20000
         self.notes = []
         # rough input and tree-issue timeline, used only to space frames
         self.issue_interval = 128 // lanes
         self.mac_time = 0.0
         self.issue_free = 0.0
+        # False sends frames back to back whatever the tree issue
+        self.spacing = True
 
     # -------------------------------------------------------------------------
     # Host accesses
@@ -64,10 +68,32 @@ class Scenario:
         self.host.append(f"P {addr:04x} {mask:08x} {value:08x} {timeout} {label}")
         self.budget += timeout
 
+    def report(self, addr, label, check=0):
+        """Reads a register whose value depends on timing and prints it; check 1
+        requires a nonzero value, check 2 the number of signals missing from the
+        loose groups."""
+        label = label.replace(" ", "_")
+        self.host.append(f"D {addr:04x} {check} {label}")
+        self.budget += 20
+
+    def scrub_watch(self, timeout, arrays, bound=None, open_arrays=()):
+        """Arrays in open_arrays may stay incomplete: the watch then ends once the others
+        have passed and bound cycles have run, and the test fails."""
+        mask = sum(1 << a for a in arrays)
+        open_mask = sum(1 << a for a in open_arrays)
+        bound = timeout if bound is None else bound
+        self.host.append(f"Z {timeout} {mask:08x} {regs.SCRUB_PASSES:04x} "
+                         f"{regs.SCRUB_PASSES_ARRAY:04x} {bound} {open_mask:08x}")
+        self.budget += timeout
+
     def idle(self, cycles):
         self.mac_time += cycles
         self.host.append(f"I {cycles}")
         self.budget += cycles
+
+    def irq_pin(self, label):
+        level = int(bool(self.engine.read(regs.IRQ_STATUS) & self.engine.irq_enable))
+        self.host.append(f"Y {level} {label.replace(' ', '_')}")
 
     def sink(self, mode, percent=100, seed=1):
         self.engine.set_sink_stalled(mode == SINK_STALLED)
@@ -102,7 +128,7 @@ class Scenario:
         """Delays a frame until the tree issue has caught up with the evaluations of
         the frames before it, so that no test fills the evaluation queue."""
         start = self.mac_time + frame.idle
-        if self.issue_free > start:
+        if self.issue_free > start and self.spacing:
             extra = math.ceil(self.issue_free - start)
             frame.idle += extra
             start += extra
@@ -225,7 +251,8 @@ class Scenario:
         for w in range(STATE_WORDS):
             self.read(regs.STATE_WORD + 4 * w, f"{label} STATE_WORD[{w}]")
 
-    def check_counters(self, label="counter"):
+    def check_counters(self, label="counter", reported=()):
+        """Counters named in reported depend on timing and are printed, not compared."""
         counters = dict(zip(regs.COUNTER_NAMES, self.engine.counters))
         drops = sum(value for name, value in counters.items() if name.startswith("DROP_"))
         if counters["FRAMES"] != counters["PACKETS"] + drops or counters["PACKETS"] != (
@@ -234,7 +261,10 @@ class Scenario:
                                  f"counter table: {counters}")
         self.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
         for index, name in enumerate(regs.COUNTER_NAMES):
-            self.read(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
+            if name in reported:
+                self.report(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
+            else:
+                self.read(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
         self.read(regs.COUNTER_BASE + 4 * 39, f"{label} unused id 39")
         self.read(regs.COUNTER_BASE + 4 * 63, f"{label} unused id 63")
 
@@ -284,6 +314,8 @@ class Scenario:
             f.write(f"phases {len(phases)}\n")
             for group, limit in sorted(self.limits.items()):
                 f.write(f"latency_limit {group} {limit}\n")
+            for group in sorted(self.loose_groups):
+                f.write(f"loose_group {group}\n")
 
         with open(os.path.join(out, "cover.txt"), "w") as f:
             for name, hits in sorted(self.engine.cover.items()):

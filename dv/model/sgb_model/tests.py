@@ -3,7 +3,6 @@
 # =============================================================================
 
 import random
-from pathlib import Path
 
 from . import fp
 from . import profile as pf
@@ -832,104 +831,8 @@ def test_throughput_20000(sc):
     close(sc, items)
 
 
-# -----------------------------------------------------------------------------
-# Random
-# -----------------------------------------------------------------------------
-
-
-def random_test(sc, seed):
-    rng = random.Random(seed)
-    items = pf.instruments(10, sc.instruments, seed=seed)
-    feed = pf.Feed(start=rng.randint(0, 2**40))
-    pf.bring_up(sc, items, seed=seed + 100)
-    sc.sink(SINK_RANDOM, rng.choice([50, 70, 90]), seed)
-    by_partition = {p: [item for item in items if item.partition == p] for p in range(3)}
-    spacing = 32 * 16 // sc.lanes
-    for batch in range(6):
-        frames = []
-        for _ in range(rng.randint(6, 14)):
-            partition = rng.randint(0, 2)
-            group = by_partition[partition]
-            burst = rng.random() < 0.15
-            messages = []
-            since_eval = spacing
-            evaluations = 0
-            for _ in range(rng.randint(0, 10)):
-                item = rng.choice(group)
-                roll = rng.random()
-                if roll < 0.08:
-                    messages.append(pf.snapshot(item, rng))
-                elif roll < 0.16:
-                    messages.append(pf.status(item, rng))
-                elif roll < 0.19:
-                    messages.append(Message(rng.choice([0, 11, 15, 99]), rng.randint(16, 64)))
-                elif roll < 0.21:
-                    messages.append(pf.quote(pf.Instrument(rng.randint(0, 70000), 0, 0), rng))
-                elif roll < 0.22:
-                    other = rng.choice(by_partition[(partition + 1) % 3])
-                    messages.append(pf.quote(other, rng))
-                else:
-                    kind = rng.choice([pf.T_QUOTE, pf.T_QUOTE, pf.T_TRADE, pf.T_TICK, pf.T_WIDE])
-                    if burst and evaluations >= 3:
-                        messages.append(pf.status(item, rng))
-                        continue
-                    # evaluating messages start 32 bytes apart or more, so no
-                    # evaluation can find the queue full at line rate
-                    if since_eval < spacing:
-                        messages.append(pf.status(item, rng))
-                        since_eval += 16
-                        continue
-                    messages.append(pf.evaluating(item, rng, kind))
-                    since_eval = pf.LENGTH[kind]
-                    evaluations += 1
-                    continue
-                since_eval += len(bytes(messages[-1]))
-            args = dict(mode=MODE_BURST if burst else MODE_LINE,
-                        vlan=rng.choice([None, None, None, 10]), idle=rng.choice([0, 0, 0, 40]))
-            roll = rng.random()
-            if roll < 0.08:
-                frames.append(feed.frame(partition, messages, tuser=True, advance=False, **args))
-            elif roll < 0.12:
-                frames.append(feed.frame(partition, messages, trailer=bytes(4), advance=False,
-                                         **args))
-            elif roll < 0.16:
-                start = feed.next[partition] - 1
-                frames.append(feed.frame(partition, messages, advance=False, sequence=start,
-                                         **args))
-                feed.next[partition] = max(feed.next[partition], start + len(messages))
-            elif roll < 0.20:
-                feed.next[partition] += rng.randint(1, 4)
-                frames.append(feed.frame(partition, messages, **args))
-            elif roll < 0.23:
-                frames.append(feed.frame(partition, messages, advance=False, chksum=0x1111,
-                                         **args))
-            elif roll < 0.26:
-                frames.append(feed.frame(partition, messages, advance=False, dport=9, **args))
-            else:
-                frames.append(feed.frame(partition, messages, **args))
-        sc.send(frames)
-        if rng.random() < 0.5:
-            sc.host_clear(rng.choice(items).symbol)
-        if rng.random() < 0.5:
-            sc.wait_records()
-            sc.check_state(rng.choice(items).symbol, "state between batches")
-    sc.wait_records()
-    sc.sink(SINK_READY)
-    close(sc, items)
-
-
-SEEDS = Path(__file__).resolve().parents[2] / "tests" / "cases" / "random_seeds.txt"
-
-
-def _random_seeds():
-    for line in SEEDS.read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            yield int(line)
-
-
-for _seed in _random_seeds():
-    TESTS[f"test_random_{_seed}"] = (lambda seed: lambda sc: random_test(sc, seed))(_seed)
+from . import error_tests  # noqa: E402,F401
+from . import random_tests  # noqa: E402,F401
 
 
 def build(name, lanes, instruments):

@@ -1,0 +1,655 @@
+# =============================================================================
+# error_tests.py : top-level tests of the error actions
+# =============================================================================
+
+import random
+
+from . import fp
+from . import profile as pf
+from . import regs
+from .errors import ARRAYS
+from .tests import ALWAYS_HIGH, same_partition, test, thresholds
+
+IRQ_ERRORS = regs.IRQ_FAULT | regs.IRQ_OVERFLOW | regs.IRQ_GAP | regs.IRQ_RETIRED
+FULL = 0xFFFFFFFF
+CODE_ARRAY = 0x0000FFFF
+
+# -----------------------------------------------------------------------------
+# Shared steps
+# -----------------------------------------------------------------------------
+
+
+def start(sc, items, enable=True, image=None):
+    """Scrub stopped, so that only the accesses of the test find the injected words."""
+    sc.write(regs.SCRUB_INTERVAL, 0)
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items, image=image, enable=enable)
+
+
+def inject(sc, array, double=True, bit_a=0, bit_b=1):
+    sc.write(regs.ECC_INJECT, regs.encode_inject(array, bit_a, bit_b, double))
+
+
+def check_disarmed(sc, label):
+    sc.read(regs.ECC_INJECT, f"ECC_INJECT.ARM after {label}", mask=1)
+
+
+def check_ecc(sc, label):
+    for array in range(ARRAYS):
+        sc.read(regs.ecc_corrected_addr(array), f"{label} ECC_CORRECTED[{array}]")
+        sc.read(regs.ecc_uncorrectable_addr(array), f"{label} ECC_UNCORRECTABLE[{array}]")
+
+
+def check_irq(sc, label):
+    sc.read(regs.IRQ_STATUS, f"{label} IRQ_STATUS", mask=IRQ_ERRORS)
+    sc.irq_pin(f"{label} irq_o")
+
+
+def drain_faults(sc, label, masks=None):
+    """Reads every queued entry through FAULT_LO and FAULT_HI. The entries are matched
+    in any order, because faults of different units may arrive in either order. masks
+    maps a fault code, or a code and array, to the masks of the two halves, for fields
+    that the specification leaves to the implementation."""
+    masks = masks or {}
+    entries = [entry.value for entry in sc.engine.fault_queue]
+    sc.read(regs.FAULT_COUNT, f"{label} FAULT_COUNT")
+    lines = []
+    for k, value in enumerate(entries):
+        code, array = value & 0xFF, (value >> 8) & 0xFF
+        lo_mask, hi_mask = masks.get((code, array), masks.get(code, (FULL, FULL)))
+        sc.comment(f"{label} fault {k}: code {code:#04x} array {array} "
+                   f"index {(value >> 16) & 0xFFFF} packet {value >> 32}")
+        lines.append(f"f {value & FULL:08x} {value >> 32:08x} {lo_mask:08x} {hi_mask:08x}")
+        sc.engine.read(regs.FAULT_HI)
+    if lines:
+        sc.host.append(f"F {len(lines)} {label.replace(' ', '_')}")
+        sc.host.extend(lines)
+        sc.budget += 40 * len(lines)
+    sc.read(regs.FAULT_COUNT, f"{label} FAULT_COUNT after reading")
+    sc.read(regs.FAULT_LO, f"{label} FAULT_LO when empty")
+
+
+def finish(sc, items, partitions=(0,), masks=None):
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.check_sequence(partitions)
+    check_ecc(sc, "end")
+    drain_faults(sc, "end", masks)
+    sc.read(regs.FAULT_FLAGS, "FAULT_FLAGS at the end")
+    check_irq(sc, "end")
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
+
+
+# -----------------------------------------------------------------------------
+# Tables
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_err_filter(sc):
+    rng = random.Random(301)
+    items = same_partition(sc, 2)
+    a = items[0]
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.comment("double-bit error in filter entry 0: its frames miss, entry 1 still matches")
+    inject(sc, regs.ARR_FILTER)
+    sc.write(regs.filter_port(0), pf.FILTERS[0][1] | 1 << 31)
+    check_disarmed(sc, "the filter write")
+    sc.send([feed.frame(0, [pf.quote(a, rng)], advance=False) for _ in range(2)])
+    sc.send([feed.frame(0, [pf.quote(a, rng)], dst="239.1.1.1", dport=6000)])
+    sc.wait_records()
+    check_ecc(sc, "corrupt filter entry")
+    check_irq(sc, "corrupt filter entry")
+    # a dropped frame takes no packet ID, so PACKET_ID is not checked
+    drain_faults(sc, "corrupt filter entry", {regs.F_TABLE_CORRUPT: (FULL, 0)})
+    sc.comment("the host rewrite restores the entry")
+    sc.write(regs.filter_port(0), pf.FILTERS[0][1] | 1 << 31)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+@test
+def test_err_program_tables(sc):
+    rng = random.Random(302)
+    items = same_partition(sc, 3)
+    a, b, c = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.snapshot(c, rng)])])
+    program = pf.feature_program()
+    words = [
+        ("TYPE word of the tick type, found by a host read", regs.ARR_TYPE,
+         regs.type_addr(pf.T_TICK), regs.encode_type(1, *pf.TYPES[pf.T_TICK]), True),
+        ("unused FIELD word of the quote type, found by a quote", regs.ARR_FIELD,
+         regs.field_addr(pf.T_QUOTE, 9), 0, False),
+        ("unused UPDATE word of the quote type, found by a quote", regs.ARR_UPDATE,
+         regs.update_addr(pf.T_QUOTE, 7), 0, False),
+        ("FEATURE word 40, found by a quote of a gapped packet", regs.ARR_FEATURE,
+         regs.feature_addr(40), regs.encode_feature(*program[40]), False),
+    ]
+    for label, array, addr, value, host_read in words:
+        sc.set_enable(False)
+        sc.comment(f"double-bit error in the {label}")
+        inject(sc, array, bit_a=0, bit_b=2)
+        sc.write(addr, value)
+        check_disarmed(sc, f"the write of array {array}")
+        if host_read:
+            sc.read(addr, "corrupt word as read", mask=0)
+        sc.set_enable(True)
+        if array == regs.ARR_FEATURE:
+            feed.next[0] += 3
+        sc.comment("the packet aborts, declares a gap and suppresses its evaluation")
+        sc.send([feed.frame(0, [pf.quote(a, rng), pf.status(b, rng)])])
+        sc.idle(500)
+        sc.check_sequence([0])
+        sc.check_counters(f"array {array}")
+        check_ecc(sc, f"array {array}")
+        check_irq(sc, f"array {array}")
+        drain_faults(sc, f"array {array}")
+        sc.write(regs.IRQ_STATUS, regs.IRQ_GAP)
+        sc.set_enable(False)
+        sc.comment("the host rewrites the word")
+        sc.write(addr, value)
+        sc.set_enable(True)
+    sc.comment("every instrument of the partition is stale until a snapshot or host clear")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.host_clear(b.symbol)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+@test
+def test_err_symbol(sc):
+    rng = random.Random(303)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.comment("double-bit error in the symbol entry of a")
+    inject(sc, regs.ARR_SYMBOL)
+    pf.map_symbol(sc, a.symbol, a.slot, a.partition)
+    check_disarmed(sc, "the symbol write")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.write(regs.SYMBOL_INDEX, a.symbol)
+    sc.read(regs.SYMBOL_ENTRY, "symbol entry rewritten invalid", mask=1 << 31)
+    check_ecc(sc, "symbol")
+    check_irq(sc, "symbol")
+    drain_faults(sc, "symbol")
+    sc.comment("correctable symbol entry of b")
+    inject(sc, regs.ARR_SYMBOL, double=False, bit_a=3)
+    pf.map_symbol(sc, b.symbol, b.slot, b.partition)
+    pf.map_symbol(sc, a.symbol, a.slot, a.partition)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.send([feed.frame(0, [pf.quote(b, rng)])])
+    finish(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Ingress buffer, state and evaluation path
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_err_ingress_buf(sc):
+    rng = random.Random(304)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    # bits 48 and 49 fall in bytes that no check reads, whether the buffer keeps the
+    # frame's beats or the payload's
+    sc.comment("double-bit error in the next ingress buffer beat: the packet aborts")
+    inject(sc, regs.ARR_INGRESS_BUF, bit_a=48, bit_b=49)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)],
+                        advance=False)])
+    sc.wait_records()
+    check_disarmed(sc, "the packet")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.comment("single-bit error: corrected, the packet commits")
+    inject(sc, regs.ARR_INGRESS_BUF, double=False, bit_a=48)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    # the beat position depends on the buffer pointer, which is not specified
+    finish(sc, items, masks={regs.F_ECC_UNCORRECTED: (CODE_ARRAY, FULL),
+                             regs.F_ECC_CORRECTED: (CODE_ARRAY, FULL)})
+
+
+@test
+def test_err_state_row(sc):
+    rng = random.Random(305)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    # the flip takes the next STATE write, so the packet's commit must be done first
+    sc.set_enable(False)
+    sc.comment("double-bit error written into the state row of a by a host clear")
+    inject(sc, regs.ARR_STATE)
+    sc.host_clear(a.symbol)
+    check_disarmed(sc, "the host clear")
+    sc.set_enable(True)
+    sc.comment("the lookup rewrites the row stale, the message updates nothing")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.check_state(a.symbol, "stale row of a")
+    check_ecc(sc, "state row")
+    check_irq(sc, "state row")
+    drain_faults(sc, "state row")
+    sc.comment("a snapshot refreshes the instrument")
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+@test
+def test_err_scb(sc):
+    rng = random.Random(306)
+    items = same_partition(sc, 3)
+    a, b, c = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+    sc.comment("double-bit error in the buffer entry that a retires into")
+    inject(sc, regs.ARR_SCB)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    check_disarmed(sc, "the packet")
+    sc.check_state(a.symbol, "row of a after the drain")
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+    sc.comment("single-bit error in the entry that c retires into")
+    inject(sc, regs.ARR_SCB, double=False, bit_a=4)
+    sc.send([feed.frame(0, [pf.quote(c, rng), pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+@test
+def test_err_eval_queue(sc):
+    rng = random.Random(307)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    # The flip takes the next request written, so each arming waits for IDLE, and so
+    # does the read of ARM, because a suppressed evaluation leaves no record to wait for
+    sc.set_enable(False)
+    sc.comment("double-bit error in the next evaluation queue entry")
+    inject(sc, regs.ARR_EVAL_QUEUE)
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.status(b, rng)])])
+    sc.set_enable(False)
+    check_disarmed(sc, "the evaluation")
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.set_enable(False)
+    sc.comment("single-bit error: the evaluation goes on")
+    inject(sc, regs.ARR_EVAL_QUEUE, double=False, bit_a=2)
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    # the entry position depends on the queue pointers, which are not specified
+    finish(sc, items, masks={regs.F_ECC_UNCORRECTED: (CODE_ARRAY, FULL),
+                             regs.F_ECC_CORRECTED: (CODE_ARRAY, FULL)})
+
+
+def bad_slot(sc, slot, image, word, leaf):
+    """Loads image with a single-bit error in word, which the verify walk corrects and
+    writes back with an armed double-bit error, so the slot verifies with one
+    uncorrectable word."""
+    array = regs.ARR_LEAF if leaf else regs.ARR_NODE
+    sc.load_model(slot, image, inject={word: regs.encode_inject(array, 5, 0, False)})
+    inject(sc, array, bit_a=9, bit_b=30)
+    sc.verify(True)
+
+
+def leftmost_tree(image, tree):
+    """Tree whose path always ends at leaf 0: feature 15 is always missing."""
+    node = 0
+    for _ in range(6):
+        image.threshold[tree][node] = fp.from_float(1.0)
+        image.ctrl[tree][node] = 15
+        node = 2 * node + 1
+    image.leaf[tree][0] = fp.from_float(0.0625)
+    image.leaf[tree][1] = fp.from_float(-0.5)
+    image.touch()
+    return image
+
+
+@test
+def test_err_node(sc):
+    rng = random.Random(308)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    sc.write(regs.SCRUB_INTERVAL, 0)
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    sc.wait_init()
+    pf.configure(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("root of tree 5 in slot 1 uncorrectable after the verify walk")
+    bad_slot(sc, 1, pf.model_image(31), (5, 0, False), False)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.status(b, rng)])])
+    sc.wait_records()
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the node error",
+            mask=regs.MST_RETIRED | regs.MST_VERIFIED1 | regs.MST_ACTIVE_SLOT)
+    check_ecc(sc, "node")
+    check_irq(sc, "node")
+    drain_faults(sc, "node")
+    sc.write(regs.IRQ_STATUS, regs.IRQ_RETIRED)
+
+    sc.comment("leaf 0 of tree 9 in slot 0 uncorrectable, and an activation pending")
+    sc.set_enable(False)
+    bad_slot(sc, 0, leftmost_tree(pf.model_image(32), 9), (9, 1, True), True)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.status(b, rng)])])
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.load_model(1, pf.model_image(33))
+    sc.verify(True)
+    sc.set_enable(True)
+    frame = feed.frame(0, [pf.status(b, rng), pf.quote(a, rng)])
+    batch = sc.send([frame], wait=False)
+    sc.wait_beat(frame, 1)
+    sc.activate()
+    sc.wait_sent(batch)
+    sc.wait_records()
+    sc.idle(300)
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the leaf error with a pending swap",
+            mask=regs.MST_RETIRED | regs.MST_VERIFIED0 | regs.MST_ACTIVE_SLOT
+            | regs.MST_ACTIVATE_PENDING)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the swap",
+            mask=regs.MST_RETIRED | regs.MST_VERIFIED1 | regs.MST_ACTIVE_SLOT
+            | regs.MST_ACTIVATE_PENDING)
+    finish(sc, items)
+
+
+@test
+def test_err_threshold(sc):
+    rng = random.Random(309)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.comment("double-bit error in the threshold pair of a")
+    inject(sc, regs.ARR_THRESHOLD)
+    thresholds(sc, a, ALWAYS_HIGH)
+    check_disarmed(sc, "the threshold write")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.comment("the pair was rewritten as +inf and -inf")
+    sc.write(regs.THR_INSTR, a.slot | 1 << 31)
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of a")
+    sc.read(regs.THR_READ_LOWER, "THR_READ_LOWER of a")
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    check_ecc(sc, "threshold")
+    check_irq(sc, "threshold")
+    drain_faults(sc, "threshold")
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+@test
+def test_err_corrected_writeback(sc):
+    rng = random.Random(310)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    sc.comment("single-bit errors in the threshold pair of a and the state row of b")
+    inject(sc, regs.ARR_THRESHOLD, double=False, bit_a=7)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(b, rng)])])
+    sc.wait_records()
+    inject(sc, regs.ARR_STATE, double=False, bit_a=1)
+    sc.host_clear(b.symbol)
+    sc.comment("the first reads correct and write back, the later ones find clean words")
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.idle(200)
+    sc.send([feed.frame(0, [pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.write(regs.THR_INSTR, a.slot | 1 << 31)
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of a")
+    finish(sc, items)
+
+
+@test
+def test_err_map(sc):
+    rng = random.Random(317)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+    sc.comment("double-bit error in the MAP word that the first message of a writes")
+    inject(sc, regs.ARR_MAP)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    check_disarmed(sc, "the packet")
+    sc.check_state(a.symbol, "poisoned version of a")
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.comment("the same in a failing packet leaves the committed state")
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+    inject(sc, regs.ARR_MAP)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)],
+                        tuser=True, advance=False)])
+    sc.wait_records()
+    sc.check_state(a.symbol, "a after the failing packet")
+    sc.idle(1000)
+    sc.comment("single-bit error in the MAP word of b")
+    inject(sc, regs.ARR_MAP, double=False, bit_a=2)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng), pf.quote(b, rng)])])
+    finish(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Output FIFO and fault queue
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_err_out_fifo(sc):
+    rng = random.Random(311)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.comment("double-bit error in reserved bits of the next record: sent as read")
+    inject(sc, regs.ARR_OUT_FIFO, bit_a=24, bit_b=25)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    check_disarmed(sc, "the record")
+    sc.comment("single-bit error: the record is corrected")
+    inject(sc, regs.ARR_OUT_FIFO, double=False, bit_a=26)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+@test
+def test_err_fault_queue(sc):
+    rng = random.Random(312)
+    items = same_partition(sc, 1)
+    a = items[0]
+    feed = pf.Feed()
+    start(sc, items)
+    sc.comment("double-bit error in the next fault entry, a FORMAT fault")
+    inject(sc, regs.ARR_FAULT_QUEUE)
+    sc.send([feed.frame(0, [pf.status(a, rng)], trailer=bytes(4), advance=False)])
+    sc.idle(200)
+    check_disarmed(sc, "the fault")
+    drain_faults(sc, "corrupt entry")
+    check_ecc(sc, "fault queue")
+    sc.send([feed.frame(0, [pf.status(a, rng)], trailer=bytes(4), advance=False)])
+    finish(sc, items)
+
+
+@test
+def test_err_overflow(sc):
+    rng = random.Random(313)
+    items = same_partition(sc, 1)
+    a = items[0]
+    feed = pf.Feed()
+    start(sc, items)
+    sc.comment("70 packets with a format error each queue a FORMAT fault")
+    sc.send([feed.frame(0, [pf.status(a, rng)], trailer=bytes(4), advance=False)
+             for _ in range(70)])
+    sc.idle(200)
+    sc.read(regs.FAULT_FLAGS, "FAULT_FLAGS with a full queue")
+    check_irq(sc, "full queue")
+    sc.write(regs.FAULT_FLAGS, 1)
+    sc.write(regs.IRQ_STATUS, regs.IRQ_OVERFLOW | regs.IRQ_FAULT)
+    sc.read(regs.FAULT_FLAGS, "FAULT_FLAGS after the clear")
+    check_irq(sc, "full queue after the clear")
+    drain_faults(sc, "full queue")
+    check_irq(sc, "empty queue")
+    sc.comment("the queue takes faults again")
+    sc.send([feed.frame(0, [pf.status(a, rng)], trailer=bytes(4), advance=False),
+             feed.frame(0, [pf.status(a, rng)])])
+    finish(sc, items)
+
+
+@test
+def test_err_burst(sc):
+    """Faults of one source in consecutive cycles enter an almost empty queue."""
+    rng = random.Random(314)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    sc.write(regs.SCRUB_INTERVAL, 0)
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    sc.wait_init()
+    pf.configure(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("one FORMAT fault, then single-bit errors in six consecutive words of tree 0")
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.status(a, rng)], trailer=bytes(4), advance=False)])
+    sc.set_enable(False)
+    single = regs.encode_inject(regs.ARR_NODE, 3, 0, False)
+    # the second node of a pair takes the flip, so that no later write reaches the word
+    words = {(0, node, False): single for node in (0, 2, 4, 6, 8, 10)}
+    words[(0, 1, True)] = regs.encode_inject(regs.ARR_LEAF, 3, 0, False)
+    sc.load_model(1, pf.model_image(34), inject=words)
+    sc.verify(True)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.read(regs.FAULT_FLAGS, "FAULT_FLAGS after the walk")
+    finish(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Several events in one cycle
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_err_same_cycle(sc):
+    rng = random.Random(315)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items, enable=False)
+    thresholds(sc, a, ALWAYS_HIGH)
+    program = pf.feature_program()
+    sc.comment("single-bit errors in three fields of the quote type")
+    for f in (3, 1, 2):
+        offset, size, kind, big_endian, frac = pf.FIELDS[pf.T_QUOTE][f]
+        inject(sc, regs.ARR_FIELD, double=False, bit_a=f)
+        sc.write(regs.field_addr(pf.T_QUOTE, f),
+                 regs.encode_field(1, offset, size == 8, kind, big_endian, frac))
+    sc.comment("single-bit errors in feature words 40 and 41, a double-bit one in 42")
+    for j, double in ((41, False), (42, True), (40, False)):
+        inject(sc, regs.ARR_FEATURE, double=double, bit_a=1, bit_b=4)
+        sc.write(regs.feature_addr(j), regs.encode_feature(*program[j]))
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.idle(500)
+    check_ecc(sc, "one message")
+    drain_faults(sc, "one message")
+    sc.set_enable(False)
+    sc.write(regs.feature_addr(42), regs.encode_feature(*program[42]))
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    finish(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Speculative context buffer
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_scb_full_ring(sc):
+    """Packets naming 91 instruments each, back to back, fill the buffer ring while the
+    previous packet's entries drain."""
+    rng = random.Random(316)
+    count = 182
+    items = [pf.Instrument(3000 + k, (7 * k + 3) % sc.instruments, 0) for k in range(count)]
+    feed = pf.Feed()
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items[:2])
+    for item in items[2:]:
+        pf.map_symbol(sc, item.symbol, item.slot, 0)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    thresholds(sc, items[91], ALWAYS_HIGH)
+    frames = []
+    for k in range(6):
+        group = items[91 * (k % 2):91 * (k % 2) + 91]
+        order = group[:] if k < 2 else rng.sample(group, len(group))
+        frames.append(feed.frame(0, [pf.status(item, rng) for item in order],
+                                 tuser=(k == 3), advance=(k != 3)))
+    sc.send(frames)
+    sc.comment("scores read the state that the full packets left")
+    sc.send([feed.frame(0, [pf.quote(items[0], rng), pf.trade(items[91], rng),
+                            pf.quote(items[45], rng)])])
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.check_sequence([0])
+    for item in items[0:182:13] + [items[45], items[91]]:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()

@@ -1,0 +1,216 @@
+# =============================================================================
+# errors.py : fault queue, ECC counters and injected array errors
+# =============================================================================
+
+import collections
+
+from . import regs
+
+FAULT_QUEUE_ENTRIES = 64
+ARRAYS = 16
+PROGRAM_TABLES = (regs.ARR_TYPE, regs.ARR_FIELD, regs.ARR_UPDATE, regs.ARR_FEATURE)
+TABLE_ARRAYS = (regs.ARR_FILTER,) + PROGRAM_TABLES
+
+
+class Fault:
+    def __init__(self, value, bad=None):
+        self.value = value
+        # injected error in the stored entry: None, "single" or "double"
+        self.bad = bad
+
+
+class ErrorPaths:
+    """Error manager state of the reference model; mixed into Engine."""
+
+    def reset_errors(self):
+        self.fault_queue = collections.deque()
+        self.fault_overflow = False
+        self.irq_overflow = False
+        self.irq_init_done = True
+        self.ecc_corrected = [0] * ARRAYS
+        self.ecc_uncorrectable = [0] * ARRAYS
+        self.inject = None
+        self.inject_reg = 0
+        # injected words not yet found: (array, key) -> True for a double-bit error
+        self.bad_words = {}
+        # table words found uncorrectable and not rewritten
+        self.corrupt_words = set()
+        self.out_fifo_position = 0
+        self.eval_queue_position = 0
+        self.buffer_error = None
+
+    # -------------------------------------------------------------------------
+    # Fault queue and counters
+    # -------------------------------------------------------------------------
+
+    def fault(self, code, array, index, packet_id):
+        value = (code & 0xFF) | (array & 0xFF) << 8 | (index & 0xFFFF) << 16
+        value |= (packet_id & 0xFFFFFFFF) << 32
+        if len(self.fault_queue) >= FAULT_QUEUE_ENTRIES:
+            self.hit("fault_queue_overflow")
+            self.fault_overflow = True
+            self.irq_overflow = True
+            return
+        entry = Fault(value)
+        armed = self.take_inject(regs.ARR_FAULT_QUEUE)
+        if armed is not None:
+            entry.bad = "double" if armed["double"] else "single"
+            if armed["double"]:
+                entry.value ^= self._flip_mask(armed, 64)
+        self.fault_queue.append(entry)
+
+    def ecc_event(self, array, double, index, packet_id, fault=True):
+        """One codeword read that found an error; fault=False counts it only."""
+        if double:
+            self.ecc_uncorrectable[array] = (self.ecc_uncorrectable[array] + 1) & 0xFFFFFFFF
+            code = regs.F_TABLE_CORRUPT if array in TABLE_ARRAYS else regs.F_ECC_UNCORRECTED
+            self.hit(f"ecc_uncorrectable_array_{array}")
+        else:
+            self.ecc_corrected[array] = (self.ecc_corrected[array] + 1) & 0xFFFFFFFF
+            code = regs.F_ECC_CORRECTED
+            self.hit(f"ecc_corrected_array_{array}")
+        if fault:
+            self.fault(code, array, index, packet_id)
+
+    # -------------------------------------------------------------------------
+    # Injection
+    # -------------------------------------------------------------------------
+
+    def write_inject(self, data):
+        self.inject_reg = data & 0x7FFFFF
+        if data & 1:
+            self.inject = dict(array=(data >> 1) & 0x1F, bit_a=(data >> 6) & 0xFF,
+                               bit_b=(data >> 14) & 0xFF, double=bool(data >> 22 & 1))
+        else:
+            self.inject = None
+
+    def take_inject(self, array):
+        """A codeword of array is written: returns the armed flip, if any, and disarms."""
+        if self.inject is None or self.inject["array"] != array:
+            return None
+        armed = self.inject
+        self.inject = None
+        self.inject_reg &= ~1
+        return armed
+
+    @staticmethod
+    def _flip_mask(armed, width):
+        mask = 0
+        for bit in ([armed["bit_a"], armed["bit_b"]] if armed["double"] else [armed["bit_a"]]):
+            if bit < width:
+                mask ^= 1 << bit
+        return mask
+
+    def write_word(self, array, key):
+        """A host or rewrite write of one table word: repairs it or takes the armed flip."""
+        self.bad_words.pop((array, key), None)
+        self.corrupt_words.discard((array, key))
+        armed = self.take_inject(array)
+        if armed is not None:
+            self.bad_words[(array, key)] = armed["double"]
+
+    def read_words(self, array, keys, index_of, packet_id):
+        """Words of one array read in the same cycle; returns the uncorrectable keys."""
+        found = self.read_group([(array, key, index_of(key)) for key in keys], packet_id)
+        return [key for _, key in found]
+
+    def read_group(self, words, packet_id):
+        """Words (array, key, index) that one unit reads in the same cycle, listed in the
+        unit's priority order. Every error is counted, and one fault is entered: a newly
+        uncorrectable word first, then a correctable one. A table word that is already
+        known to be uncorrectable is counted only. Correctable words are written back.
+        Returns the uncorrectable (array, key) pairs."""
+        found = [(array, key, index, self.bad_words[(array, key)])
+                 for array, key, index in words if (array, key) in self.bad_words]
+        if not found:
+            return []
+        if len(found) > 1:
+            self.hit("ecc_several_in_one_cycle")
+        new = [item for item in found
+               if item[3] and (item[0], item[1]) not in self.corrupt_words]
+        correctable = [item for item in found if not item[3]]
+        first = (new + correctable + [None])[0]
+        doubles = []
+        for item in found:
+            array, key, index, double = item
+            self.ecc_event(array, double, index, packet_id, fault=(item is first))
+            if double:
+                doubles.append((array, key))
+                if array in TABLE_ARRAYS:
+                    self.corrupt_words.add((array, key))
+            else:
+                del self.bad_words[(array, key)]
+        return doubles
+
+    def table_corrupt(self):
+        return any(array in PROGRAM_TABLES for array, _ in self.corrupt_words)
+
+    def stale_row(self, effective_epoch):
+        """A poisoned version: every word invalid, the reader's epoch complemented."""
+        from .engine import InstrumentState
+        state = InstrumentState()
+        state.epoch = ~effective_epoch & 0xFFFFFFFF
+        return state
+
+    def read_thresholds(self, instrument, packet_id):
+        """The pair of an instrument, or None when it was uncorrectable (it is then
+        rewritten as +inf and -inf)."""
+        if self.read_words(regs.ARR_THRESHOLD, [instrument], lambda key: key, packet_id):
+            self.hit("threshold_pair_uncorrectable")
+            self.write_word(regs.ARR_THRESHOLD, instrument)
+            self.thresholds[instrument] = (0x7F800000, 0xFF800000)
+            return None, None
+        return self.thresholds.get(instrument, (0x7F800000, 0xFF800000))
+
+    def host_table_read(self, array, key, value):
+        self.read_group([(array, key, key)], 0)
+        return value
+
+    def verify_walk(self, slot_index, slot):
+        """The walk reads every word in order, writes corrected words back and stops at
+        the first uncorrectable one."""
+        from .engine import word_array, word_index, word_order
+        words = sorted(slot.bad_words | slot.corrected_words, key=word_order)
+        for word in words:
+            if word in slot.bad_words:
+                self.ecc_event(word_array(word), True, word_index(slot_index, word), 0)
+                return
+            self.ecc_event(word_array(word), False, word_index(slot_index, word), 0)
+            slot.corrected_words.discard(word)
+            armed = self.take_inject(word_array(word))
+            if armed is not None:
+                (slot.bad_words if armed["double"] else slot.corrected_words).add(word)
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+
+    def read_error_window(self, addr):
+        offset = addr - regs.ERROR_BASE
+        if offset == 0x00:
+            return len(self.fault_queue)
+        if offset == 0x04:
+            return self.fault_queue[0].value & 0xFFFFFFFF if self.fault_queue else 0
+        if offset == 0x08:
+            if not self.fault_queue:
+                return 0
+            entry = self.fault_queue.popleft()
+            if entry.bad == "double":
+                self.ecc_event(regs.ARR_FAULT_QUEUE, True, 0, 0, fault=False)
+            elif entry.bad == "single":
+                self.ecc_event(regs.ARR_FAULT_QUEUE, False, 0, 0)
+            return entry.value >> 32
+        if offset == 0x0C:
+            return int(self.fault_overflow)
+        if offset == 0x10:
+            return self.scrub_interval
+        if offset == 0x14:
+            return self.inject_reg
+        if 0x40 <= offset < 0xC0:
+            array = (offset - 0x40) // 8
+            return (self.ecc_uncorrectable if offset & 4 else self.ecc_corrected)[array]
+        raise ValueError(f"no expected value for register 0x{addr:04x}")
+
+    def irq_error_bits(self):
+        return (int(bool(self.fault_queue)) | int(self.irq_overflow) << 1
+                | int(self.irq_init_done) << 5)
