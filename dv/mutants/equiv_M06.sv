@@ -12,6 +12,7 @@ module equiv_miter
   input host_state_op_t host_op_i,
   input logic           host_op_valid_i,
   input logic           item_ready_i,
+  input gap_declare_t   gap_declare_i,
   input reg_req_t       reg_req_i
 );
 
@@ -72,6 +73,7 @@ module equiv_miter
     .item_o         (gold_item),
     .item_valid_o   (gold_item_valid),
     .item_ready_i   (item_ready_i),
+    .gap_declare_i  (gap_declare_i),
     .gap_event_o    (gold_gap),
     .busy_o         (gold_busy),
     .reg_req_i      (reg_req_i),
@@ -92,6 +94,7 @@ module equiv_miter
     .item_o         (gate_item),
     .item_valid_o   (gate_item_valid),
     .item_ready_i   (item_ready_i),
+    .gap_declare_i  (gap_declare_i),
     .gap_event_o    (gate_gap),
     .busy_o         (gate_busy),
     .reg_req_i      (reg_req_i),
@@ -178,6 +181,10 @@ module equiv_miter
     `SAME(u_sequence.expected_q)
     `SAME(u_sequence.rsp_q)
     `SAME(u_sequence.synced_q)
+    `SAME(u_declare_fifo.entry_q)
+    `SAME(u_declare_fifo.write_ptr_q)
+    `SAME(u_declare_fifo.read_ptr_q)
+    `SAME(u_declare_fifo.count_q)
     if (started_q) begin
       assert (in_pkt_q == u_gold.in_pkt_q);
       assert ((u_gold.msg_len_valid_q == u_gate.msg_len_valid_q)

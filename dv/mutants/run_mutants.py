@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import csv
+import json
 import shutil
 import subprocess
 import sys
@@ -99,12 +100,22 @@ def main():
         print("mutants: no mutant selected")
         return 1
 
+    # Longest tests start first, by the run times of the last test run
+    durations = WORK.parent / "durations.json"
+    seconds = json.loads(durations.read_text()) if durations.exists() else {}
+
+    def expected(row):
+        kind, name = row["test"].split(":", 1)
+        return seconds.get(name if kind == "unit" else f"{name}[full]", 0)
+
     per_job = 2
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // per_job)) as pool:
-        for row, verdict in pool.map(lambda r: run(r, per_job), rows):
+        for row, verdict in pool.map(lambda r: run(r, per_job), sorted(rows, key=expected,
+                                                                         reverse=True)):
             results.append((row, verdict))
-            print(f"{row['id']}  {row['unit']:<10} {verdict:<11} {row['file']}:{row['line']}")
+    for row, verdict in sorted(results, key=lambda item: item[0]["id"]):
+        print(f"{row['id']}  {row['unit']:<10} {verdict:<11} {row['file']}:{row['line']}")
 
     good = ("killed", "equivalent", "waived")
     killed = sum(1 for _, v in results if v in good)
