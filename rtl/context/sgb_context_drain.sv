@@ -20,33 +20,43 @@ module sgb_context_drain
   input  logic [ROW_W-1:0] scb_row_i,
 
   // State RAM write
-  output logic     write_o,
-  output context_t write_ctx_o,
-  output logic     write_poison_o,
-  input  logic     write_grant_i,
-  output logic     done_o,
-  output logic     ce_o,
-  output logic     ue_o
+  output logic                       write_o,
+  output context_t                   write_ctx_o,
+  output logic                       write_poison_o,
+  input  logic                       write_grant_i,
+  output logic                       done_o,
+  output logic                       ce_o,
+  output logic                       ue_o,
+  output logic     [ECC_COUNT_W-1:0] ce_count_o,
+  output logic     [ECC_COUNT_W-1:0] ue_count_o
 );
 
   `include "sgb_assert.svh"
 
-  drain_phase_e             phase_q;
-  logic         [ROW_W-1:0] row_q;
-  context_t                 row_ctx;
-  logic                     row_poison;
+  drain_phase_e                     phase_q;
+  logic         [        ROW_W-1:0] row_q;
+  context_t                         row_ctx;
+  logic                             row_poison;
+  logic         [ROW_CODEWORDS-1:0] word_ce;
+  logic         [ROW_CODEWORDS-1:0] word_ue;
 
   // Entries that no write-back modified are passed over without a write
   assign skip_o = (phase_q == DRAIN_IDLE) && pending_i && !modified_i;
   assign read_o = (phase_q == DRAIN_IDLE) && pending_i && modified_i && !port_busy_i;
 
   sgb_context_row_dec u_dec (
-    .row_i   (row_q),
-    .ctx_o   (row_ctx),
-    .poison_o(row_poison),
-    .ce_o    (ce_o),
-    .ue_o    (ue_o)
+    .row_i    (row_q),
+    .ctx_o    (row_ctx),
+    .poison_o (row_poison),
+    .ce_o     (ce_o),
+    .ue_o     (ue_o),
+    .word_ce_o(word_ce),
+    .word_ue_o(word_ue)
   );
+
+  // Counted once, when the write is granted
+  assign ce_count_o     = done_o ? codeword_count(word_ce) : '0;
+  assign ue_count_o     = done_o ? codeword_count(word_ue) : '0;
 
   // An uncorrectable entry is written as a poisoned empty row
   assign write_o        = phase_q == DRAIN_WRITE;

@@ -1,5 +1,5 @@
 // =============================================================================
-// sgb_context_faults.sv : fault merge, one per cycle
+// sgb_context_faults.sv : fault entry pick, one per cycle
 // =============================================================================
 
 module sgb_context_faults
@@ -16,39 +16,42 @@ module sgb_context_faults
 
   `include "sgb_assert.svh"
 
-  fault_t [PORTS-1:0] pend_q;
-  logic   [PORTS-1:0] grant;
+  fault_t             pick;
+  logic               pick_ue;
+  logic   [PORTS-1:0] event_valid;
 
-  // Lowest port first. A source that finds its register still full drops the
-  // new fault, which only a burst of errors in one array within a few cycles can do.
+  for (genvar p = 0; p < PORTS; p++) begin : g_valid
+    assign event_valid[p] = event_i[p].valid;
+  end
+
+  // One entry per cycle: an uncorrectable event before a correctable one,
+  // then the lowest port. The other events of the cycle are counted only.
   always_comb begin
-    grant = '0;
+    pick    = '0;
+    pick_ue = 1'b0;
     for (int unsigned p = 0; p < PORTS; p++) begin
-      if (pend_q[p].valid && grant == '0) begin
-        grant[p] = 1'b1;
+      if (event_i[p].valid && event_i[p].code != FAULT_ECC_CORRECTED && !pick_ue) begin
+        pick    = event_i[p];
+        pick_ue = 1'b1;
+      end
+    end
+    if (!pick_ue) begin
+      for (int unsigned p = PORTS; p > 0; p--) begin
+        if (event_i[p-1].valid) begin
+          pick = event_i[p-1];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q  <= '0;
       fault_o <= '0;
     end else begin
-      fault_o <= '0;
-      for (int unsigned p = 0; p < PORTS; p++) begin
-        if (grant[p]) begin
-          fault_o <= pend_q[p];
-        end
-        if (event_i[p].valid && (!pend_q[p].valid || grant[p])) begin
-          pend_q[p] <= event_i[p];
-        end else if (grant[p]) begin
-          pend_q[p] <= '0;
-        end
-      end
+      fault_o <= pick;
     end
   end
 
-  `SGB_ASSERT(one_grant, $onehot0(grant))
+  `SGB_ASSERT(entry_when_event, event_valid != '0 |=> fault_o.valid)
 
 endmodule

@@ -34,7 +34,9 @@ package sgb_context_pkg;
 
   // newest: the entry last allocated for the instrument. committed: the
   // youngest committed entry at that allocation, used when newest was aborted.
+  // damaged: the scrub found the word uncorrectable and rewrote it.
   typedef struct packed {
+    logic                 damaged;
     logic                 newest_valid;
     logic [SCB_IDX_W-1:0] newest;
     logic                 committed_valid;
@@ -46,6 +48,11 @@ package sgb_context_pkg;
 
   // Ring pointer with one wrap bit
   typedef logic [SCB_IDX_W:0] ring_ptr_t;
+
+  // Packets that own ring entries, each named by a pointer with one wrap bit
+  localparam int unsigned PKT_GROUPS = 16;
+  localparam int unsigned PKT_GROUP_IDX_W = $clog2(PKT_GROUPS);
+  typedef logic [PKT_GROUP_IDX_W:0] group_ptr_t;
 
   // ===========================================================================
   // Lookup stages
@@ -70,6 +77,13 @@ package sgb_context_pkg;
     DRAIN_CAPTURE = 2'd1,
     DRAIN_WRITE   = 2'd2
   } drain_phase_e;
+
+  // Row codewords: one per state word, the epoch and the metadata
+  localparam int unsigned ROW_CODEWORDS = STATE_WORDS + 2;
+
+  function automatic logic [ECC_COUNT_W-1:0] codeword_count(logic [ROW_CODEWORDS-1:0] flags);
+    return count_ones(COUNT_ONES_N'(flags));
+  endfunction
 
   typedef enum logic [1:0] {
     READ_NONE   = 2'd0,

@@ -25,7 +25,8 @@ module sgb_context_regs
   // Host read result
   input logic     result_capture_i,
   input logic     result_clear_i,
-  input context_t result_i
+  input context_t result_i,
+  input logic     result_valid_i
 );
 
   `include "sgb_assert.svh"
@@ -120,7 +121,7 @@ module sgb_context_regs
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
     end else if (result_capture_i) begin
-      result_valid_q <= 1'b1;
+      result_valid_q <= result_valid_i;
     end else if (result_clear_i) begin
       result_valid_q <= 1'b0;
     end

@@ -14,7 +14,11 @@ module sgb_context_row_dec
   output context_t             ctx_o,
   output logic                 poison_o,
   output logic                 ce_o,
-  output logic                 ue_o
+  output logic                 ue_o,
+
+  // Per codeword, word 0 first, then the epoch and the metadata
+  output logic [STATE_WORDS+1:0] word_ce_o,
+  output logic [STATE_WORDS+1:0] word_ue_o
 );
 
   `include "sgb_assert.svh"
@@ -52,7 +56,9 @@ module sgb_context_row_dec
   );
 
   // A row counts as corrected only when no word of it is uncorrectable
-  assign ue_o = |ue;
-  assign ce_o = |ce && !ue_o;
+  assign ue_o      = |ue;
+  assign ce_o      = |ce && !ue_o;
+  assign word_ce_o = ce;
+  assign word_ue_o = ue;
 
 endmodule

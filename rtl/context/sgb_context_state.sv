@@ -12,8 +12,10 @@ module sgb_context_state
   input logic clk_i,
   input logic rst_ni,
 
-  // Lookup read, always granted once initialized; the row arrives next cycle
+  // Lookup read, always granted once initialized; the row arrives next cycle.
+  // Only the first read of a lookup is checked, so a retry reports nothing again.
   input  logic                      read_i,
+  input  logic                      read_check_i,
   input  logic     [ROW_ADDR_W-1:0] read_index_i,
   input  pkt_id_t                   read_pkt_id_i,
   input  logic                      hold_i,
@@ -28,12 +30,14 @@ module sgb_context_state
   input  logic                      write_poison_i,
   output logic                      write_grant_o,
 
-  input  scrub_cfg_t  scrub_cfg_i,
-  input  ecc_inject_t ecc_inject_i,
-  output logic        inject_done_o,
-  output logic        init_done_o,
-  output logic        scrub_wrap_o,
-  output fault_t      fault_o
+  input  scrub_cfg_t                    scrub_cfg_i,
+  input  ecc_inject_t                   ecc_inject_i,
+  output logic                          inject_done_o,
+  output logic                          init_done_o,
+  output logic                          scrub_wrap_o,
+  output logic        [ECC_COUNT_W-1:0] ce_count_o,
+  output logic        [ECC_COUNT_W-1:0] ue_count_o,
+  output fault_t                        fault_o
 );
 
   `include "sgb_assert.svh"
@@ -42,28 +46,29 @@ module sgb_context_state
   // Port selection
   // ===========================================================================
 
-  logic                      init_done_q;
-  logic     [ROW_ADDR_W-1:0] init_index_q;
+  logic                       init_done_q;
+  logic     [ ROW_ADDR_W-1:0] init_index_q;
 
-  logic                      fix_valid_q;
-  logic     [ROW_ADDR_W-1:0] fix_index_q;
-  context_t                  fix_ctx_q;
-  logic                      fix_poison_q;
+  logic                       fix_valid_q;
+  logic     [ ROW_ADDR_W-1:0] fix_index_q;
+  context_t                   fix_ctx_q;
+  logic                       fix_poison_q;
 
-  logic                      fix_go;
-  logic                      write_go;
-  logic                      scrub_idle;
-  logic                      scrub_req;
-  logic     [ROW_ADDR_W-1:0] scrub_index;
+  logic                       fix_go;
+  logic                       write_go;
+  logic                       scrub_idle;
+  logic                       scrub_req;
+  logic     [ ROW_ADDR_W-1:0] scrub_index;
 
-  logic                      ram_req;
-  logic                      ram_we;
-  logic     [ROW_ADDR_W-1:0] ram_addr;
-  context_t                  ram_wctx;
-  logic                      ram_wpoison;
-  logic     [     ROW_W-1:0] ram_wrow;
-  logic     [     ROW_W-1:0] ram_wrow_injected;
-  logic     [     ROW_W-1:0] ram_rrow;
+  logic                       ram_req;
+  logic                       ram_we;
+  logic     [ ROW_ADDR_W-1:0] ram_addr;
+  context_t                   ram_wctx;
+  logic                       ram_wpoison;
+  logic     [      ROW_W-1:0] ram_wrow;
+  logic     [      ROW_W-1:0] ram_wrow_injected;
+  logic     [WORD_CODE_W-1:0] ram_word0_injected;
+  logic     [      ROW_W-1:0] ram_rrow;
 
   assign fix_go        = init_done_q && !read_i && fix_valid_q;
   assign write_go      = init_done_q && !read_i && !fix_valid_q && write_i;
@@ -119,18 +124,22 @@ module sgb_context_state
     .row_o   (ram_wrow)
   );
 
+  // Injection flips bits of the word 0 codeword only, and initialization
+  // writes take it too
   sgb_ecc_inject #(
-    .CODE_W(ROW_W),
+    .CODE_W(WORD_CODE_W),
     .ARRAY (ARR_STATE)
   ) u_inject (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .inject_i(ecc_inject_i),
-    .write_i (ram_req && ram_we && init_done_q),
-    .code_i  (ram_wrow),
-    .code_o  (ram_wrow_injected),
+    .write_i (ram_req && ram_we),
+    .code_i  (ram_wrow[WORD_CODE_W-1:0]),
+    .code_o  (ram_word0_injected),
     .done_o  (inject_done_o)
   );
+
+  assign ram_wrow_injected = {ram_wrow[ROW_W-1:WORD_CODE_W], ram_word0_injected};
 
   sgb_ram_1rw #(
     .WIDTH(ROW_W),
@@ -166,13 +175,15 @@ module sgb_context_state
   // Read check
   // ===========================================================================
 
-  read_source_e                  read_source_q;
-  logic         [ROW_ADDR_W-1:0] read_index_q;
-  pkt_id_t                       read_pkt_id_q;
-  logic                          read_ce;
-  logic                          read_ue;
-  logic                          fix_capture;
-  logic                          fix_cancel;
+  read_source_e                     read_source_q;
+  logic         [   ROW_ADDR_W-1:0] read_index_q;
+  pkt_id_t                          read_pkt_id_q;
+  logic                             read_ce;
+  logic                             read_ue;
+  logic         [ROW_CODEWORDS-1:0] word_ce;
+  logic         [ROW_CODEWORDS-1:0] word_ue;
+  logic                             fix_capture;
+  logic                             fix_cancel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,17 +195,23 @@ module sgb_context_state
       if (init_done_q && ram_req && !ram_we) begin
         read_index_q  <= ram_addr;
         read_pkt_id_q <= read_i ? read_pkt_id_i : '0;
-        read_source_q <= read_i ? READ_LOOKUP : READ_SCRUB;
+        if (!read_i) begin
+          read_source_q <= READ_SCRUB;
+        end else if (read_check_i) begin
+          read_source_q <= READ_LOOKUP;
+        end
       end
     end
   end
 
   sgb_context_row_dec u_dec (
-    .row_i   (ram_rrow),
-    .ctx_o   (row_ctx_o),
-    .poison_o(row_poison_o),
-    .ce_o    (read_ce),
-    .ue_o    (read_ue)
+    .row_i    (ram_rrow),
+    .ctx_o    (row_ctx_o),
+    .poison_o (row_poison_o),
+    .ce_o     (read_ce),
+    .ue_o     (read_ue),
+    .word_ce_o(word_ce),
+    .word_ue_o(word_ue)
   );
 
   assign row_ue_o = read_ue;
@@ -233,8 +250,11 @@ module sgb_context_state
   end
 
   // ===========================================================================
-  // Faults
+  // Events
   // ===========================================================================
+
+  assign ce_count_o = (read_source_q != READ_NONE) ? codeword_count(word_ce) : '0;
+  assign ue_count_o = (read_source_q != READ_NONE) ? codeword_count(word_ue) : '0;
 
   always_comb begin
     fault_o = '0;

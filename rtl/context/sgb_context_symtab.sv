@@ -116,6 +116,7 @@ module sgb_context_symtab
     .code_o(ram_wcode)
   );
 
+  // Initialization writes take an armed injection too
   sgb_ecc_inject #(
     .CODE_W(SYM_CODE_W),
     .ARRAY (ARR_SYMBOL)
@@ -123,7 +124,7 @@ module sgb_context_symtab
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .inject_i(ecc_inject_i),
-    .write_i (ram_req && ram_we && init_done_q),
+    .write_i (ram_req && ram_we),
     .code_i  (ram_wcode),
     .code_o  (ram_wcode_injected),
     .done_o  (inject_done_o)

@@ -165,15 +165,16 @@ module sgb_feature_lane
   logic  [7:0] total_exponent;
   logic        total_unusable;
   fp32_t       scaled;
+  logic        scaled_in_range;
 
   assign total_exponent = total[30:23];
   assign total_unusable = (total_exponent == 8'h00) || (total_exponent == 8'hFF);
 
   sgb_feature_scale u_scale (
-    .value_i      (difference),
-    .exponent_i   (total_unusable ? 8'd127 : total_exponent),
-    .range_check_i(valid_q[DELAY-1] && (op_q[DELAY-1] == FEAT_IMBALANCE) && !total_unusable),
-    .result_o     (scaled)
+    .value_i   (difference),
+    .exponent_i(total_unusable ? 8'd127 : total_exponent),
+    .result_o  (scaled),
+    .in_range_o(scaled_in_range)
   );
 
   always_comb begin
@@ -202,6 +203,9 @@ module sgb_feature_lane
   `SGB_ASSERT(difference_aligned, difference_valid == valid_q[DELAY-1])
   `SGB_ASSERT(total_aligned, total_valid == valid_q[DELAY-1])
   `SGB_ASSERT(missing_is_zero, valid_o && missing_o |-> (value_o == '0))
+  `SGB_ASSERT(
+    scaled_product_normal,
+    valid_q[DELAY-1] && (op_q[DELAY-1] == FEAT_IMBALANCE) && !total_unusable |-> scaled_in_range)
   `SGB_ASSERT_KNOWN(valid_known, valid_i)
 
   logic unused_flags;

@@ -7,8 +7,8 @@ module sgb_feature_scale
 (
   input  fp32_t       value_i,
   input  logic  [7:0] exponent_i,
-  input  logic        range_check_i,
-  output fp32_t       result_o
+  output fp32_t       result_o,
+  output logic        in_range_o
 );
 
   `include "sgb_assert.svh"
@@ -62,6 +62,8 @@ module sgb_feature_scale
   end
 
   assign scaled_exponent = norm_exponent + BIAS - $signed({2'b00, exponent_i});
+  assign in_range_o      = is_nan || is_inf || is_zero
+                        || ((scaled_exponent >= EXP_MIN) && (scaled_exponent <= EXP_MAX));
 
   // ===========================================================================
   // Result
@@ -84,17 +86,5 @@ module sgb_feature_scale
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
-  always_comb begin
-    if (range_check_i && !$isunknown(
-        value_i
-      ) && !$isunknown(
-        exponent_i
-      ) && !is_nan && !is_inf && !is_zero) begin
-      assert ((scaled_exponent >= EXP_MIN) && (scaled_exponent <= EXP_MAX))
-      else $error("%m: scaled product leaves the normal range");
-    end
-  end
-`endif
 
 endmodule

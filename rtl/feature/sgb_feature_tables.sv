@@ -22,6 +22,7 @@ module sgb_feature_tables
   output logic                            bad_o,
 
   output fault_t                   fault_o,
+  output ecc_counts_t              ecc_count_o,
   input  scrub_cfg_t               scrub_cfg_i,
   input  ecc_inject_t              ecc_inject_i,
   output logic                     inject_done_o,
@@ -106,58 +107,95 @@ module sgb_feature_tables
   assign use_ue_o = use_i && |{ctrl_use_ue, coef_use_ue, feat_use_ue};
 
   // ===========================================================================
+  // Write-back of every corrected word at use
+  // ===========================================================================
+
+  ctrl_code_t [STATE_WORDS-1:0] ctrl_use_code;
+  coef_code_t [STATE_WORDS-1:0] coef_use_code;
+  feat_code_t [   FEATURES-1:0] feat_use_code;
+
+  for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update_fix
+    sgb_secded_enc #(
+      .DATA_W(UPDATE_CTRL_W)
+    ) u_ctrl_enc (
+      .data_i(update_ctrl_o[w]),
+      .code_o(ctrl_use_code[w])
+    );
+
+    sgb_secded_enc #(
+      .DATA_W(UPDATE_COEF_W)
+    ) u_coef_enc (
+      .data_i(update_coef_o[w]),
+      .code_o(coef_use_code[w])
+    );
+  end
+
+  for (genvar j = 0; j < FEATURES; j++) begin : g_feature_fix
+    sgb_secded_enc #(
+      .DATA_W(FEATURE_CTRL_W)
+    ) u_feat_enc (
+      .data_i(feature_o[j]),
+      .code_o(feat_use_code[j])
+    );
+  end
+
+  // ===========================================================================
   // Word picked at use
   // ===========================================================================
 
-  // One word per use goes through the single port below to be written back
-  // and reported. An uncorrectable word that is not yet marked bad comes first.
-  pick_e                 ue_pick;
-  pick_e                 ce_pick;
-  logic  [  FIELD_W-1:0] ue_word;
-  logic  [  FIELD_W-1:0] ce_word;
-  logic  [FEATURE_W-1:0] ue_feature;
-  logic  [FEATURE_W-1:0] ce_feature;
+  // The lowest correctable word of each array goes through its port below,
+  // which takes an armed flip. The fault names an uncorrectable word that is
+  // not yet marked bad first.
+  // Flags in priority order: control then coefficient of each word, then
+  // the feature words.
+  logic       [2*STATE_WORDS-1:0] update_ue_flags;
+  logic       [2*STATE_WORDS-1:0] update_ce_flags;
+  logic       [     FEATURES-1:0] feature_ue_flags;
+  first_one_t                     ue_first;
+  first_one_t                     ce_first;
+  first_one_t                     ce_feature_first;
+  pick_e                          ue_pick;
+  pick_e                          ce_pick;
+  logic                           ce_feature_found;
+  logic       [      FIELD_W-1:0] ue_word;
+  logic       [      FIELD_W-1:0] ce_word;
+  logic       [    FEATURE_W-1:0] ue_feature;
+  logic       [    FEATURE_W-1:0] ce_feature;
 
   always_comb begin
-    ue_pick    = PICK_NONE;
-    ce_pick    = PICK_NONE;
-    ue_word    = '0;
-    ce_word    = '0;
-    ue_feature = '0;
-    ce_feature = '0;
     for (int unsigned w = 0; w < STATE_WORDS; w++) begin
-      if ((ue_pick == PICK_NONE) && ctrl_use_ue[w] && !ctrl_bad_q[use_entry[w]]) begin
-        ue_pick = PICK_CTRL;
-        ue_word = FIELD_W'(w);
-      end
-      if ((ue_pick == PICK_NONE) && coef_use_ue[w] && !coef_bad_q[use_entry[w]]) begin
-        ue_pick = PICK_COEF;
-        ue_word = FIELD_W'(w);
-      end
-      if ((ce_pick == PICK_NONE) && ctrl_use_ce[w]) begin
-        ce_pick = PICK_CTRL;
-        ce_word = FIELD_W'(w);
-      end
-      if ((ce_pick == PICK_NONE) && coef_use_ce[w]) begin
-        ce_pick = PICK_COEF;
-        ce_word = FIELD_W'(w);
-      end
+      update_ue_flags[2*w]   = ctrl_use_ue[w] && !ctrl_bad_q[use_entry[w]];
+      update_ue_flags[2*w+1] = coef_use_ue[w] && !coef_bad_q[use_entry[w]];
+      update_ce_flags[2*w]   = ctrl_use_ce[w];
+      update_ce_flags[2*w+1] = coef_use_ce[w];
     end
-    for (int unsigned j = 0; j < FEATURES; j++) begin
-      if ((ue_pick == PICK_NONE) && feat_use_ue[j] && !feat_bad_q[j]) begin
-        ue_pick    = PICK_FEAT;
-        ue_feature = FEATURE_W'(j);
-      end
-      if ((ce_pick == PICK_NONE) && feat_use_ce[j]) begin
-        ce_pick    = PICK_FEAT;
-        ce_feature = FEATURE_W'(j);
-      end
-    end
-    if (!use_i) begin
-      ue_pick = PICK_NONE;
-      ce_pick = PICK_NONE;
-    end
+    feature_ue_flags = feat_use_ue & ~feat_bad_q;
   end
+
+  assign ue_first         = first_one(COUNT_ONES_N'({feature_ue_flags, update_ue_flags}));
+  assign ce_first         = first_one(COUNT_ONES_N'(update_ce_flags));
+  assign ce_feature_first = first_one(COUNT_ONES_N'(feat_use_ce));
+
+  always_comb begin
+    ue_pick = PICK_NONE;
+    if (use_i && ue_first.found) begin
+      if (ue_first.index >= FIRST_ONE_W'(2 * STATE_WORDS)) begin
+        ue_pick = PICK_FEAT;
+      end else begin
+        ue_pick = ue_first.index[0] ? PICK_COEF : PICK_CTRL;
+      end
+    end
+    ce_pick = PICK_NONE;
+    if (use_i && ce_first.found) begin
+      ce_pick = ce_first.index[0] ? PICK_COEF : PICK_CTRL;
+    end
+    ce_feature_found = use_i && ce_feature_first.found;
+  end
+
+  assign ue_word    = ue_first.index[1+:FIELD_W];
+  assign ce_word    = ce_first.index[1+:FIELD_W];
+  assign ue_feature = FEATURE_W'(ue_first.index - FIRST_ONE_W'(2 * STATE_WORDS));
+  assign ce_feature = ce_feature_first.index[FEATURE_W-1:0];
 
   // ===========================================================================
   // Single word port
@@ -167,6 +205,7 @@ module sgb_feature_tables
   logic                            host_active;
   logic                            host_update;
   logic                            host_write;
+  logic                            host_read;
   logic                            upd_scrub_req;
   logic          [ UPD_ADDR_W-1:0] upd_scrub_addr;
   logic                            upd_scrub_wrap;
@@ -197,6 +236,7 @@ module sgb_feature_tables
   assign host_active = reg_req_i.valid && !rsp_q.ready && !use_i;
   assign host_update = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
   assign host_write  = host_active && reg_req_i.write;
+  assign host_read   = host_active && !reg_req_i.write;
 
   assign upd_idle    = !use_i && !host_active;
   assign feat_idle   = upd_idle && !upd_scrub_req;
@@ -236,8 +276,8 @@ module sgb_feature_tables
       upd_port_entry = reg_req_i.addr[UPD_ADDR_W+1:3];
       feat_port_addr = reg_req_i.addr[FEATURE_W+1:2];
     end else if (use_i) begin
-      upd_port_entry = {use_type_i, (ue_pick != PICK_NONE) ? ue_word : ce_word};
-      feat_port_addr = (ue_pick != PICK_NONE) ? ue_feature : ce_feature;
+      upd_port_entry = {use_type_i, ce_word};
+      feat_port_addr = ce_feature;
     end else begin
       upd_port_entry = upd_scrub_addr[UPD_ADDR_W-1:1];
       feat_port_addr = feat_scrub_addr;
@@ -285,22 +325,73 @@ module sgb_feature_tables
   logic coef_ue_new;
   logic feat_ue_new;
 
-  // The word picked at use, or the scrub read
-  assign ctrl_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_CTRL))
-                              : (upd_scrub_req && !upd_scrub_addr[0]);
-  assign coef_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_COEF))
-                              : (upd_scrub_req && upd_scrub_addr[0]);
-  assign feat_checked = use_i ? ((ue_pick == PICK_NONE) && (ce_pick == PICK_FEAT)) : feat_scrub_req;
+  logic ctrl_read;
+  logic coef_read;
+  logic feat_read;
+
+  // Words read through the port without a use: a host read or the scrub
+  assign ctrl_read = host_read ? (host_update && !reg_req_i.addr[2])
+                               : (upd_scrub_req && !upd_scrub_addr[0]);
+  assign coef_read = host_read ? (host_update && reg_req_i.addr[2])
+                               : (upd_scrub_req && upd_scrub_addr[0]);
+  assign feat_read = host_read ? !host_update : feat_scrub_req;
+
+  // The words picked at use, or the port read
+  assign ctrl_checked = use_i ? (ce_pick == PICK_CTRL) : ctrl_read;
+  assign coef_checked = use_i ? (ce_pick == PICK_COEF) : coef_read;
+  assign feat_checked = use_i ? ce_feature_found : feat_read;
 
   assign ctrl_fix = ctrl_checked && ctrl_port_ce;
   assign coef_fix = coef_checked && coef_port_ce;
   assign feat_fix = feat_checked && feat_port_ce;
 
-  assign ctrl_ue_new = !use_i && upd_scrub_req && !upd_scrub_addr[0] && ctrl_port_ue
-                    && !ctrl_bad_q[upd_port_entry];
-  assign coef_ue_new = !use_i && upd_scrub_req && upd_scrub_addr[0] && coef_port_ue
-                    && !coef_bad_q[upd_port_entry];
-  assign feat_ue_new = !use_i && feat_scrub_req && feat_port_ue && !feat_bad_q[feat_port_addr];
+  assign ctrl_ue_new = !use_i && ctrl_read && ctrl_port_ue && !ctrl_bad_q[upd_port_entry];
+  assign coef_ue_new = !use_i && coef_read && coef_port_ue && !coef_bad_q[upd_port_entry];
+  assign feat_ue_new = !use_i && feat_read && feat_port_ue && !feat_bad_q[feat_port_addr];
+
+  // ===========================================================================
+  // ECC events
+  // ===========================================================================
+
+  // A use reads every word of its type's update program and every feature
+  // word. Words already marked bad are counted again at each read.
+  logic        [ECC_COUNT_W-1:0] update_ce_count;
+  logic        [ECC_COUNT_W-1:0] update_ue_count;
+  logic        [ECC_COUNT_W-1:0] feature_ce_count;
+  logic        [ECC_COUNT_W-1:0] feature_ue_count;
+  ecc_counts_t                   ecc_count_q;
+
+  always_comb begin
+    update_ce_count  = '0;
+    update_ue_count  = '0;
+    feature_ce_count = '0;
+    feature_ue_count = '0;
+    if (use_i) begin
+      update_ce_count  = count_ones(COUNT_ONES_N'({ctrl_use_ce, coef_use_ce}));
+      update_ue_count  = count_ones(COUNT_ONES_N'({ctrl_use_ue, coef_use_ue}));
+      feature_ce_count = count_ones(COUNT_ONES_N'(feat_use_ce));
+      feature_ue_count = count_ones(COUNT_ONES_N'(feat_use_ue));
+    end else begin
+      update_ce_count  = ECC_COUNT_W'(ctrl_read && ctrl_port_ce) + ECC_COUNT_W'(coef_read && coef_port_ce);
+      update_ue_count  = ECC_COUNT_W'(ctrl_read && ctrl_port_ue) + ECC_COUNT_W'(coef_read && coef_port_ue);
+      feature_ce_count = ECC_COUNT_W'(feat_read && feat_port_ce);
+      feature_ue_count = ECC_COUNT_W'(feat_read && feat_port_ue);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_count_q <= '0;
+    end else begin
+      ecc_count_q                          <= '0;
+      ecc_count_q[ARR_UPDATE].corrected    <= update_ce_count;
+      ecc_count_q[ARR_UPDATE].uncorrected  <= update_ue_count;
+      ecc_count_q[ARR_FEATURE].corrected   <= feature_ce_count;
+      ecc_count_q[ARR_FEATURE].uncorrected <= feature_ue_count;
+    end
+  end
+
+  assign ecc_count_o = ecc_count_q;
 
   // ===========================================================================
   // Port writes
@@ -515,7 +606,25 @@ module sgb_feature_tables
         feat_bad_q[feat_port_addr] <= 1'b1;
       end
 
-      // Host writes and write-backs
+      // Corrected words at use. The lowest of each array is written again
+      // below through its port, which applies an armed flip.
+      if (use_i) begin
+        for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+          if (ctrl_use_ce[w]) begin
+            ctrl_q[use_entry[w]] <= ctrl_use_code[w];
+          end
+          if (coef_use_ce[w]) begin
+            coef_q[use_entry[w]] <= coef_use_code[w];
+          end
+        end
+        for (int unsigned j = 0; j < FEATURES; j++) begin
+          if (feat_use_ce[j]) begin
+            feat_q[j] <= feat_use_code[j];
+          end
+        end
+      end
+
+      // Host writes and port write-backs
       if (ctrl_write) begin
         ctrl_q[upd_port_entry] <= ctrl_port_fix;
       end
@@ -560,7 +669,8 @@ module sgb_feature_tables
   `SGB_ASSERT(request_window,
               reg_req_i.valid |-> host_update || (reg_req_i.addr[15:8] == REG_BASE_FEATURE[15:8]))
   `SGB_ASSERT(no_host_during_use, !(use_i && host_active))
-  `SGB_ASSERT(one_port_write, $onehot0({ctrl_write, coef_write, feat_write}))
+  `SGB_ASSERT(one_update_port_write, $onehot0({ctrl_write, coef_write}))
+  `SGB_ASSERT(one_host_write, $onehot0({ctrl_host_write, coef_host_write, feat_host_write}))
   `SGB_ASSERT_KNOWN(use_known, use_i)
   `SGB_ASSERT_KNOWN(request_known, reg_req_i.valid)
 

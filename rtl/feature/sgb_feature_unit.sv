@@ -34,6 +34,7 @@ module sgb_feature_unit
   output reg_rsp_t                 reg_rsp_o,
   output count_inc_t               count_inc_o,
   output fault_t                   fault_o,
+  output ecc_counts_t              ecc_count_o,
   input  scrub_cfg_t               scrub_cfg_i,
   input  ecc_inject_t              ecc_inject_i,
   output logic                     inject_done_o,
@@ -120,6 +121,7 @@ module sgb_feature_unit
     .use_ue_o     (use_ue),
     .bad_o        (table_bad),
     .fault_o      (fault_o),
+    .ecc_count_o  (ecc_count_o),
     .scrub_cfg_i  (scrub_cfg_i),
     .ecc_inject_i (ecc_inject_i),
     .inject_done_o(inject_done_o),
@@ -136,6 +138,7 @@ module sgb_feature_unit
   logic                                       front_skip_q;
   logic                                       front_same_q;
   logic                                       front_stale_q;
+  logic                                       front_unreadable_q;
   logic                                       front_do_eval_q;
   logic                                       front_suppressed_q;
   msg_tag_t                                   front_tag_q;
@@ -154,7 +157,7 @@ module sgb_feature_unit
   logic                                       suppressed;
 
   assign evaluating = (fld_i.kind == FLD_MSG) && !rsp_i.skip && fld_i.evaluate;
-  assign suppressed = rsp_i.suppress_eval || table_bad || use_ue;
+  assign suppressed = rsp_i.suppress_eval || table_bad || use_ue || fld_i.suppress;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,6 +167,7 @@ module sgb_feature_unit
       front_skip_q       <= 1'b1;
       front_same_q       <= 1'b0;
       front_stale_q      <= 1'b0;
+      front_unreadable_q <= 1'b0;
       front_do_eval_q    <= 1'b0;
       front_suppressed_q <= 1'b0;
     end else if (take_item) begin
@@ -173,6 +177,7 @@ module sgb_feature_unit
       front_skip_q       <= rsp_i.skip;
       front_same_q       <= rsp_i.same_as_prev;
       front_stale_q      <= rsp_i.stale;
+      front_unreadable_q <= rsp_i.suppress_eval;
       front_do_eval_q    <= evaluating && !suppressed;
       front_suppressed_q <= evaluating && suppressed;
     end
@@ -247,9 +252,10 @@ module sgb_feature_unit
     end
   end
 
-  // A forwarded version carries the epoch that decides staleness
-  assign stale  = front_same_q ? (prior.epoch != front_epoch_eff_q) : front_stale_q;
-  assign frozen = (front_kind_q == FLD_MSG) && stale && !front_snapshot_q;
+  // A forwarded version carries the epoch that decides staleness. A message
+  // whose version was unreadable updates nothing, a snapshot included.
+  assign stale = front_same_q ? (prior.epoch != front_epoch_eff_q) : front_stale_q;
+  assign frozen = (front_kind_q == FLD_MSG) && ((stale && !front_snapshot_q) || front_unreadable_q);
 
   always_comb begin
     for (int unsigned w = 0; w < STATE_WORDS; w++) begin
@@ -287,7 +293,7 @@ module sgb_feature_unit
   logic   [STATE_WORDS-1:0] source_present;
 
   assign updating = (front_kind_q == FLD_MSG) && !front_skip_q && !frozen_q;
-  assign clearing = ((front_kind_q == FLD_MSG) && front_snapshot_q) || front_clear_q;
+  assign clearing = ((front_kind_q == FLD_MSG) && front_snapshot_q && !frozen_q) || front_clear_q;
 
   for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update
     assign source_value[w]   = front_value_q[front_ctrl_q[w].src];
@@ -514,6 +520,7 @@ module sgb_feature_unit
   assign token_in_value.partition = fld_i.tag.partition;
   assign token_in_value.gapped    = fld_i.tag.gapped;
   assign token_in_value.commit    = fld_i.commit && !table_bad;
+  assign token_in_value.lost      = fld_i.lost || (fld_i.commit && table_bad);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

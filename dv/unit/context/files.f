@@ -17,5 +17,8 @@ rtl/context/sgb_context_state.sv
 rtl/context/sgb_context_drain.sv
 rtl/context/sgb_context_regs.sv
 rtl/context/sgb_context_faults.sv
+rtl/context/sgb_context_map.sv
+rtl/context/sgb_context_ring.sv
+rtl/context/sgb_context_lookup.sv
 rtl/context/sgb_context_mgr.sv
 dv/unit/context/tb_context.sv

@@ -12,6 +12,7 @@ INSTRUMENTS = 256
 STATE_WORDS = 16
 MASK32 = 0xFFFFFFFF
 SPACING = 4
+ARRAY_IDS = {"symbol": 4, "state": 5, "scb": 6, "map": 15}
 
 
 # =============================================================================
@@ -35,10 +36,13 @@ class Version:
         return self
 
 
-def feature_update(base, kind, msg_idx, msg_type, eff, stale):
+def feature_update(base, kind, msg_idx, msg_type, eff, stale, suppress=False):
     """The testbench's stand-in for the feature unit's update program."""
     if kind == "clear":
         return Version(0, None, eff), True
+    if suppress:
+        # An unreadable version freezes the message, a snapshot included
+        return base.copy(), False
     if kind == "snapshot":
         new = Version(0, None, eff)
     elif stale:
@@ -72,6 +76,36 @@ class Model:
         self.symbol_of = {}
         self.state_ue = set()
         self.scb_error = {}
+        self.scb_drain = {}          # instrument -> code the commit drain finds
+        self.map_error = {}          # instrument -> "corrected", "uncorrected" or "damaged"
+        self.map_inject = None       # code taken by the next map word written
+        self.ecc = {}                # (code, array) -> events
+        self.gap_declares = 0
+
+    def map_write(self, inst):
+        """An allocation rewrites the map word, taking an armed injection."""
+        self.map_error.pop(inst, None)
+        if self.map_inject:
+            self.map_error[inst] = self.map_inject
+            self.map_inject = None
+
+    def map_read(self, inst, pkt=0):
+        """Lookup check of the map word. True when the word was lost."""
+        code = self.map_error.pop(inst, None)
+        if code is None:
+            return False
+        if code != "damaged":
+            self.fault(code, "map", inst, pkt)
+        return code != "corrected"
+
+    def scrub_map(self, inst):
+        """The scrub finds the map word: corrected, or rewritten damaged."""
+        code = self.map_error[inst]
+        self.fault(code, "map", inst)
+        if code == "corrected":
+            del self.map_error[inst]
+        else:
+            self.map_error[inst] = "damaged"
 
     def state(self, inst):
         return self.committed.get(inst, Version())
@@ -96,13 +130,14 @@ class Model:
         self.expect.append(f"{skip} {suppress} {stale} {same} {inst:x} {eff:08x} "
                            f"{ctx.valid:04x} {ctx.epoch:08x} {words}")
 
-    def packet(self, partition, messages, commit, gapped=0, delay=SPACING):
-        """messages: list of (symbol, kind, type, delay) with kind update or snapshot."""
+    def packet(self, partition, messages, commit, gapped=0, delay=SPACING, lost=False):
+        """messages: list of (symbol, kind, type, delay) with kind update or snapshot.
+
+        lost: the packet aborts after the framer committed its sequence number."""
         pkt = self.pkt_id
         self.pkt_id += 1
-        spec = {}
-        order = []
-        modified = {}
+        entries = []                 # [instrument, version, modified, poisoned]
+        current = {}                 # instrument -> its newest entry of the packet
         prev = None
         prev_stale = 0
         eff = (self.epoch[partition] + gapped) & MASK32
@@ -121,55 +156,85 @@ class Model:
                 self.rsp(skip=1)
                 continue
             suppress = 0
-            if inst not in spec:
+            same = 0
+            if self.map_read(inst, pkt):
+                # Lost map word: a new poisoned entry, read as stale
+                self.reads += 1
+                self.map_write(inst)
+                entries.append([inst, Version(poison=True), True, True])
+                current[inst] = len(entries) - 1
+                base = Version(0, None, ~eff)
+                suppress = 1
+            elif inst not in current:
                 self.reads += 1
                 if inst in self.state_ue:
                     # uncorrectable row: fault, rewritten poisoned, evaluation suppressed
                     self.state_ue.discard(inst)
                     self.committed[inst] = Version(poison=True)
-                    self.fault("uncorrected", "state", inst)
+                    self.fault("uncorrected", "state", inst, pkt)
                     suppress = 1
                 base = self.state(inst).seen(eff)
+                entries.append([inst, None, False, False])
+                current[inst] = len(entries) - 1
+                self.map_write(inst)
             else:
-                base = spec[inst]
-                if inst in self.scb_error and prev != inst:
+                base = entries[current[inst]][1].seen(eff)
+                same = 1 if prev == inst else 0
+                if inst in self.scb_error and not same:
                     # SCB word read back: corrected, or uncorrectable and read as stale
                     code = self.scb_error.pop(inst)
-                    self.fault(code, "scb", inst)
+                    self.fault(code, "scb", inst, pkt)
                     if code == "uncorrected":
                         base = Version(0, None, ~eff)
                         suppress = 1
-            same = 1 if prev == inst else 0
             stale = 1 if base.epoch != eff else 0
             if same:
                 self.rsp(stale=prev_stale, same=1, inst=inst, eff=eff)
             else:
                 self.rsp(suppress=suppress, stale=stale, inst=inst, eff=eff, ctx=base)
-            new, mod = feature_update(base, kind, idx, msg_type, eff, stale)
-            if inst not in spec:
-                order.append(inst)
-            spec[inst] = new
-            modified[inst] = modified.get(inst, False) or mod
+            new, mod = feature_update(base, kind, idx, msg_type, eff, stale, suppress)
+            entry = entries[current[inst]]
+            if mod or not entry[3]:
+                entry[1] = new
+                entry[3] = False
+            entry[2] = entry[2] or mod
             prev = inst
-            prev_stale = 1 if (stale and not snap) else 0
-        self.stim.append(f"T {pkt:x} {partition:x} {gapped} {1 if commit else 0} {delay:x}")
+            prev_stale = 1 if (stale and not (snap and not suppress)) else 0
+        self.stim.append(f"T {pkt:x} {partition:x} {gapped} {1 if commit else 0} "
+                         f"{1 if lost else 0} {delay:x}")
         self.tokens = (self.tokens + 1) & 0xFF
         if commit:
-            for inst in order:
-                if modified[inst]:
-                    self.committed[inst] = spec[inst]
+            for inst, version, modified, _ in entries:
+                if modified:
+                    self.committed[inst] = version
                     self.writes += 1
+                    code = self.scb_drain.pop(inst, None)
+                    if code:
+                        # the drain carries the packet that wrote the entry
+                        self.fault(code, "scb", inst, pkt)
+                        if code == "uncorrected":
+                            self.committed[inst] = Version(poison=True)
             if gapped:
                 self.epoch[partition] = (self.epoch[partition] + 1) & MASK32
+        elif lost:
+            self.epoch[partition] = (self.epoch[partition] + 1) & MASK32
+            if not gapped:
+                self.stim.append(f"G {partition:x} {pkt:x}")
+                self.gap_declares += 1
 
-    def fault(self, code, array, index):
+    def fault(self, code, array, index, pkt=0):
         codes = {"corrected": 6, "uncorrected": 7}
-        arrays = {"symbol": 4, "state": 5, "scb": 6}
-        self.stim.append(f"F {codes[code]:x} {arrays[array]:x} {index:x}")
+        self.stim.append(f"F {codes[code]:x} {ARRAY_IDS[array]:x} {index:x} {pkt:x}")
+        key = (code, array)
+        self.ecc[key] = self.ecc.get(key, 0) + 1
 
     def inject(self, array, bit_a, double=False, bit_b=0):
-        arrays = {"symbol": 4, "state": 5, "scb": 6}
-        self.stim.append(f"I {arrays[array]:x} {bit_a:x} {bit_b:x} {1 if double else 0}")
+        self.stim.append(f"I {ARRAY_IDS[array]:x} {bit_a:x} {bit_b:x} {1 if double else 0}")
+        if array == "map":
+            self.map_inject = "uncorrected" if double else "corrected"
+
+    def spacing(self, cycles):
+        self.stim.append(f"V {cycles:x}")
 
     def scrub(self, on):
         self.stim.append(f"X {1 if on else 0}")
@@ -188,10 +253,12 @@ class Model:
             return
         inst, partition = found
         eff = self.epoch[partition]
-        base = self.state(inst)
+        self.map_read(inst)
+        base = self.state(inst).seen(eff)
         self.rsp(stale=1 if base.epoch != eff else 0, inst=inst, eff=eff, ctx=base)
         self.committed[inst] = Version(0, None, eff)
         self.writes += 1
+        self.map_write(inst)
 
     def host_read(self, symbol, delay=SPACING):
         self.stim.append(f"R {symbol:x} {self.tokens:x} {delay:x}")
@@ -201,12 +268,21 @@ class Model:
             return
         inst, partition = found
         eff = self.epoch[partition]
-        base = self.state(inst)
+        self.map_read(inst)
+        result = 1
+        if inst in self.state_ue:
+            # uncorrectable row: no result, rewritten poisoned
+            self.state_ue.discard(inst)
+            self.committed[inst] = Version(poison=True)
+            self.fault("uncorrected", "state", inst)
+            result = 0
+        base = self.state(inst).seen(eff)
         self.reads += 1
-        self.rsp(stale=1 if base.epoch != eff else 0, inst=inst, eff=eff, ctx=base)
+        self.rsp(suppress=1 - result, stale=1 if base.epoch != eff else 0, inst=inst, eff=eff,
+                 ctx=base)
         ctx = base
         words = " ".join(f"{w:08x}" for w in ctx.words)
-        self.stim.append(f"W {ctx.valid:04x} {ctx.epoch:08x} {words}")
+        self.stim.append(f"W {result} {ctx.valid:04x} {ctx.epoch:08x} {words}")
 
 
 # =============================================================================
@@ -224,6 +300,10 @@ def snap(symbol, msg_type=2, delay=SPACING):
 def build():
     m = Model()
 
+    # The testbench arms a single flip of map word 0 during initialization and
+    # expects its fault, which the scrub finds before the first stimulus line
+    m.ecc[("corrected", "map")] = 1
+
     # Symbol table: symbol 100+i maps to slot i in partition i % 4
     for i in range(120):
         m.map_symbol(100 + i, i, i % 4)
@@ -231,6 +311,8 @@ def build():
         m.map_symbol(1000 + i, i, 5)
     for i in range(91):
         m.map_symbol(3000 + i, 120 + i, 5)
+    for i in range(91):
+        m.map_symbol(6000 + i, i, 7)
     m.map_symbol(50, 3, 9, valid=0)         # invalid entry
     A, B, C, D = 100, 104, 108, 112          # all partition 0
 
@@ -306,6 +388,33 @@ def build():
     m.host_clear(1000 + 130, delay=0)
     m.packet(5, [upd(1000 + 130, 1, 0), upd(3000 + 10, 1, 4)], True)
 
+    # Ring full: a feature unit that takes a response every cycle lets lookups
+    # run faster than the drain, so allocations wait and read the map and row again
+    m.spacing(1)
+    big7 = [6000 + i for i in range(91)]
+    m.packet(5, [snap(s, 1, 0) for s in big], True, delay=0)
+    m.packet(7, [snap(s, 2, 0) for s in big7], True, delay=0)
+    m.packet(5, [upd(s, 3, 0) for s in big], True, delay=0)
+    m.packet(7, [upd(s, 4, 0) for s in reversed(big7)], True, delay=0)
+    m.packet(5, [upd(s, 5, 0) for s in reversed(big)], False, delay=0)
+    m.packet(7, [upd(s, 6, 0) for s in big7], True, delay=0)
+    m.spacing(SPACING)
+
+    # Lost packets: aborted after the framer committed their sequence number
+    m.packet(2, [upd(102), snap(106)], False, lost=True)
+    m.packet(2, [upd(102), upd(106)], True)
+    m.packet(2, [snap(102), upd(106)], False, gapped=1, lost=True, delay=0)
+    m.packet(2, [upd(102), snap(106)], True, delay=0)
+    m.packet(3, [], False, lost=True, delay=0)
+    m.packet(3, [upd(103)], True, delay=0)
+
+    # Short committing packets back to back: the drain falls behind, and the
+    # lookups wait for a free packet slot of the ring
+    for i in range(48):
+        sym = 100 + 4 * (i % 6)
+        m.packet(0, [snap(sym, 2, 0)] if i % 3 else [snap(sym, 2, 0), upd(sym + 4, 1, 0)],
+                 True, delay=0)
+
     # Random packets on fixed seeds
     for seed in (1, 2, 3):
         rng = random.Random(seed)
@@ -351,9 +460,18 @@ def build():
     m.symtab[60] = (0, 0, 0)
     m.packet(0, [upd(60), upd(X)], True)
 
+    # Symbol entry written with two flipped bits and found by a message: the
+    # message is unknown, and so is the next one after the rewrite
+    m.fault("uncorrected", "symbol", 61, m.pkt_id)
+    m.inject("symbol", 0, True, 1)
+    m.stim.append(f"B {61:x}")
+    m.symtab[61] = (0, 0, 0)
+    m.packet(0, [upd(61), upd(X)], True)
+    m.packet(0, [upd(61)], True)
+
     # State row written with two flipped bits by a commit drain
     m.idle(100)
-    m.inject("state", 40, True, 44)
+    m.inject("state", 2, True, 6)
     m.packet(0, [snap(X)], True)
     m.idle(100)
     m.state_ue.add(16)
@@ -365,7 +483,7 @@ def build():
 
     # State row with one flipped bit, found by the scrubber
     m.idle(100)
-    m.inject("state", 100)
+    m.inject("state", 30)
     m.packet(0, [upd(X, 8)], True)
     m.idle(100)
     m.fault("corrected", "state", 16)
@@ -382,6 +500,68 @@ def build():
         m.packet(0, [upd(Y, 1), upd(Z, 2), upd(Y, 3, 16)], True)
         m.packet(0, [upd(Y, 4)], True)
 
+    # SCB entry written with flipped bits and found by the commit drain
+    for code, double in (("corrected", False), ("uncorrected", True)):
+        m.idle(100)
+        m.inject("scb", 4, double, 11)
+        m.scb_drain[m.resolve(Z)[0]] = code
+        m.packet(0, [snap(Z, 5)], True)
+        m.idle(100)
+        m.packet(0, [upd(Z, 6)], True)
+
+    # Map word with one flipped bit, corrected at the next lookup
+    m.idle(100)
+    m.inject("map", 3)
+    m.packet(0, [upd(X, 1)], True)
+    m.packet(0, [upd(X, 2), upd(Y, 3), upd(X, 4)], True)
+
+    # Map word with two flipped bits, found later in the same packet: the packet's
+    # earlier update of X is superseded by a stale version at commit
+    m.idle(100)
+    m.inject("map", 1, True, 9)
+    m.packet(0, [upd(X, 5), upd(Y, 6), upd(X, 7), upd(X, 8)], True)
+    m.packet(0, [upd(X, 9), upd(Y, 10)], True)
+    m.packet(0, [snap(X, 11), upd(X, 12)], True)
+
+    # The same in a packet that aborts leaves the committed state alone
+    m.idle(100)
+    m.inject("map", 2, True, 5)
+    m.packet(0, [upd(X, 13)], True)
+    m.packet(0, [snap(X, 14), upd(X, 15)], False)
+    m.packet(0, [upd(X, 1)], True)
+
+    # A host read of a lost map word waits for the drain and reads the row
+    m.idle(100)
+    m.inject("map", 0, True, 4)
+    m.host_clear(X)
+    m.host_read(X, delay=0)
+    m.packet(0, [upd(X, 2)], True)
+
+    # A host read of an uncorrectable row has no result, and one of the poisoned
+    # row it leaves reads every word invalid with a valid result
+    m.idle(100)
+    m.inject("state", 2, True, 6)
+    m.packet(0, [snap(X, 3)], True)
+    m.idle(100)
+    m.state_ue.add(16)
+    m.host_read(X)
+    m.host_read(X)
+    m.packet(0, [snap(X, 4)], True)
+
+    # Map words found by the scrub: corrected, or rewritten damaged, which the
+    # next lookup treats as lost
+    for double in (False, True):
+        m.idle(100)
+        m.inject("map", 6, double, 11)
+        m.packet(0, [snap(X, 3)], True)
+        m.idle(100)
+        m.scrub_map(16)
+        m.scrub(True)
+        m.idle(6000)
+        m.scrub(False)
+        m.packet(0, [upd(X, 4), upd(X, 5)], True)
+        m.packet(0, [snap(X, 6)], True)
+
     # Final committed state of every instrument used
     for slot in range(211):
         m.host_read(m.symbol_of[slot], delay=0)
@@ -394,8 +574,11 @@ def main():
     m = build()
     (out / "context_stim.txt").write_text("\n".join(m.stim) + "\nE\n")
     (out / "context_expect.txt").write_text("\n".join(m.expect) + "\n")
+    ecc = [m.ecc.get((code, array), 0) for array in ("symbol", "state", "scb", "map")
+           for code in ("corrected", "uncorrected")]
     (out / "context_counts.txt").write_text(
-        f"{m.reads:x} {m.writes:x} {m.unknown:x} {m.mismatch:x} {len(m.expect):x}\n")
+        f"{m.reads:x} {m.writes:x} {m.unknown:x} {m.mismatch:x} {len(m.expect):x} "
+        f"{m.gap_declares:x} " + " ".join(f"{n:x}" for n in ecc) + "\n")
     print(f"{len(m.expect)} responses, {m.reads} reads, {m.writes} writes")
 
 

@@ -8,7 +8,6 @@ module tb_context;
 
   localparam int unsigned INSTRUMENTS = 256;
   localparam int unsigned WB_DELAY = 6;
-  localparam int unsigned FU_SPACING = 4;
   localparam int unsigned STALL_LIMIT = 20000;
 
   localparam logic [REG_ADDR_W-1:0] SYMBOL_INDEX = REG_BASE_CONTEXT + 16'h00;
@@ -35,6 +34,8 @@ module tb_context;
   token_t                   token;
   logic                     token_valid;
   logic                     token_ready;
+  gap_declare_t             gap_declare;
+  ecc_counts_t              ecc_count;
   logic                     host_op_done;
   logic                     busy;
   reg_req_t                 reg_req;
@@ -81,12 +82,14 @@ module tb_context;
       .token_i       (token),
       .token_valid_i (token_valid),
       .token_ready_o (token_ready),
+      .gap_declare_o (gap_declare),
       .host_op_done_o(host_op_done),
       .busy_o        (busy),
       .reg_req_i     (reg_req),
       .reg_rsp_o     (reg_rsp),
       .count_inc_o   (count_inc),
       .fault_o       (fault),
+      .ecc_count_o   (ecc_count),
       .scrub_cfg_i   (scrub_cfg),
       .ecc_inject_i  (ecc_inject),
       .inject_done_o (inject_done),
@@ -110,6 +113,7 @@ module tb_context;
     logic [31:0] symbol;
     token_t      token;
     logic        has_window;
+    logic        window_result;
     context_t    window;
   } fu_item_t;
 
@@ -120,6 +124,7 @@ module tb_context;
 
   fu_item_t    fu_queue        [$];
   fault_t      fault_queue     [$];
+  int unsigned group_wait_cycles = 0;
   int unsigned injections_done;
 
   function automatic fu_item_t empty_item();
@@ -127,8 +132,9 @@ module tb_context;
     item.kind       = ITEM_MESSAGE;
     item.symbol     = '0;
     item.token      = '0;
-    item.has_window = 1'b0;
-    item.window     = '0;
+    item.has_window    = 1'b0;
+    item.window_result = 1'b0;
+    item.window        = '0;
     return item;
   endfunction
   pending_wb_t wb_queue       [$];
@@ -145,9 +151,17 @@ module tb_context;
   bit          random_holds;
   bit          rate_check;
   int unsigned rate_stalls;
+  int unsigned fu_spacing;
+  gap_declare_t gap_queue[$];
+  int unsigned gap_declares_seen;
+  int unsigned ecc_seen[ARRAYS][2];
+  int unsigned retry_ring_full;
+  int unsigned retry_tracker_full;
+  int unsigned retry_map_drain;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (dut.u_ring.groups_full && !dut.u_ring.group_open_q) group_wait_cycles <= group_wait_cycles + 1;
     if (rst_n) begin
       reads_seen    <= reads_seen + 32'(count_inc[CNT_STATE_READS]);
       writes_seen   <= writes_seen + 32'(count_inc[CNT_STATE_WRITES]);
@@ -164,15 +178,50 @@ module tb_context;
           errors <= errors + 1;
         end else begin
           if (fault.code != fault_queue[0].code || fault.array != fault_queue[0].array
-              || fault.index != fault_queue[0].index) begin
-            $error("fault code %0h array %0d index %0d, expected %0h %0d %0d", fault.code,
-                   fault.array, fault.index, fault_queue[0].code, fault_queue[0].array,
-                   fault_queue[0].index);
+              || fault.index != fault_queue[0].index || fault.pkt_id != fault_queue[0].pkt_id) begin
+            $error("fault code %0h array %0d index %0d packet %0h, expected %0h %0d %0d %0h",
+                   fault.code, fault.array, fault.index, fault.pkt_id, fault_queue[0].code,
+                   fault_queue[0].array, fault_queue[0].index, fault_queue[0].pkt_id);
             errors <= errors + 1;
           end
           void'(fault_queue.pop_front());
         end
       end
+      if (gap_declare.valid) begin
+        gap_declares_seen <= gap_declares_seen + 1;
+        if (gap_queue.size() == 0) begin
+          $error("unexpected gap declare partition %0d packet %0h", gap_declare.partition,
+                 gap_declare.pkt_id);
+          errors <= errors + 1;
+        end else begin
+          if (gap_declare != gap_queue[0]) begin
+            $error("gap declare partition %0d packet %0h, expected %0d %0h",
+                   gap_declare.partition, gap_declare.pkt_id, gap_queue[0].partition,
+                   gap_queue[0].pkt_id);
+            errors <= errors + 1;
+          end
+          void'(gap_queue.pop_front());
+        end
+      end
+      for (int unsigned a = 0; a < ARRAYS; a++) begin
+        ecc_seen[a][0] <= ecc_seen[a][0] + 32'(ecc_count[a].corrected);
+        ecc_seen[a][1] <= ecc_seen[a][1] + 32'(ecc_count[a].uncorrected);
+      end
+
+      // Retries of the resolve slot, by cause
+      if (dut.u_lookup.look_phase_q == sgb_context_pkg::LOOK_RESOLVE && !dut.u_lookup.look_skip_q
+          && !dut.u_lookup.resolve_ok) begin
+        if (dut.ring_full && dut.u_lookup.need_alloc) begin
+          retry_ring_full <= retry_ring_full + 1;
+        end
+        if (32'(dut.u_lookup.track_count_q) >= 4) begin
+          retry_tracker_full <= retry_tracker_full + 1;
+        end
+        if (dut.u_lookup.map_bad && !dut.ring_drained) begin
+          retry_map_drain <= retry_map_drain + 1;
+        end
+      end
+
       if (inject_done) begin
         injections_done <= injections_done + 1;
         if ($test$plusargs("trace")) begin
@@ -208,7 +257,7 @@ module tb_context;
 
   always @(negedge clk) begin
     #4;
-    if (rst_n && $test$plusargs("trace") && dut.accept) begin
+    if (rst_n && $test$plusargs("trace") && dut.u_lookup.accept) begin
       $display("%0d accept %0h tok %0d", cycle, sym.symbol, sym.token_seq);
     end
   end
@@ -268,7 +317,7 @@ module tb_context;
   // Same update as the stand-in in gen.py
   function automatic context_t fu_update(
       context_t base, item_e kind, logic snapshot, int unsigned msg_idx, int unsigned msg_type,
-      logic [EPOCH_W-1:0] eff, logic stale, output logic modified);
+      logic [EPOCH_W-1:0] eff, logic stale, logic suppress, output logic modified);
     context_t    next;
     int unsigned first;
     logic [31:0] x;
@@ -277,6 +326,10 @@ module tb_context;
       next       = '0;
       next.epoch = eff;
       return next;
+    end
+    if (suppress) begin
+      modified = 1'b0;
+      return base;
     end
     if (snapshot) begin
       next       = '0;
@@ -348,11 +401,11 @@ module tb_context;
     end
   endtask
 
-  task automatic check_window(input context_t expected);
+  task automatic check_window(input logic result_valid, input context_t expected);
     logic [31:0] value;
     reg_read(STATE_VALID, value);
-    if (value != {1'b1, 15'd0, expected.valid}) begin
-      $error("STATE_VALID %h, expected %h", value, {1'b1, 15'd0, expected.valid});
+    if (value != {result_valid, 15'd0, expected.valid}) begin
+      $error("STATE_VALID %h, expected %h", value, {result_valid, 15'd0, expected.valid});
       errors++;
     end
     reg_read(STATE_EPOCH, value);
@@ -419,11 +472,11 @@ module tb_context;
         hold--;
         continue;
       end
-      if (cycle + 1 < last_take + FU_SPACING) begin
+      if (cycle + 1 < last_take + fu_spacing) begin
         continue;
       end
       if (item.has_window && rsp_valid) begin
-        check_window(item.window);
+        check_window(item.window_result, item.window);
         fu_queue[0].has_window = 1'b0;
         continue;
       end
@@ -453,7 +506,7 @@ module tb_context;
           logic        modified;
           base = got.same_as_prev ? last : got.ctx;
           entry.wb.ctx = fu_update(base, item.kind, snapshot, msg_idx, msg_type, got.epoch_eff,
-                                   got.stale, modified);
+                                   got.stale, got.suppress_eval && !got.same_as_prev, modified);
           entry.wb.ctx_id = got.ctx_id;
           entry.wb.instrument = got.instrument;
           entry.wb.modified = modified;
@@ -501,6 +554,8 @@ module tb_context;
     int unsigned last_send;
     string       kind;
     int unsigned exp_reads, exp_writes, exp_unknown, exp_mismatch, exp_responses;
+    int unsigned exp_gap_declares;
+    int unsigned exp_ecc[4][2];
 
     rst_n           = 1'b0;
     sym_valid       = 1'b0;
@@ -522,6 +577,12 @@ module tb_context;
     rate_check      = 1'b0;
     rate_stalls     = 0;
     last_send       = 0;
+    fu_spacing      = 4;
+    gap_declares_seen = 0;
+    retry_ring_full = 0;
+    retry_tracker_full = 0;
+    retry_map_drain = 0;
+    foreach (ecc_seen[a, k]) ecc_seen[a][k] = 0;
 
     stim_fd         = $fopen("context_stim.txt", "r");
     expect_fd       = $fopen("context_expect.txt", "r");
@@ -530,11 +591,22 @@ module tb_context;
       $fatal(1, "vector files missing");
     end
     void'($fscanf(
-        counts_fd, "%h %h %h %h %h", exp_reads, exp_writes, exp_unknown, exp_mismatch, exp_responses
+        counts_fd, "%h %h %h %h %h %h", exp_reads, exp_writes, exp_unknown, exp_mismatch, exp_responses,
+        exp_gap_declares
     ));
+    foreach (exp_ecc[a, k]) void'($fscanf(counts_fd, "%h", exp_ecc[a][k]));
 
+    // Initialization writes take an armed injection: armed in reset, map word 0
+    // gets one flipped bit
     repeat (5) drive_point();
+    ecc_inject = '{arm: 1'b1, array: ARR_MAP, bit_a: 8'd5, bit_b: 8'd0, double_bit: 1'b0};
+    fault_queue.push_back('{valid: 1'b1, code: FAULT_ECC_CORRECTED, array: 8'(ARR_MAP), index: '0,
+                            pkt_id: '0});
+    drive_point();
     rst_n = 1'b1;
+    wait (injections_done != 0);
+    drive_point();
+    ecc_inject = '0;
     wait (init_done);
     drive_point();
     last_progress = cycle;
@@ -604,15 +676,16 @@ module tb_context;
         rate_check   = mode[0];
         random_holds = !mode[0];
       end else if (kind == "T") begin
-        int unsigned pkt, partition, gapped, commit, delay;
+        int unsigned pkt, partition, gapped, commit, lost, delay;
         fu_item_t item;
-        void'($fscanf(stim_fd, "%h %h %h %h %h", pkt, partition, gapped, commit, delay));
+        void'($fscanf(stim_fd, "%h %h %h %h %h %h", pkt, partition, gapped, commit, lost, delay));
         item                 = empty_item();
         item.kind            = ITEM_PACKET_END;
         item.token.pkt_id    = pkt;
         item.token.partition = PART_W'(partition);
         item.token.gapped    = gapped[0];
         item.token.commit    = commit[0];
+        item.token.lost      = lost[0];
         fu_queue.push_back(item);
         last_send = last_send + delay;
       end else if (kind == "C" || kind == "R") begin
@@ -634,14 +707,15 @@ module tb_context;
         fu_queue.push_back(item);
         send_sym(request, delay, last_send, 1'b1);
       end else if (kind == "F") begin
-        int unsigned code, array, index;
+        int unsigned code, array, index, pkt;
         fault_t expected;
-        void'($fscanf(stim_fd, "%h %h %h", code, array, index));
-        expected       = '0;
-        expected.valid = 1'b1;
-        expected.code  = fault_code_e'(code);
-        expected.array = 8'(array);
-        expected.index = 16'(index);
+        void'($fscanf(stim_fd, "%h %h %h %h", code, array, index, pkt));
+        expected        = '0;
+        expected.valid  = 1'b1;
+        expected.code   = fault_code_e'(code);
+        expected.array  = 8'(array);
+        expected.index  = 16'(index);
+        expected.pkt_id = pkt;
         fault_queue.push_back(expected);
       end else if (kind == "I") begin
         int unsigned array, bit_a, bit_b, double_bit;
@@ -662,6 +736,21 @@ module tb_context;
             ecc_inject = '0;
           end
         join_none
+      end else if (kind == "G") begin
+        int unsigned partition, pkt;
+        gap_declare_t expected;
+        void'($fscanf(stim_fd, "%h %h", partition, pkt));
+        expected           = '0;
+        expected.valid     = 1'b1;
+        expected.partition = PART_W'(partition);
+        expected.pkt_id    = pkt;
+        gap_queue.push_back(expected);
+      end else if (kind == "V") begin
+        int unsigned spacing;
+        void'($fscanf(stim_fd, "%h", spacing));
+        wait (fu_queue.size() == 0);
+        drive_point();
+        fu_spacing = spacing;
       end else if (kind == "X") begin
         int unsigned enable;
         void'($fscanf(stim_fd, "%h", enable));
@@ -684,17 +773,23 @@ module tb_context;
           $error("SYMBOL_ENTRY %0d with two flipped bits reads %h", index, value);
           errors++;
         end
+      end else if (kind == "B") begin
+        int unsigned index;
+        void'($fscanf(stim_fd, "%h", index));
+        reg_write(SYMBOL_INDEX, index, 1'b0);
+        reg_write(SYMBOL_ENTRY, {1'b1, 17'd0, 4'd0, 10'd21}, 1'b0);
       end else if (kind == "W") begin
         context_t window;
-        logic [31:0] valid;
-        void'($fscanf(stim_fd, "%h %h", valid, window.epoch));
+        logic [31:0] result, valid;
+        void'($fscanf(stim_fd, "%h %h %h", result, valid, window.epoch));
         window.valid = valid[STATE_WORDS-1:0];
         for (int unsigned w = 0; w < STATE_WORDS; w++) begin
           void'($fscanf(stim_fd, "%h", window.word[w]));
         end
         // The window belongs to the host read queued last
-        fu_queue[fu_queue.size()-1].has_window = 1'b1;
-        fu_queue[fu_queue.size()-1].window     = window;
+        fu_queue[fu_queue.size()-1].has_window    = 1'b1;
+        fu_queue[fu_queue.size()-1].window_result = result[0];
+        fu_queue[fu_queue.size()-1].window        = window;
       end else begin
         $fatal(1, "unknown stimulus line %s", kind);
       end
@@ -712,8 +807,27 @@ module tb_context;
       $error("%0d responses, expected %0d", responses_seen, exp_responses);
       errors++;
     end
+    $display("packet slots of the ring full for %0d cycles", group_wait_cycles);
     if (fault_queue.size() != 0) begin
       $error("%0d expected faults did not occur", fault_queue.size());
+      errors++;
+    end
+    if (gap_declares_seen != exp_gap_declares || gap_queue.size() != 0) begin
+      $error("%0d gap declares, expected %0d", gap_declares_seen, exp_gap_declares);
+      errors++;
+    end
+    foreach (exp_ecc[a, k]) begin
+      int unsigned array;
+      array = (a == 3) ? 32'(ARR_MAP) : 32'(ARR_SYMBOL) + a;
+      if (ecc_seen[array][k] != exp_ecc[a][k]) begin
+        $error("array %0d: %0d %s events, expected %0d", array, ecc_seen[array][k],
+               k ? "uncorrectable" : "correctable", exp_ecc[a][k]);
+        errors++;
+      end
+    end
+    if (retry_ring_full == 0 || retry_tracker_full == 0 || retry_map_drain == 0) begin
+      $error("retries: ring full %0d, tracker full %0d, map drain %0d, expected each above 0",
+             retry_ring_full, retry_tracker_full, retry_map_drain);
       errors++;
     end
     if (rate_stalls != 0) begin
@@ -729,6 +843,8 @@ module tb_context;
     end
     $display("cycles %0d, responses %0d, reads %0d, writes %0d", cycle, responses_seen, reads_seen,
              writes_seen);
+    $display("retries: ring full %0d, tracker full %0d, map drain %0d", retry_ring_full,
+             retry_tracker_full, retry_map_drain);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end

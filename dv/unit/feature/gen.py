@@ -112,12 +112,13 @@ class Version:
         return Version(self.valid, self.words, self.epoch)
 
 
-def update(program, version, fields, present, snapshot, stale, epoch_eff):
-    frozen = stale and not snapshot
+def update(program, version, fields, present, snapshot, stale, epoch_eff, unreadable=False):
+    # An unreadable version (suppressed evaluation) freezes a snapshot too
+    frozen = (stale and not snapshot) or unreadable
     before_missing = [(not version.valid[w]) or frozen or snapshot for w in range(WORDS)]
     after = version.copy()
-    modified = snapshot
-    if snapshot:
+    modified = snapshot and not frozen
+    if snapshot and not frozen:
         after.valid = [False] * WORDS
         after.words = [0] * WORDS
         after.epoch = epoch_eff
@@ -280,7 +281,8 @@ def main():
                 state[instrument] = after
             return
         after, modified, before_missing, after_missing = update(
-            update_program[msg_type], version, fields, present, snapshot, stale, epoch_eff)
+            update_program[msg_type], version, fields, present, snapshot, stale, epoch_eff,
+            unreadable=suppress)
         wbs.append((items[-1]["ctx_id"], instrument, int(modified), after))
         state[instrument] = after
         if evaluate:
@@ -298,13 +300,15 @@ def main():
         nonlocal pkt_id, msg_idx
         commit = int(rng.random() < 0.7)
         gapped = rng.random() < 0.3
+        # An abort that the extractor already marked lost passes on marked
+        lost = int(not commit and rng.random() < 0.3)
         tag = (pkt_id, msg_idx & 0xFF, rng.randrange(16), int(gapped), rng.randrange(2))
         items.append(dict(kind=FLD_TOKEN, type=0, evaluate=0, snapshot=0, host_op=0,
-                          commit=commit, tag=tag, present=[False] * FIELDS,
+                          commit=commit | (lost << 1), tag=tag, present=[False] * FIELDS,
                           fields=[0] * FIELDS, skip=0, suppress=0, stale=0, same=0, ctx_id=0,
                           instrument=0, symbol=0, epoch_eff=0, ctx=Version(), burst=0,
                           gap=rng.choice([0, 1, 3])))
-        token = (pkt_id, tag[2], tag[3], commit)
+        token = (pkt_id, tag[2], tag[3], commit, lost)
         tokens.append(token)
         evals.append(dict(is_token=1, token=token, tag=tag))
         pkt_id += 1
@@ -368,7 +372,7 @@ def main():
                 f.write(" ".join(f"{x:x}" for x in [1, *ev["token"], *tag, 0, 0, 0]
                                  + [0] * FEATURES) + "\n")
             else:
-                f.write(" ".join(f"{x:x}" for x in [0, 0, 0, 0, 0, *tag, ev["instrument"],
+                f.write(" ".join(f"{x:x}" for x in [0, 0, 0, 0, 0, 0, *tag, ev["instrument"],
                                                     ev["symbol"], mask(ev["missing"])]
                                  + ev["values"]) + "\n")
 

@@ -41,6 +41,7 @@ module tb_feature;
   reg_rsp_t     reg_rsp;
   count_inc_t   count_inc;
   fault_t       fault;
+  ecc_counts_t  ecc_count;
   scrub_cfg_t   scrub_cfg = '{enable: 1'b1, interval: 16'd16};
   ecc_inject_t  ecc_inject = '0;
   logic         inject_done;
@@ -69,6 +70,7 @@ module tb_feature;
     .reg_rsp_o     (reg_rsp),
     .count_inc_o   (count_inc),
     .fault_o       (fault),
+    .ecc_count_o   (ecc_count),
     .scrub_cfg_i   (scrub_cfg),
     .ecc_inject_i  (ecc_inject),
     .inject_done_o (inject_done),
@@ -142,7 +144,7 @@ module tb_feature;
       item.fld.evaluate       = 1'(next_hex(fd));
       item.fld.snapshot       = 1'(next_hex(fd));
       item.fld.host_op        = host_op_e'(next_hex(fd));
-      item.fld.commit         = 1'(next_hex(fd));
+      {item.fld.lost, item.fld.commit} = 2'(next_hex(fd));
       item.fld.tag.pkt_id     = PKT_ID_W'(next_hex(fd));
       item.fld.tag.msg_idx    = MSG_IDX_W'(next_hex(fd));
       item.fld.tag.partition  = PART_W'(next_hex(fd));
@@ -207,6 +209,7 @@ module tb_feature;
       entry.token.partition      = PART_W'(next_hex(fd));
       entry.token.gapped         = 1'(next_hex(fd));
       entry.token.commit         = 1'(next_hex(fd));
+      entry.token.lost           = 1'(next_hex(fd));
       entry.etag.tag.pkt_id      = PKT_ID_W'(next_hex(fd));
       entry.etag.tag.msg_idx     = MSG_IDX_W'(next_hex(fd));
       entry.etag.tag.partition   = PART_W'(next_hex(fd));
@@ -235,6 +238,7 @@ module tb_feature;
       entry.partition = PART_W'(next_hex(fd));
       entry.gapped    = 1'(next_hex(fd));
       entry.commit    = 1'(next_hex(fd));
+      entry.lost      = 1'(next_hex(fd));
       token_expect.push_back(entry);
     end
     $fclose(fd);
@@ -352,6 +356,8 @@ module tb_feature;
   // ===========================================================================
 
   fault_t      faults[$];
+  int unsigned ecc_corrected  [ARRAYS] = '{default: 0};
+  int unsigned ecc_uncorrected[ARRAYS] = '{default: 0};
   int unsigned wb_seen = 0;
   int unsigned eval_seen = 0;
   int unsigned token_seen = 0;
@@ -459,6 +465,10 @@ module tb_feature;
       if (fault.valid) begin
         faults.push_back(fault);
       end
+      for (int unsigned a = 0; a < ARRAYS; a++) begin
+        ecc_corrected[a]   += 32'(ecc_count[a].corrected);
+        ecc_uncorrected[a] += 32'(ecc_count[a].uncorrected);
+      end
     end
   end
 
@@ -541,6 +551,11 @@ module tb_feature;
     check(rdata == coefficient, "coefficient corrected");
     repeat (10000) @(negedge clk);
     check(faults.size() == 0, "corrected words written back");
+    check(ecc_corrected[ARR_FEATURE] == 1 && ecc_corrected[ARR_UPDATE] == 1,
+          $sformatf("corrected events FEATURE %0d UPDATE %0d, expected 1 and 1",
+                    ecc_corrected[ARR_FEATURE], ecc_corrected[ARR_UPDATE]));
+    check(ecc_uncorrected[ARR_FEATURE] == 0 && ecc_uncorrected[ARR_UPDATE] == 0,
+          "no uncorrectable event from single flips");
   endtask
 
   // An uncorrectable word clears commit and suppresses evaluations until rewritten
@@ -581,7 +596,8 @@ module tb_feature;
     token_item.kind             = FLD_TOKEN;
     token_item.commit           = 1'b1;
     token_item.tag.pkt_id       = 32'h0BAD_0001;
-    token_expect.push_back('{pkt_id: 32'h0BAD_0001, partition: '0, gapped: 1'b0, commit: 1'b0});
+    token_expect.push_back('{pkt_id: 32'h0BAD_0001, partition: '0, gapped: 1'b0, commit: 1'b0,
+                             lost: 1'b1});
     token_eval                  = '0;
     token_eval.is_token         = 1'b1;
     token_eval.token            = token_expect[$];
@@ -610,7 +626,8 @@ module tb_feature;
     // Rewriting the word clears the mark
     reg_access(1'b1, addr, original, rdata, error);
     token_item.tag.pkt_id = 32'h0BAD_0002;
-    token_expect.push_back('{pkt_id: 32'h0BAD_0002, partition: '0, gapped: 1'b0, commit: 1'b1});
+    token_expect.push_back('{pkt_id: 32'h0BAD_0002, partition: '0, gapped: 1'b0, commit: 1'b1,
+                             lost: 1'b0});
     token_eval.token           = token_expect[$];
     token_eval.etag.tag.pkt_id = 32'h0BAD_0002;
     eval_expect.push_back(token_eval);
@@ -621,6 +638,87 @@ module tb_feature;
     check(eval_seen == eval_expect.size(), "evaluation stream after the table error");
     repeat (9000) @(negedge clk);
     check(faults.size() == 0, "no further fault after the rewrite");
+    check(ecc_uncorrected[ARR_UPDATE] >= 1, "uncorrectable coefficient counted");
+    check(ecc_corrected[ARR_UPDATE] == 1, "no further corrected event");
+  endtask
+
+  // Several errors found by one message: every one is counted, the fault names
+  // the uncorrectable word, and every corrected word is written back at once
+  task automatic write_flipped(input logic [REG_ADDR_W-1:0] addr, input array_e array,
+                               input logic [7:0] bit_a, input logic double_bit);
+    logic [REG_DATA_W-1:0] value;
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    reg_access(1'b0, addr, '0, value, error);
+    arm_injection(array, bit_a, bit_a + 8'd3, double_bit);
+    reg_access(1'b1, addr, value, rdata, error);
+    repeat (3) @(negedge clk);
+    check(!ecc_inject.arm, "injection applied to the table write");
+  endtask
+
+  task automatic test_same_message();
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    fld_item_t             message;
+    ctx_rsp_t              response;
+    int unsigned           update_ce;
+    int unsigned           feature_ce;
+    int unsigned           feature_ue;
+
+    scrub_cfg.enable = 1'b0;
+    repeat (10) @(negedge clk);
+    faults.delete();
+    write_flipped(16'h1800 + 16'(4 * 40), ARR_FEATURE, 8'd1, 1'b0);
+    write_flipped(16'h1800 + 16'(4 * 41), ARR_FEATURE, 8'd6, 1'b0);
+    write_flipped(16'h1800 + 16'(4 * 42), ARR_FEATURE, 8'd0, 1'b1);
+    write_flipped(16'h1000 + 16'(128 * 5 + 8 * 7), ARR_UPDATE, 8'd2, 1'b0);
+    check(faults.size() == 0, "no fault from the table writes");
+    update_ce  = ecc_corrected[ARR_UPDATE];
+    feature_ce = ecc_corrected[ARR_FEATURE];
+    feature_ue = ecc_uncorrected[ARR_FEATURE];
+
+    message             = '0;
+    message.kind        = FLD_MSG;
+    message.msg_type    = 4'd5;
+    message.tag.pkt_id  = 32'h5A3E_0001;
+    response            = '0;
+    response.stale      = 1'b1;
+    response.ctx_id     = 7'd11;
+    response.instrument = 10'd6;
+    response.ctx.epoch  = 32'd8;
+    wb_expect.push_back('{ctx_id: 7'd11, instrument: 10'd6, modified: 1'b0, ctx: response.ctx});
+    send_item(message, response);
+    wait_fault(FAULT_TABLE_CORRUPT, ARR_FEATURE, 16'd42, 32'h5A3E_0001, "word 42 at use");
+    check(faults.size() == 0, "one fault for the message");
+    check(ecc_corrected[ARR_UPDATE] == update_ce + 1 && ecc_corrected[ARR_FEATURE] == feature_ce + 2
+          && ecc_uncorrected[ARR_FEATURE] == feature_ue + 1,
+          $sformatf("events UPDATE %0d FEATURE %0d/%0d", ecc_corrected[ARR_UPDATE] - update_ce,
+                    ecc_corrected[ARR_FEATURE] - feature_ce,
+                    ecc_uncorrected[ARR_FEATURE] - feature_ue));
+
+    // Rewrite word 42: the next message finds no error
+    reg_access(1'b1, 16'h1800 + 16'(4 * 42), '0, rdata, error);
+    message.tag.pkt_id = 32'h5A3E_0002;
+    wb_expect.push_back('{ctx_id: 7'd12, instrument: 10'd6, modified: 1'b0, ctx: response.ctx});
+    response.ctx_id = 7'd12;
+    send_item(message, response);
+    repeat (20) @(negedge clk);
+    check(faults.size() == 0, "corrected words of one message all written back");
+    check(ecc_corrected[ARR_UPDATE] == update_ce + 1 && ecc_corrected[ARR_FEATURE] == feature_ce + 2
+          && ecc_uncorrected[ARR_FEATURE] == feature_ue + 1, "no event after the write-backs");
+    check(wb_seen == wb_expect.size(), "write-backs of the error messages");
+
+    // A message marked suppressed by the field extractor makes no request
+    message.evaluate   = 1'b1;
+    message.suppress   = 1'b1;
+    message.tag.pkt_id = 32'h5A3E_0003;
+    response.ctx_id    = 7'd13;
+    wb_expect.push_back('{ctx_id: 7'd13, instrument: 10'd6, modified: 1'b0, ctx: response.ctx});
+    feature_ue         = suppressed;
+    send_item(message, response);
+    repeat (20) @(negedge clk);
+    check(suppressed == feature_ue + 1, "evaluation of a suppressed message counted");
+    check(eval_seen == eval_expect.size(), "no request for a suppressed message");
   endtask
 
   // ===========================================================================
@@ -659,6 +757,7 @@ module tb_feature;
 
     test_single_bit();
     test_double_bit();
+    test_same_message();
 
     $display("%0d items, %0d write-backs, %0d evaluations, %0d cycles", items.size(), wb_seen,
              eval_seen, cycle);
