@@ -10,7 +10,7 @@ REDUCED_PARAMS := -GLANES=4 -GINSTRUMENTS=256
 JOBS         ?= $(shell nproc)
 BUILD        := build
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model mutants mutants-ci format clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab synth model mutants mutants-ci format clean
 
 all: lint test elab
 
@@ -48,6 +48,16 @@ test-top:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Synthesis and slow-corner timing of the full instance (outside CI)
+# -----------------------------------------------------------------------------
+
+SYNTH_LANES       ?= 16
+SYNTH_INSTRUMENTS ?= 1024
+
+synth:
+	SGB_LANES=$(SYNTH_LANES) SGB_INSTRUMENTS=$(SYNTH_INSTRUMENTS) bash syn/synth.sh $(BUILD)/synth
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -380,8 +380,9 @@ A packet aborts at its end in the following cases, each counted as given:
 
 A packet with several of these causes counts once under each cause that applies and once in
 PKT_ABORTED. A packet also aborts while a program table is corrupt (section 14.4), counted in
-PKT_ABORTED only. Every other packet commits (PKT_COMMITTED), except a packet discarded as a
-duplicate, which counts PKT_DUPLICATE only.
+PKT_ABORTED only. If it has none of the causes in the table and is not a duplicate, it also
+declares a gap (section 6.2). Every other packet commits (PKT_COMMITTED), except a packet
+discarded as a duplicate, which counts PKT_DUPLICATE only.
 
 5. Packet and message format
 ============================
@@ -484,16 +485,25 @@ d = -2^63 counts as negative.
 6.2 Commit and epoch
 --------------------
 
-The sequence state changes only when a packet commits. At the commit of a packet of partition
-p that is not a duplicate:
+The sequence state changes only at the end of a packet that aborts for none of the causes in
+the table of section 4.3. At the end of such a packet of partition p that is not a duplicate:
 
 * E[p] = S + N (mod 2^64) and SYNCED[p] = 1,
 * if the packet is gapped, EPOCH[p] = EPOCH[p] + 1 (mod 2^32), GAPS counts one, the fault
   GAP is queued and IRQ_STATUS.GAP is set.
 
-An aborted packet changes no sequence state. The next packet of the partition is therefore
-classified against the same E[p], and the first packet after reset that aborts leaves the
-partition unsynced.
+A packet that aborts for one of those causes changes no sequence state. The next packet of the
+partition is therefore classified against the same E[p], and the first packet after reset that
+aborts leaves the partition unsynced.
+
+A packet that ends as above but aborts because a program table is corrupt (section 14.4) keeps
+its new E[p] and SYNCED[p], although its state updates are discarded. It therefore declares a
+gap on its partition. If the packet is not gapped, EPOCH[p] = EPOCH[p] + 1 (mod 2^32), GAPS
+counts one, the fault GAP is queued (INDEX the partition, PACKET_ID the packet) and
+IRQ_STATUS.GAP is set. A gapped packet has already done so at its end and does not count
+again. Either way every instrument of the partition is stale for the messages of later packets
+(section 6.3) until a snapshot message or a host clear refreshes it. The declared gap's
+GAP fault can follow faults of later packets in the fault queue.
 
 6.3 Staleness
 -------------
@@ -735,6 +745,12 @@ depends only on the message sequence and never on timing:
 * Aborting packets write nothing. Scrub reads, scrub write-backs and rewrites after errors are
   not counted.
 
+A message that finds its MAP word lost (section 14.4) counts one read even when it is not the
+first of its pair, and in a committing packet the version it opens counts one write, besides
+the write of the pair's earlier version if the packet modified that one before. A snapshot
+counts as modifying only when its version was readable. The repeated reads of a lookup that
+waits for room are not counted.
+
 9. Arithmetic
 =============
 
@@ -840,8 +856,9 @@ Each evaluating message that resolves produces one evaluation request carrying i
 features and missing bits, its instrument, symbol, packet ID, message index and model slot.
 The request enters the evaluation queue of 4 entries. If the queue is full, the evaluation is
 dropped (EVAL_DROPPED, fault EVAL_QUEUE_FULL), while the message's state update is kept. An
-evaluating message whose state row is uncorrectable, or that arrives while a program table is
-corrupt (section 14.4), produces no request and counts EVAL_SUPPRESSED.
+evaluating message whose state version is unreadable (an uncorrectable STATE row, SCB entry or
+MAP word, section 14.4), or that arrives while a program table is corrupt, produces no request
+and counts EVAL_SUPPRESSED.
 
 EVALUATIONS counts every request produced, dropped ones included. Each counted request then
 ends in exactly one of three ways. It is dropped (EVAL_DROPPED), it is suppressed
@@ -992,9 +1009,10 @@ retired, and an evaluation whose slot cannot be used is suppressed (EVAL_SUPPRES
 
 The host writes the inactive slot only, one node or leaf per MODEL_CMD write (section 15.10).
 A node is written as its threshold (MODEL_DATA0) and its control word (MODEL_DATA1, FEATURE in
-bits 5:0 and DEFAULT_RIGHT in bit 8, other bits 0). A leaf is written as its value
-(MODEL_DATA0). Any write to a slot clears its VERIFIED flag, fails a verify of it that is
-running, and cancels a pending activation of it.
+bits 5:0 and DEFAULT_RIGHT in bit 8). The other bits of the control word are not stored and
+read back as 0. A leaf is written as its value (MODEL_DATA0). Any write to a slot clears its
+VERIFIED flag, fails a verify of it that is running, and cancels a pending activation of it
+at once (ACTIVATE_PENDING clears and ACTIVATE_REFUSED is set).
 
 13.2 CRC walk
 -------------
@@ -1073,7 +1091,14 @@ walk, affects its slot as follows:
   SLOT_RETIRED is queued and IRQ_STATUS.RETIRED is set. The evaluation that found it is
   suppressed, and every later evaluation of that slot is suppressed. Evaluations stay
   suppressed until the host activates a verified slot.
-* In the inactive slot, VERIFIED is cleared.
+* In the inactive slot, VERIFIED is cleared. A pending activation of that slot is refused at
+  the next frame start (section 13.4).
+
+SLOT_RETIRED carries the packet ID of the evaluation whose read found the word, and 0 when a
+scrub, host or walk read found it. When several uncorrectable words of the slot are found in
+one cycle, the packet is taken from the NODE words before the LEAF words. Among NODE words an
+evaluation's word is taken before a scrub, host or walk read, and among evaluations the lowest
+lane, then the lowest level.
 
 A correctable word is corrected for its use and written back (section 14.2).
 
@@ -1121,8 +1146,12 @@ after initialization are given in the following table.
 +----+-------------+------------------------------------------------+----------+
 | 14 | FAULT_QUEUE | not initialized                                | no       |
 +----+-------------+------------------------------------------------+----------+
+| 15 | MAP         | every word empty                               | yes      |
++----+-------------+------------------------------------------------+----------+
 
-The arrays that are not initialized are written before they are read.
+The arrays that are not initialized are written before they are read. MAP holds one word per
+instrument that names the instrument's newest entries in the speculative context buffer (SCB).
+A lookup reads the instrument's MAP word and STATE row together.
 
 14.2 Scrub and write-back
 -------------------------
@@ -1166,16 +1195,21 @@ fault queue. The table gives the action for each.
 | UPDATE or        |                                                                    |                    |
 | FEATURE word     |                                                                    |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
-| Uncorrectable    | the packet aborts (PKT_BUFFER_ECC)                                 | ECC_UNCORRECTED    |
-| INGRESS_BUF word |                                                                    |                    |
+| Uncorrectable    | the packet goes on from the words as read and aborts at its end    | ECC_UNCORRECTED    |
+| INGRESS_BUF word | (PKT_BUFFER_ECC), so its signals are retracted                     |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the entry is rewritten invalid, the message is skipped             | ECC_UNCORRECTED    |
 | SYMBOL entry     | (MSG_UNKNOWN_SYMBOL)                                               |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
-| Uncorrectable    | the row is rewritten with every word invalid and epoch 0xFFFFFFFF, | ECC_UNCORRECTED    |
-| STATE row or SCB | so the instrument is stale until a snapshot or host clear. The     |                    |
-| entry            | message that found it makes no update and its evaluation is        |                    |
-|                  | suppressed.                                                        |                    |
+| Uncorrectable    | the version reads as every word invalid with a stored epoch equal  | ECC_UNCORRECTED    |
+| STATE row or SCB | to the complement of the reader's effective epoch, so the          |                    |
+| entry            | instrument is stale until a snapshot or host clear. A STATE row is |                    |
+|                  | rewritten so (poisoned), and an SCB entry is written back so by    |                    |
+|                  | the message. The message that found it makes no update, a snapshot |                    |
+|                  | included, and its evaluation is suppressed.                        |                    |
++------------------+--------------------------------------------------------------------+--------------------+
+| Uncorrectable    | the word is rewritten empty and the instrument is treated as lost, | ECC_UNCORRECTED    |
+| MAP word         | as described after this table                                      |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the evaluation is suppressed, packet-end tokens are kept           | ECC_UNCORRECTED    |
 | EVAL_QUEUE entry |                                                                    |                    |
@@ -1199,19 +1233,113 @@ fault queue. The table gives the action for each.
 
 The sequence state and all control registers are flops, not arrays, and carry no check bits.
 
-A packet that aborts because a table is corrupt has already been classified by the sequence
-rules as committing, so its partition's E[p] (and EPOCH[p], if it was gapped) advance although
-its state updates are discarded. These updates are lost without a declared gap. Software that
-sees TABLE_CORRUPT clears ENABLE, waits for STATUS.IDLE, rewrites the word, sets ENABLE again
-and then refreshes the instruments (by host clear or by waiting for snapshots).
+A packet that aborts because a table is corrupt after its sequence state advanced declares a
+gap on its partition (section 6.2), so the instruments whose updates it discarded read as
+stale until they are refreshed. Software that sees TABLE_CORRUPT clears ENABLE, waits for
+STATUS.IDLE, rewrites the word and sets ENABLE again.
+
+A MAP word is checked by the first read of a lookup. A lookup that finds its MAP word
+uncorrectable, or marked damaged by the scrub, first waits until every committed version has
+been written to the state memory, so its STATE row is the newest committed version. A HOST_READ
+or HOST_CLEAR then proceeds normally. A message instead opens a new version of its instrument
+that reads as an uncorrectable STATE row does (every word invalid, the complement of the
+message's effective epoch as stored epoch, evaluation suppressed, no update, a snapshot
+included). The later messages of the packet for the instrument read that version, so only a
+snapshot among them refreshes it. If the packet commits, this version supersedes the packet's
+earlier updates of the instrument and is stored poisoned, so the instrument is stale until a
+snapshot or host clear. If the packet aborts, the committed state is unchanged. An
+uncorrectable MAP word found by the scrub enters its fault and is rewritten as damaged, so
+that the next lookup of the instrument acts as above without a second fault.
+
+The context manager's fault entry of a cycle is for an uncorrectable event before a
+correctable one, then in array order SYMBOL, STATE, SCB (a lookup's SCB read before the
+drain's) and MAP. A STATE row and an SCB entry are stored as 18 codewords (the 16 words, the
+epoch and the metadata), each of which counts as one ECC event, and the row's fault entry is
+uncorrectable when any codeword is. An SCB entry that the commit drain finds in error carries
+the PACKET_ID of the packet that wrote it, or 0 for a host clear. A lookup that must wait for
+room in the SCB or for the
+drain reads its MAP word and STATE row again, and these repeated reads are not checked. A
+message reads every UPDATE word of its type (OP and COEF words, 32 codewords) and all 64
+FEATURE words, and a host read reads one. UPDATE and FEATURE words enter TABLE_CORRUPT once,
+like the words below, and their other reads are counted only. The feature unit's entry names a
+newly uncorrectable word before a correctable one, the UPDATE array before the FEATURE array,
+and then the lowest word, OP before COEF.
+
+A FILTER, TYPE or FIELD word enters TABLE_CORRUPT once, when it is first found uncorrectable.
+Later reads of it until the host rewrites it count in ECC_UNCORRECTABLE but enter no fault. A
+frame's filter lookup reads all 32 FILTER words (FILTER_ADDR[i] is word 2i and FILTER_PORT[i]
+word 2i + 1), and a message whose TYPE is below 16 reads its TYPE word and the 16 FIELD words
+of its type, whether the type is enabled or not. Every correctable word that a read finds is
+written back. The field extractor's entry names a newly uncorrectable word before a
+correctable one, the TYPE array before the FIELD array, and then the lowest word. The ingress
+parser's entry follows the same rule over the FILTER words.
+
+In the tree array the fault entry of a cycle is chosen in this order: EVAL_QUEUE_FULL, an
+uncorrectable EVAL_QUEUE entry, an uncorrectable NODE word, a correctable EVAL_QUEUE entry and
+a correctable NODE word. Among NODE words found in one cycle (by evaluation, host, CRC walk and
+scrub reads) the lowest lane comes first, then the lowest level, then slot 0. Every tree of an
+evaluation reads the same upper words until a write-back lands. To keep one word from filling
+the queue, the correctable words that evaluations find in a cycle do not compete for the entry
+when the first of them is the word of the previous such entry and no NODE word has been written
+since. A NODE fault found by an evaluation carries that evaluation's packet ID. The leaf banks
+choose an uncorrectable LEAF word before a correctable one, then the lowest lane, then slot 0.
+The decision unit chooses an uncorrectable THRESHOLD pair, then OUTPUT_FULL, an uncorrectable
+OUT_FIFO record, a correctable THRESHOLD pair and a correctable OUT_FIFO record. An OUT_FIFO
+record is stored as one codeword per beat, and each codeword in error counts once in the ECC
+counters. The entry of an OUT_FIFO record is the number of records queued before it since
+reset, modulo 32. An OUT_FIFO fault carries the PACKET_ID of the record as read, and a
+THRESHOLD fault that an evaluation's prefetch found carries that evaluation's packet ID.
 
 14.5 Fault queue
 ----------------
 
-The fault queue holds 64 entries of 64 bits. Faults from different units that arrive in the
-same cycle enter in any order, and the faults of one unit enter in the order of their
-events. The host reads the oldest entry through FAULT_LO and FAULT_HI, and reading FAULT_HI
-removes it. An entry is laid out as in the following table.
+The fault queue holds 64 entries of 64 bits. Each unit enters at most one fault per cycle,
+and the faults of one unit enter in the order of their events. Faults of different units in
+the same cycle enter in the order of their source numbers, lowest first, as given in the
+following table.
+
++--------+-------------------------+-------------------------------------+------------------------------------+
+| Source | Unit                    | Faults                              | Other faults against ECC faults    |
++========+=========================+=====================================+====================================+
+| 0      | ingress parser          | FILTER words                        | none                               |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 1      | ingress buffer          | INGRESS_BUF words, OVERRUN          | the ECC fault first, OVERRUN in a  |
+|        |                         |                                     | later cycle                        |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 2      | message framer          | GAP, FORMAT                         | none                               |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 3      | field extractor         | TYPE and FIELD words                | none                               |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 4      | context manager         | SYMBOL, STATE, SCB and MAP words    | none                               |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 5      | feature unit            | UPDATE and FEATURE words            | none                               |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 6      | tree array              | EVAL_QUEUE and NODE words,          | EVAL_QUEUE_FULL first              |
+|        |                         | EVAL_QUEUE_FULL                     |                                    |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 7      | leaf and reduction unit | LEAF words                          | none                               |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 8      | decision unit           | THRESHOLD and OUT_FIFO words,       | an uncorrectable THRESHOLD pair    |
+|        |                         | OUTPUT_FULL                         | first, then OUTPUT_FULL, then the  |
+|        |                         |                                     | other ECC faults                   |
++--------+-------------------------+-------------------------------------+------------------------------------+
+| 9      | model store             | SLOT_RETIRED, VERIFY_FAILED         | SLOT_RETIRED first                 |
++--------+-------------------------+-------------------------------------+------------------------------------+
+
+Every codeword read that finds a correctable or an uncorrectable error is an ECC event, from
+any lane, level, bank or port and for any reader (evaluation, lookup, scrub, write-back check
+or host access). Every ECC event is counted in its array's ECC_CORRECTED or ECC_UNCORRECTABLE
+(section 15.12), whether or not it enters the queue. When one unit has several ECC events in
+a cycle, its entry is for an uncorrectable event before a correctable one and, among equal
+ones, for the lowest lane, then the lowest level or bank, then the lowest address. The other
+events of that cycle are counted only.
+
+A fault is taken while fewer than 64 entries are held, and it is held from the cycle in which
+it is taken until the host removes it. A fault that finds 64 entries held is dropped and sets
+OVERFLOW, so of the faults of one cycle the lowest sources fill the room that is left and the
+others are dropped. A fault is never dropped while the queue has room. The host reads the
+oldest entry through FAULT_LO and FAULT_HI, and reading FAULT_HI removes it. An entry is laid
+out as in the following table.
 
 +-------+-----------+-----------------------------------------+
 | Bits  | Field     | Meaning                                 |
@@ -1255,7 +1383,7 @@ The fault codes are listed in the following table.
 
 For memory faults INDEX names the word. It holds the entry for FILTER, TYPE and FEATURE, 16 times the
 type plus the field for FIELD, 16 times the type plus the word for UPDATE, the symbol for
-SYMBOL, the instrument for STATE, SCB and THRESHOLD, and the entry or beat position for
+SYMBOL, the instrument for STATE, SCB, MAP and THRESHOLD, and the entry or beat position for
 INGRESS_BUF, EVAL_QUEUE and OUT_FIFO. For NODE and LEAF, INDEX has the layout of MODEL_ADDR
 (section 15.10) for the first node or leaf of the word, because each word holds two siblings.
 
@@ -1267,6 +1395,21 @@ one array, by any writer (initialization, host, commit, scrub write-back). The b
 count from bit 0 of the stored codeword, which is data bit 0, and the check bits sit above the
 data. Where one entry is stored as several codewords, the positions refer to the codeword that
 holds data bit 0 of the entry. A position at or beyond the codeword's width flips nothing.
+A message that finds several correctable UPDATE or FEATURE words writes them all back in that
+cycle, and an armed flip lands in the lowest of them in its array (OP before COEF).
+An initialization write stores its word into many banks in one cycle, and the flip lands in
+one of them: in the NODE array the level 5 bank of slot 0 in lane 0, and in the LEAF array the
+bank of slot 0 in lane 0, each at the address initialized in that cycle. A NODE write-back to
+several lanes takes the flip in its lowest lane. An evaluation request that finds the
+evaluation queue empty, and a record that finds the output FIFO empty, normally pass by the
+array. While an injection is armed for EVAL_QUEUE or OUT_FIFO, requests or records are written
+into that array, so the next one takes the flip. The ingress buffer works the same way: a beat
+that finds it empty passes by the array, and while an injection is armed for INGRESS_BUF every
+beat is written into the array, so the next beat of a packet takes the flip. The buffer holds
+the frame's beats from the one with the first payload byte to the last, and an INGRESS_BUF
+codeword holds byte k of its beat at bits 8k to 8k + 7, with the beat's control bits above
+bit 63. Of the faults written into the FAULT_QUEUE in
+one cycle, the first in source order takes the flip.
 ARM clears itself when the flip has been applied.
 
 15. Registers
@@ -1548,7 +1691,9 @@ A write of SYMBOL_ENTRY writes the entry selected by SYMBOL_INDEX before its res
 write with VALID = 1 and SLOT of INSTRUMENTS or more gets SLVERR. A read of SYMBOL_ENTRY
 returns that entry as stored. STATE_VALID, STATE_EPOCH and STATE_WORD hold the result of the
 last completed HOST_READ. RESULT_VALID is 0 when that read found an unknown symbol or an
-uncorrectable state row.
+uncorrectable STATE row or SCB entry. A poisoned row (section 14.4) is not uncorrectable, so
+its read gives RESULT_VALID = 1 with every word invalid and the complement of the partition's
+EPOCH as STATE_EPOCH.
 
 15.9 Update and feature programs
 --------------------------------
@@ -1682,9 +1827,10 @@ The error window holds the registers in the following table. Array ids a are tho
 +----------+-----------------------+--------+-------+--------------------------------------------------------+
 
 The ECC counters and scrub counters are live (not shadowed), 32 bits wide and wrapping. The ECC
-counters count every detection, including faults that the full queue dropped. A word read
-again before its write-back lands is counted again. ECC_UNCORRECTABLE also counts the words
-that give TABLE_CORRUPT. With DOUBLE = 0 only BIT_A is flipped.
+counters count every ECC event of section 14.5, including events that entered no fault and
+faults that the full queue dropped, and an event reaches its counter a few cycles after the read.
+A word read again before its write-back lands is counted again. ECC_UNCORRECTABLE also counts
+the words that give TABLE_CORRUPT. With DOUBLE = 0 only BIT_A is flipped.
 
 16. Concurrent requests
 =======================

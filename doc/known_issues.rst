@@ -14,63 +14,50 @@ failure, so it does not fail the run.
 | ID     | Item                                                         | Reason                                         |
 +========+==============================================================+================================================+
 | K1     | Evaluating messages shorter than 32 bytes at line rate       | The tree array issues one evaluation every 8   |
-|        | exceed the 56-cycle latency target (16-byte stream 60        | cycles, which 8 trees per lane fix, so shorter |
-|        | cycles, 24-byte stream 57 cycles, A, B, A at 16-byte spacing | evaluating messages queue. The specification   |
-|        | 59 cycles, measured by test_latency_32b and                  | states this limit and the target is unchanged. |
-|        | test_aba_min_spacing).                                       |                                                |
+|        | exceed the 56-cycle latency target. The worst latency is 60  | cycles, which 8 trees per lane fix, so shorter |
+|        | cycles for 16-byte messages in ten frames of four and 57     | evaluating messages queue, and a full queue    |
+|        | cycles for 24-byte messages in ten frames of six             | drops the evaluation. The specification states |
+|        | (test_latency_32b), 59 cycles for A, B, A in frames of six   | this limit and the target is unchanged.        |
+|        | 16-byte messages, three of them evaluating                   |                                                |
+|        | (test_aba_min_spacing), and 80 cycles for six full           |                                                |
+|        | 1,500-byte frames of 91 16-byte evaluating messages back to  |                                                |
+|        | back, where 249 of the 546 evaluations are dropped           |                                                |
+|        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make synth and make pnr have not been run. No cell count,    | Not reached yet. Pipeline depths follow the    |
-|        | timing or layout result exists, and syn/ holds only the      | latency budget, but no path has been timed at  |
-|        | configuration, the constraints and the elaboration script.   | 320 MHz on ASAP7.                              |
+| K2     | make synth has not completed, so no cell count, area or      | ABC's mapping of the feature unit's program    |
+|        | slow-corner timing figure exists and no path has been fixed  | tables (sgb_feature_tables, about 140,000      |
+|        | from a timing report. make pnr is not built.                 | gates that decode every program word each      |
+|        |                                                              | cycle) ran for more than 30 minutes without    |
+|        |                                                              | finishing, with both of the flow's ABC         |
+|        |                                                              | scripts.                                       |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The coverage and formal targets do not exist yet, so CI runs | Not built yet. Every unit now runs at the top  |
 |        | lint, test, elab and the mutants of the units listed in      | level, so these targets are due.               |
 |        | dv/mutants/ci_units.txt.                                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K4     | A packet processed while a program table word is             | The framer commits the sequence state before   |
-|        | uncorrectable aborts its state updates, but its sequence     | the corrupt word is found downstream. The      |
-|        | number and epoch still advance, so those updates are lost    | specification (section 14.4) tells software to |
-|        | without a declared gap.                                      | refresh the instruments after TABLE_CORRUPT. A |
-|        |                                                              | design fix (all partitions stale) is open.     |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K5     | A unit that sees several ECC events in one cycle reports one | Each unit has one fault port. The              |
-|        | fault (tree array, leaf banks, decision unit, extractor      | specification does not yet state the merging   |
-|        | tables), so the per-array ECC counters can undercount when   | rule.                                          |
-|        | several lanes fail together.                                 |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K6     | The error manager drops a fault whose source still has a     | Each source has a one-entry holding stage. The |
-|        | fault held from the previous cycle, and sets OVERFLOW, even  | specification drops faults only on a full      |
-|        | when the queue is not full.                                  | queue.                                         |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K7     | The field extractor accepts a field with OFFSET below 4 (it  | Found by reading the extractor against the     |
-|        | reads message header bytes) and looks up a symbol field of   | specification. No test configures such a type  |
-|        | any KIND, where the specification makes such a field         | yet.                                           |
-|        | unusable and a symbol field of a KIND other than 3 a         |                                                |
-|        | MSG_FORMAT skip.                                             |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K8     | The context manager's instrument-to-buffer map carries       | The map was added by the protocol model's      |
-|        | SECDED but is not scrubbed and has no array id for error     | findings after the array list was fixed.       |
-|        | injection. An uncorrectable map word can lose the            |                                                |
-|        | instrument's earlier updates in the same packet.             |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K9     | The context manager's retry after a full speculative context | A planted fault in that path survived the      |
-|        | buffer (re-read of the map and the state row) is not         | context unit test and the pipeline model.      |
-|        | exercised by any test.                                       |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K10    | Node array initialization writes do not take an armed error  | Only reachable by arming ECC_INJECT during     |
-|        | injection, although the specification lists initialization   | initialization. Not tested.                    |
-|        | among the writers.                                           |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K11    | The model store and the error manager have no unit testbench | Not written yet.                               |
-|        | in the repository. They are exercised only by the top-level  |                                                |
-|        | tests.                                                       |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K12    | The scrub target (every array word scrubbed within 10 ms at  | Not written yet. Scrub passes are visible in   |
-|        | line rate) is not measured by any test.                      | the error manager's SCRUB_PASSES registers.    |
+| K12    | The scrub target is not met as measured with 32-byte         | The reduced tree array issues one evaluation   |
+|        | evaluating messages at line rate in the reduced              | every 32 cycles, so this traffic overloads it  |
+|        | configuration: test:test_scrub_line_rate saw no complete     | four times (172,207 of 236,153 evaluations     |
+|        | pass of the NODE and LEAF arrays in 2,045,118 cycles (6.39   | dropped) and its active-slot banks are free    |
+|        | ms at 320 MHz), so SCRUB_PASSES did not advance. The other   | only in the gaps that a 4,096-cycle wait       |
+|        | arrays passed, the longest in 1,050,960 cycles (SYMBOL), and | forces. At full size the same traffic keeps    |
+|        | the test ends when they have, after at least 1.2 million     | the tree array busy for about 92% of its issue |
+|        | cycles. With the tree array as busy as at full-size line     | cycles. The reduced measurement with that load |
+|        | rate (test_scrub_issue_load) every array passed and the      | is therefore taken as the figure, and the      |
+|        | scaled round is 1,053,924 cycles (3.29 ms). The scaling is   | line-rate test stays listed until the target   |
+|        | stated in the README.                                        | is measured at full size.                      |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K13    | No gate-level simulation of a synthesized netlist has been   | Depends on make pnr (K2).                      |
 |        | run.                                                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K15    | The context manager (about 640 lines of logic) is past the   | Four submodules were split out. A further      |
-|        | guide of about 600 lines per module.                         | split is open.                                 |
+| K23    | A CI run (.ci/run) has not been shown to meet the ten-minute | Not timed with one job per core, the script's  |
+|        | aim. The last full run, with four jobs on a shared 8-core    | default. With four jobs the unit tests and     |
+|        | machine under a load of 4 to 10 from other work, took 13.9   | mutants, which run at low priority beside the  |
+|        | minutes and 52 minutes of CPU time.                          | top-level tests, ended 5.5 minutes after them. |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K25    | The reference model's host read does not check a STATE row   | Found while fixing RESULT_VALID in the context |
+|        | for ECC errors (section 15.8 gives RESULT_VALID = 0 for an   | manager. The context unit test checks          |
+|        | uncorrectable row), and for a poisoned row it returns the    | both rules, and no top-level test reads such a |
+|        | epoch saved at poisoning where section 14.4 gives the        | row yet.                                       |
+|        | complement of the partition's current epoch.                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

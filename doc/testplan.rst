@@ -40,7 +40,9 @@ INSTRUMENTS parameters and the three bus-functional models in the following tabl
 | tb_mac_source | Sends frames at 10GbE line rate from a credit of 3.90625 bytes per cycle, with   |
 |               | 24 byte times of FCS, preamble and inter-frame gap per frame. A frame can        |
 |               | instead be sent as a burst of one beat per cycle, and the credit it borrows is   |
-|               | paid back before the next frame. tuser is set on the last beat.                  |
+|               | paid back before the next frame. A flood frame is sent at one beat per cycle and |
+|               | pays nothing back, so the input runs above line rate. tuser is set on the last   |
+|               | beat.                                                                            |
 +---------------+----------------------------------------------------------------------------------+
 | tb_sink       | Holds m_axis_tready_i at 1, at 0, or at a random level with a set percentage     |
 |               | from a seeded xorshift generator.                                                |
@@ -59,6 +61,15 @@ a signal gets exactly one confirm or retract, and that the count in it equals th
 signals seen. While rst_ni is low and for the two cycles after its release, s_axis_tready_o,
 the AXI4-Lite ready outputs, m_axis_tvalid_o and irq_o must be 0.
 
+sgb_top itself carries concurrent assertions of the port rules, which run in every top-level
+test. They check the reset values of section 2.2 (s_axis_tready_o, the AXI4-Lite ready and
+response valid outputs, m_axis_tvalid_o and irq_o at 0 while in reset, and s_axis_tready_o
+at 1 after it), that a record beat and an AXI4-Lite response stay valid and unchanged until
+they are taken, and that a write or read response only follows an accepted request, with at
+most one of each outstanding. The RAM wrappers assert that their addresses are in range and
+their controls known, and the FP pipelines assert their latency, the default NaN and the
+consistency of their flags.
+
 At the end of each test the host clears CTRL.ENABLE, waits for STATUS.IDLE, issues
 STATS_SNAPSHOT and reads all 39 counters, the sequence state of the partitions in use, and
 the committed state of every instrument of the test through HOST_READ (valid bits, epoch and
@@ -74,7 +85,10 @@ H - 1 of the message was taken, and the edge that first presented beat 0 of the 
 difference is the latency of the Interface Specification, section 17.1. Records are grouped
 by the frame that carried their message, and the testbench reports the maximum and mean of
 each group. A group with a limit fails when its maximum exceeds the limit or when it measured
-no signal.
+no signal. In a loose group, whose evaluations may be dropped for a full evaluation queue,
+the scoreboard skips expected records that were not sent (a record is named by its kind,
+packet and message) and checks the signal count of a confirm or retract against the signals
+seen. The number of expected signals skipped is compared with EVAL_DROPPED.
 
 1.4 Files of a test
 -------------------
@@ -91,12 +105,13 @@ directory.
 +--------------+-----------------------------------------------------------------------------------+
 | host.txt     | host program: writes with expected response, reads with expected value and mask,  |
 |              | polls, idle cycles, batch release and wait, sink mode, waits for the expected     |
-|              | records, resets and the end                                                       |
+|              | records, resets, reported registers, the scrub pass watch, fault read-outs        |
+|              | matched in any order, checks of the irq_o level and the end                       |
 +--------------+-----------------------------------------------------------------------------------+
 | records.txt  | expected records per reset phase, with the beat that carried the handover byte    |
 |              | and the latency group                                                             |
 +--------------+-----------------------------------------------------------------------------------+
-| limits.txt   | watchdog, number of reset phases and latency limits                               |
+| limits.txt   | watchdog, number of reset phases, latency limits and loose groups                 |
 +--------------+-----------------------------------------------------------------------------------+
 | cover.txt    | cover points that the model saw in this test, with hit counts                     |
 +--------------+-----------------------------------------------------------------------------------+
@@ -115,11 +130,15 @@ by default).
 2.1 Test list
 -------------
 
-dv/tests/top_tests.txt lists every top-level test with its configuration. The full
-configuration (16 lanes, 1,024 instruments) runs every test, and the reduced configuration
-(4 lanes, 256 instruments) runs test_basic, test_gap_snapshot, test_sink_stall_failing_packet
-and test_random_4. Each test checks the records, counters, sequence state and committed state
-as in section 1.2, and in addition the points in the following table.
+dv/tests/top_tests.txt lists every top-level test with its configuration and its simulation
+seed. Every unit and top-level simulation starts from random initial state
+(+verilator+rand+reset+2) on a fixed +verilator+seed, which is the third column of the list
+for a top-level test and the entry in dv/unit/seeds.txt for a unit test. The reduced
+configuration (4 lanes, 256 instruments) runs test_basic, test_gap_snapshot,
+test_sink_stall_failing_packet, test_scrub_line_rate, test_scrub_issue_load and the random
+tests of seeds 4 and 7 to 10. The full configuration (16 lanes, 1,024 instruments) runs every other test. Each test
+checks the records, counters, sequence state and committed state as in section 1.2, and in
+addition the points in the following table.
 
 +--------------------------------------+-----------------------------------------------------------+
 | Test                                 | Stimulus and specific checks                              |
@@ -222,19 +241,57 @@ as in section 1.2, and in addition the points in the following table.
 | test_latency_32b                     | Group 1 (limit 56 cycles): six full frames of 32-byte     |
 |                                      | messages with handover points at message bytes 16, 20, 32 |
 |                                      | and 16 at line rate, tagged and untagged, and twelve      |
-|                                      | isolated messages. Groups 2 and 3 report 16-byte and      |
-|                                      | 24-byte evaluating streams.                               |
+|                                      | isolated messages. Group 2 reports ten frames of four     |
+|                                      | 16-byte evaluating messages and group 3 ten frames of six |
+|                                      | 24-byte ones, both at line rate.                          |
 +--------------------------------------+-----------------------------------------------------------+
 | test_throughput_20000                | 20,000 back-to-back 32-byte evaluating messages in 445    |
 |                                      | frames at line rate over three partitions. EVALUATIONS is |
 |                                      | 20,000 and EVAL_DROPPED is 0.                             |
 +--------------------------------------+-----------------------------------------------------------+
-| test_random_1 to test_random_4       | Six batches of random packets on fixed seeds: all message |
+| test_random_1 to test_random_10      | Eight batches of random packets on fixed seeds (the seeds |
+|                                      | are in dv/tests/cases/random_seeds.txt): all message      |
 |                                      | types, snapshots, unknown types and symbols, partition    |
 |                                      | mismatches, tuser, format errors, partial duplicates,     |
-|                                      | gaps, checksum and filter drops, VLAN tags, bursts, host  |
-|                                      | clears and reads between batches, and random              |
-|                                      | backpressure.                                             |
+|                                      | gaps, checksum and filter drops, VLAN tags, bursts and    |
+|                                      | random backpressure. Between batches: host clears and     |
+|                                      | reads, threshold writes, correctable errors injected into |
+|                                      | the filter, symbol, state and threshold arrays, and one   |
+|                                      | new image (with a correctable node or leaf word) verified |
+|                                      | before or during a batch, then activated between or in    |
+|                                      | the middle of a packet, and a revert. During a batch: a   |
+|                                      | host clear, host read or threshold write of an instrument |
+|                                      | that the batch does not use. Once per test, frames of     |
+|                                      | 16-byte messages at one beat per cycle must overrun the   |
+|                                      | ingress buffer (PKT_OVERRUN not 0), and a reset follows   |
+|                                      | in the middle of such a frame, whose tail ends either in  |
+|                                      | reset or after it (DROP_NOT_READY). After the reset no    |
+|                                      | model is loaded until the image of that test, so          |
+|                                      | evaluations may be suppressed. ECC_UNCORRECTABLE of every |
+|                                      | scrubbed array must be 0, and ECC_CORRECTED is reported.  |
++--------------------------------------+-----------------------------------------------------------+
+| test_latency_16b_frames              | Group 4: six full frames (IPv4 total length 1,500) of 91  |
+|                                      | 16-byte evaluating messages back to back at line rate,    |
+|                                      | every one signaling. Evaluations dropped for a full queue |
+|                                      | are allowed, and the scoreboard matches the records as a  |
+|                                      | subsequence of the expected ones. EVAL_DROPPED must equal |
+|                                      | the number of expected signals not sent. The worst        |
+|                                      | latency and EVAL_DROPPED are reported.                    |
++--------------------------------------+-----------------------------------------------------------+
+| test_scrub_line_rate                 | Reduced configuration, SCRUB_INTERVAL at 64, 32-byte      |
+|                                      | evaluating messages in full frames at line rate, not      |
+|                                      | modelled (no signal, counters only reported). The         |
+|                                      | testbench polls SCRUB_PASSES and SCRUB_PASSES_ARRAY of    |
+|                                      | every scrubbed array and reports the cycles between the   |
+|                                      | first two increments of each. It runs once and ends when  |
+|                                      | every array other than NODE and LEAF has passed and at    |
+|                                      | least 1.2 million cycles have run (about 2.05 million),   |
+|                                      | reporting the arrays without a complete pass.             |
++--------------------------------------+-----------------------------------------------------------+
+| test_scrub_issue_load                | The same with 11 evaluating 32-byte messages and 69       |
+|                                      | 16-byte updates in each full frame, which keeps the       |
+|                                      | reduced tree array busy for about 90% of its issue cycles |
+|                                      | (92% at full size with 32-byte messages at line rate).    |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
@@ -255,17 +312,122 @@ The checks that the requirements name are covered as in the following table.
 | frame end and a failed frame restores it | test_two_msgs_failing_frame,                          |
 |                                          | test_marker_last_beat_tuser and the random tests      |
 +------------------------------------------+-------------------------------------------------------+
-| No signal after a gap uses a stale       | test_gap_snapshot and test_gap_host_clear: the        |
-| instrument before its snapshot or a host | expected features of a stale instrument have every    |
-| clear                                    | state word missing, so stale use changes the score    |
+| No signal after a gap uses a stale       | test_gap_snapshot, test_gap_host_clear, and           |
+| instrument before its snapshot or a host | test_err_program_tables for the gap that a            |
+| clear                                    | table-corrupt abort declares: the expected features   |
+|                                          | of a stale instrument have every state word missing,  |
+|                                          | so stale use changes the score                        |
 +------------------------------------------+-------------------------------------------------------+
 | Latency of 56 cycles                     | test_latency_32b, group 1                             |
 +------------------------------------------+-------------------------------------------------------+
 | 20,000 messages evaluated, none dropped  | test_throughput_20000                                 |
 +------------------------------------------+-------------------------------------------------------+
-| Reset in mid-traffic and an access in    | test_reset_mid_traffic                                |
+| Reset in mid-traffic and an access in    | test_reset_mid_traffic and the random tests           |
 | the first cycle after it                 |                                                       |
 +------------------------------------------+-------------------------------------------------------+
+| Every scrubbed word read within 10 ms at | test_scrub_line_rate, scaled as the README states     |
+| line rate                                |                                                       |
++------------------------------------------+-------------------------------------------------------+
+
+2.3 Error actions
+-----------------
+
+Each row of the error-action table of the Interface Specification (section 14.4) has a
+directed test. The test stops the scrub (SCRUB_INTERVAL = 0) before it configures the block,
+so only its own accesses find the injected words. Errors are placed with ECC_INJECT, armed
+just before the write that must take the flip, which for the arrays without a host port is
+the first codeword that the block writes after arming. Where an earlier packet could still
+write that array, the test first waits for STATUS.IDLE or for that packet's records. After
+the error the test reads the counters, the ECC counters of all 16 arrays, every fault entry
+through FAULT_LO and FAULT_HI, FAULT_FLAGS, IRQ_STATUS and the level of irq_o, besides the
+records and the state of section 1.2. The testbench matches the fault entries of one
+read-out in any order, because faults of different units arrive in an order that depends on
+pipeline timing. A field that the specification leaves to the implementation (the beat or
+entry position of INGRESS_BUF and EVAL_QUEUE, and the PACKET_ID of a dropped frame's FILTER
+fault) is masked. The model reads the table words as section 14.4 states: a frame reads all
+32 FILTER words, a message reads its TYPE word and the 16 FIELD words of its type, and every
+message that resolves reads the 32 UPDATE words of its type and the 64 FEATURE words.
+
+The tests are listed in the following table.
+
++------------------------------+-------------------------------------------------------------------+
+| Test                         | Stimulus and specific checks                                      |
++==============================+===================================================================+
+| test_err_filter              | A double-bit error in FILTER_PORT[0]. Two frames for entry 0 are  |
+|                              | dropped (DROP_FILTER), a frame for entry 1 passes, all three      |
+|                              | count in ECC_UNCORRECTABLE[0], and TABLE_CORRUPT enters once. A   |
+|                              | host rewrite restores the entry.                                  |
++------------------------------+-------------------------------------------------------------------+
+| test_err_program_tables      | Double-bit errors in turn in a TYPE word (found by a host read),  |
+|                              | an unused FIELD and UPDATE word (found by a quote) and a FEATURE  |
+|                              | word (found in a gapped packet). Each packet aborts, its          |
+|                              | evaluation is suppressed, and it declares a gap (EPOCH, GAPS, GAP |
+|                              | fault, IRQ_STATUS.GAP), once for the gapped packet. The           |
+|                              | partition's instruments then score as stale until a snapshot or   |
+|                              | a host clear.                                                     |
++------------------------------+-------------------------------------------------------------------+
+| test_err_ingress_buf         | A double-bit error in the next buffer beat aborts its packet      |
+|                              | (PKT_BUFFER_ECC, retract) without moving the sequence, and a      |
+|                              | single-bit error is corrected.                                    |
++------------------------------+-------------------------------------------------------------------+
+| test_err_symbol              | An uncorrectable symbol entry skips its message                   |
+|                              | (MSG_UNKNOWN_SYMBOL) and reads back invalid, and a correctable    |
+|                              | one is corrected.                                                 |
++------------------------------+-------------------------------------------------------------------+
+| test_err_state_row           | A double-bit error written by HOST_CLEAR. The lookup poisons the  |
+|                              | row, the message makes no update and its evaluation is            |
+|                              | suppressed, later messages score the instrument as stale, and a   |
+|                              | snapshot refreshes it.                                            |
++------------------------------+-------------------------------------------------------------------+
+| test_err_scb                 | Uncorrectable and correctable speculative context buffer entries  |
+|                              | found by the commit drain, the first one stored poisoned.         |
++------------------------------+-------------------------------------------------------------------+
+| test_err_map                 | An uncorrectable MAP word found by a later message of the same    |
+|                              | packet: the version is poisoned, the extra read and write are     |
+|                              | counted, and an aborting packet leaves the committed state. Then  |
+|                              | a correctable MAP word.                                           |
++------------------------------+-------------------------------------------------------------------+
+| test_err_eval_queue          | An uncorrectable evaluation queue entry suppresses its            |
+|                              | evaluation (EVAL_SUPPRESSED_MODEL) and keeps the packet's         |
+|                              | confirm, and a correctable one is corrected.                      |
++------------------------------+-------------------------------------------------------------------+
+| test_err_node                | A root node word made uncorrectable by the verify walk's          |
+|                              | write-back retires the active slot at its first evaluation. Then  |
+|                              | a leaf word retires the active slot while an activation is        |
+|                              | pending, and the swap still takes place at the next frame start.  |
++------------------------------+-------------------------------------------------------------------+
+| test_err_threshold           | An uncorrectable threshold pair suppresses its evaluation         |
+|                              | (EVAL_SUPPRESSED_ECC), reads back as +inf and -inf, and never     |
+|                              | signals until the host rewrites it.                               |
++------------------------------+-------------------------------------------------------------------+
+| test_err_corrected_writeback | Correctable threshold and state words are corrected for their     |
+|                              | first read and written back, so later reads count nothing.        |
++------------------------------+-------------------------------------------------------------------+
+| test_err_out_fifo            | An uncorrectable record (reserved bits 24 and 25 of beat 0) is    |
+|                              | sent as read, and a correctable one is corrected.                 |
++------------------------------+-------------------------------------------------------------------+
+| test_err_fault_queue         | An uncorrectable fault entry is returned as read and counted      |
+|                              | only.                                                             |
++------------------------------+-------------------------------------------------------------------+
+| test_err_overflow            | 70 FORMAT faults fill the queue: 64 are held, OVERFLOW is set in  |
+|                              | FAULT_FLAGS and IRQ_STATUS and cleared by writing 1, and the      |
+|                              | queue takes faults again once read.                               |
++------------------------------+-------------------------------------------------------------------+
+| test_err_burst               | Seven correctable words in consecutive words of the verify walk   |
+|                              | enter a queue holding one entry, and none is lost.                |
++------------------------------+-------------------------------------------------------------------+
+| test_err_same_cycle          | Three correctable FIELD words, two correctable FEATURE words and  |
+|                              | an uncorrectable one found by one message: every event is         |
+|                              | counted and each unit enters one fault.                           |
++------------------------------+-------------------------------------------------------------------+
+| test_scb_full_ring           | Back-to-back packets of 91 instruments each fill the speculative  |
+|                              | context buffer while the previous packet drains, one of them      |
+|                              | failing. State, scores and state access counts match the model.   |
++------------------------------+-------------------------------------------------------------------+
+
+Several uncorrectable node words in one cycle cannot be placed at the top level, because the
+verify walk corrects every single-bit word and its write-back takes only one armed flip, so
+the tree lanes' merging rule is left to their unit test.
 
 3. Cover Points
 ===============
@@ -352,6 +514,24 @@ Each cover point must be hit by at least one test of the list.
 | host_clear, host_read,               | host state operations, a clear of a      | test_gap_host_clear, every test  |
 | host_clear_of_stale_instrument       | stale instrument                         |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
+| ecc_uncorrectable_array_<a>,         | an uncorrectable and a correctable word  | the error tests of section 2.3   |
+| ecc_corrected_array_<a>              | found in array a (no correctable word is |                                  |
+|                                      | placed in FILTER, TYPE, UPDATE or        |                                  |
+|                                      | FAULT_QUEUE)                             |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| ecc_several_in_one_cycle             | several ECC events of one unit in one    | test_err_same_cycle              |
+|                                      | read                                     |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| abort_corrupt_table_gap,             | a table-corrupt abort declares a gap, in | test_err_program_tables          |
+| abort_corrupt_table_gapped           | an ordinary and in a gapped packet       |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| abort_buffer_ecc,                    | each uncorrectable action with a state   | test_err_ingress_buf,            |
+| state_row_uncorrectable,             | or sequence effect                       | test_err_state_row,              |
+| map_word_lost,                       |                                          | test_err_map,                    |
+| threshold_pair_uncorrectable         |                                          | test_err_threshold               |
++--------------------------------------+------------------------------------------+----------------------------------+
+| fault_queue_overflow                 | a fault dropped for a full queue         | test_err_overflow                |
++--------------------------------------+------------------------------------------+----------------------------------+
 | sink_stalled_traffic                 | traffic with the sink held off           | test_sink_stall_failing_packet   |
 +--------------------------------------+------------------------------------------+----------------------------------+
 | reset_mid_traffic, reset_probe_held  | each reset variant                       | test_reset_mid_traffic           |
@@ -398,16 +578,20 @@ free.
 +------------------------------------------+-------------------------------------------------------+
 | Case                                     | Reason                                                |
 +==========================================+=======================================================+
-| Ingress buffer overrun and uncorrectable | no rate within the specification fills the buffer,    |
-| ingress buffer, evaluation queue and     | and the injection point of these arrays depends on    |
-| state words                              | when the block writes them                            |
+| Which packet an ingress buffer overrun   | no rate within the specification fills the buffer, so |
+| hits                                     | the random tests overrun it above line rate, check    |
+|                                          | only that PKT_OVERRUN counts, and reset the block     |
+|                                          | before the model is needed again                      |
 +------------------------------------------+-------------------------------------------------------+
-| Evaluation queue full                    | whether the queue is full depends on issue timing, so |
-|                                          | every test keeps evaluating messages 32 bytes apart   |
-|                                          | at line rate (128 bytes in the reduced                |
-|                                          | configuration), delays a frame until the tree issue   |
-|                                          | has caught up with the frames before it, and expects  |
-|                                          | EVAL_DROPPED = 0                                      |
+| Which evaluation finds the evaluation    | whether the queue is full depends on issue timing, so |
+| queue full                               | every test but test_latency_16b_frames keeps          |
+|                                          | evaluating messages 32 bytes apart at line rate (128  |
+|                                          | bytes in the reduced configuration), delays a frame   |
+|                                          | until the tree issue has caught up with the frames    |
+|                                          | before it, and expects EVAL_DROPPED = 0.              |
+|                                          | test_latency_16b_frames matches its records as a      |
+|                                          | subsequence and checks EVAL_DROPPED against the       |
+|                                          | signals missing                                       |
 +------------------------------------------+-------------------------------------------------------+
 | A host clear while a committed entry of  | the specification orders a host operation only        |
 | the same instrument is still draining    | against packets framed 1,000 cycles before the        |
@@ -416,6 +600,7 @@ free.
 |                                          | is left to the context manager's own tests and the    |
 |                                          | Murphi models                                         |
 +------------------------------------------+-------------------------------------------------------+
-| Fault queue entries, ECC counters and    | they depend on scrub timing, and only IRQ_STATUS bits |
-| scrub passes                             | with a fixed outcome are read                         |
+| Fault queue entries and ECC counters in  | they depend on scrub timing, so these tests read only |
+| tests with the scrub running             | IRQ_STATUS bits with a fixed outcome, check that no   |
+|                                          | uncorrectable word was found, and report the rest     |
 +------------------------------------------+-------------------------------------------------------+

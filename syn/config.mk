@@ -2,10 +2,15 @@
 # config.mk : OpenROAD flow configuration, ASAP7
 # =============================================================================
 
+# The project root is taken when this file is first read, before the flow includes others
+ifeq ($(SGB_ROOT),)
+SGB_ROOT                  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+export SGB_ROOT
+
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= sgb_top
 export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
-export SGB_ROOT           ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export SGB_LANES          ?= 4
 export SGB_INSTRUMENTS    ?= 256
 
@@ -17,10 +22,17 @@ export SDC_FILE            = $(SGB_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+# Modules above SYNTH_MINIMUM_KEEP_SIZE keep their hierarchy, so that syn/report.py
+# can give cells, area and paths by unit
+export SYNTH_HIERARCHICAL  = 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 export ADDER_MAP_FILE      :=
 
-export MACRO_NAMES         = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 \
-                             fakeram_64x22 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export MACRO_NAMES         = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+                             fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 \
+                             fakeram7_64x28 fakeram_256x128 fakeram_256x64 fakeram_32x46 \
+                             fakeram_512x8 fakeram_64x20 fakeram_64x22 fakeregfile_128x64 \
+                             fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS     = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

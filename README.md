@@ -50,7 +50,7 @@ check is retracted. The host configures the block over 32-bit AXI4-Lite.
 | dv/ | unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), test list (dv/tests), mutants (dv/mutants) |
 | doc/ | interface specification, design review, test plan, known issues |
 | model/ | Murphi models of the context protocol |
-| syn/ | elaboration checks, flow configuration and constraints |
+| syn/ | elaboration checks, flow configuration and constraints, synthesis and timing scripts (`make synth`) |
 | sw/include/ | C register header |
 
 ## Build and test
@@ -67,20 +67,47 @@ context protocol (Debian package rumur) outside CI. Both passed in the latest ru
 message model explored 10,864,140 states in 93 s and the pipeline model 4,660,419 states in
 106 s.
 
+Every simulation starts from random initial state on a fixed seed (the seed lists are named
+in the test plan). `.ci/run` runs lint, elaboration, the unit and top-level tests and the CI
+mutants. It starts the top-level tests at once, beside lint and elaboration, and runs the
+unit tests and then the mutants at a lower priority on the cores they leave idle. Verilator
+builds go through ccache (Debian package ccache), so a mutant build recompiles only what its
+fault changes. The last full run used four jobs on a shared 8-core machine that was also
+running other work (load 4 to 10). It passed in 13.9 minutes of wall time and 52 minutes of
+CPU time. Lint, elaboration and the top-level tests were done after 8.4 minutes, and the unit
+tests and mutants after 13.9 minutes. A run with one job per core, as `.ci/run` uses by
+default, has not been timed.
+
 ## Measured results
 
-The following figures come from the full configuration (16 lanes, 1,024 instruments) in
-simulation. Each names the make target and the test that measured it.
+The following figures come from simulation of the full configuration (16 lanes, 1,024
+instruments), except where a row names the reduced size. Each names the make target and the
+test that measured it.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency, 32-byte evaluating messages at line rate, mixed marker positions, no backpressure | 56 cycles | 50 cycles worst, 48 mean (282 signals) | make test, test_latency_32b |
-| Latency, 16-byte evaluating stream at line rate | 56 cycles, exceeded by queueing (stated limit) | 60 cycles worst | make test, test_latency_32b |
-| Latency, 24-byte evaluating stream at line rate | 56 cycles, exceeded by queueing (stated limit) | 57 cycles worst | make test, test_latency_32b |
+| Latency, 32-byte evaluating messages at line rate with mixed marker positions (six full frames of 45), and twelve isolated messages, no backpressure | 56 cycles | 50 cycles worst, 48 mean (282 signals) | make test, test_latency_32b |
+| Latency, 16-byte evaluating messages at line rate in ten frames of four | 56 cycles, exceeded by queueing (stated limit) | 60 cycles worst | make test, test_latency_32b |
+| Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 57 cycles worst | make test, test_latency_32b |
+| Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 80 cycles worst, 77 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
 | Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
-| Scrub of every array word at line rate | 10 ms | not measured | none yet |
-| Clock on ASAP7 (synthesis and layout) | 320 MHz | not run | none yet |
+| Scrub of every array word, SCRUB_INTERVAL 64, tree array as busy as at full-size line rate (reduced size, 11 of 80 messages per full frame evaluating, scaled) | 10 ms | 3.29 ms (1,053,924 cycles, the symbol table pass) | make test, test_scrub_issue_load |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
+| Clock on ASAP7, full instance at the slow corner | 320 MHz | not measured: make synth has not completed (doc/known_issues.rst, K2) | make synth |
 
-`make test` runs 13 unit tests and 32 top-level tests, and `make elab` and `make lint` check
+The scrub figures are measured in the reduced configuration (4 lanes, 256 instruments). The
+testbench times the cycles between two increments of SCRUB_PASSES_ARRAY for every scrubbed
+array. Each array's pass is scaled to full size by its number of words: STATE, THRESHOLD and
+MAP hold four times as many words at full size, and every other array holds the same number
+(the node and leaf arrays hold 128 trees at both sizes). The longest scaled pass is converted
+at 320 MHz and compared with 10 ms. In test_scrub_issue_load the passes were 1,053,912 cycles
+for SYMBOL, 679,518 for LEAF, 169,800 for NODE, 16,812 for STATE (67,248 scaled), 16,440 for
+MAP (65,760 scaled), 16,362 for THRESHOLD (65,448 scaled) and at most 32,898 for the tables.
+The reduced tree array issues one evaluation every 32 cycles, so 32-byte evaluating messages
+at line rate overload it four times (172,207 of 236,153 evaluations were dropped in
+test_scrub_line_rate), and its node and leaf banks are then free only in the gaps that a
+4,096-cycle wait forces.
+
+`make test` runs 15 unit tests and 58 top-level tests, and `make elab` and `make lint` check
 both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
 survivors and every other open point are listed in doc/known_issues.rst.
