@@ -50,11 +50,6 @@ failure, so it does not fail the run.
 | K13    | No gate-level simulation of a synthesized netlist has been   | Depends on make pnr (K2).                      |
 |        | run.                                                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K23    | A CI run (.ci/run) has not been shown to meet the ten-minute | Not timed with one job per core, the script's  |
-|        | aim. The last full run, with four jobs on a shared 8-core    | default. With four jobs the unit tests and     |
-|        | machine under a load of 4 to 10 from other work, took 13.9   | mutants, which run at low priority beside the  |
-|        | minutes and 52 minutes of CPU time.                          | top-level tests, ended 5.5 minutes after them. |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K25    | The reference model's host read does not check a STATE row   | Found while fixing RESULT_VALID in the context |
 |        | for ECC errors (section 15.8 gives RESULT_VALID = 0 for an   | manager. The context unit test checks          |
 |        | uncorrectable row), and for a poisoned row it returns the    | both rules, and no top-level test reads such a |

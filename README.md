@@ -72,11 +72,10 @@ in the test plan). `.ci/run` runs lint, elaboration, the unit and top-level test
 mutants. It starts the top-level tests at once, beside lint and elaboration, and runs the
 unit tests and then the mutants at a lower priority on the cores they leave idle. Verilator
 builds go through ccache (Debian package ccache), so a mutant build recompiles only what its
-fault changes. The last full run used four jobs on a shared 8-core machine that was also
-running other work (load 4 to 10). It passed in 13.9 minutes of wall time and 52 minutes of
-CPU time. Lint, elaboration and the top-level tests were done after 8.4 minutes, and the unit
-tests and mutants after 13.9 minutes. A run with one job per core, as `.ci/run` uses by
-default, has not been timed.
+fault changes. The last run of `.ci/run` on a clean clone, with one job per core on an 8-core
+machine that was also running synthesis, passed in 9 minutes 41 seconds of wall time and 44
+minutes of CPU time. The unit tests were done after 6.3 minutes, and lint, elaboration, the
+top-level tests and the CI mutants after 9.7 minutes.
 
 ## Measured results
 
