@@ -23,9 +23,10 @@ export SDC_FILE            = $(SGB_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 # Every module keeps its hierarchy, so that syn/report.py can give cells, area and
-# paths by unit. ABC then maps the program tables decoder by decoder: flattened, they
-# did not map within 30 minutes.
+# paths by unit. The platform's default keeps only modules above 1,000 gates, and with
+# the decoders flattened into them the program tables did not map within 30 minutes.
 export SYNTH_HIERARCHICAL  = 1
+export SYNTH_MINIMUM_KEEP_SIZE =
 export ADDER_MAP_FILE      :=
 
 export MACRO_NAMES         = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
