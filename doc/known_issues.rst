@@ -24,12 +24,14 @@ failure, so it does not fail the run.
 |        | back, where 249 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make synth has not completed, so no cell count, area or      | ABC's mapping of the feature unit's program    |
-|        | slow-corner timing figure exists and no path has been fixed  | tables (sgb_feature_tables, about 140,000      |
-|        | from a timing report. make pnr is not built.                 | gates that decode every program word each      |
-|        |                                                              | cycle) ran for more than 30 minutes without    |
-|        |                                                              | finishing, with both of the flow's ABC         |
-|        |                                                              | scripts.                                       |
+| K2     | make synth has not completed at full size, so no cell        | With the platform's default hierarchy, ABC's   |
+|        | count, area or slow-corner timing figure exists and no path  | mapping of the feature unit's program tables   |
+|        | has been fixed from a timing report. make pnr is not built.  | (sgb_feature_tables, about 134,000 cells that  |
+|        |                                                              | decode every program word each cycle) ran for  |
+|        |                                                              | more than 30 minutes. syn/config.mk now keeps  |
+|        |                                                              | every module's hierarchy, which maps the       |
+|        |                                                              | tables alone in under ten minutes, but a full  |
+|        |                                                              | run with it has not finished yet.              |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The coverage and formal targets do not exist yet, so CI runs | Not built yet. Every unit now runs at the top  |
 |        | lint, test, elab and the mutants of the units listed in      | level, so these targets are due.               |
