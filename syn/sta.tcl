@@ -23,12 +23,17 @@ close $summary
 
 # Worst endpoints: endpoint, slack in ps, cells on the path, startpoint
 set paths [open $out_dir/paths.txt w]
-foreach path_end [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+foreach path_end [find_timing_paths -path_delay max -group_path_count [expr {[info exists ::env(SGB_PATHS)] ? $::env(SGB_PATHS) : 20}] -endpoint_path_count 1 \
                     -sort_by_slack] {
   set depth 0
   set start ""
+  # The pins run from the endpoint back to the startpoint, and past a register's
+  # clock pin on to the clock port
   foreach pin [[$path_end path] pins] {
     set start [get_full_name $pin]
+    if {[get_property $pin is_register_clock]} {
+      break
+    }
     if {[get_property $pin direction] eq "output"} {
       incr depth
     }
