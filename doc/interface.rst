@@ -836,6 +836,11 @@ A feature is missing in each of the following cases, and in no other:
 A missing feature has value 0 and its missing bit set. NaN is a value, not a missing feature.
 A message that is skipped (section 7.5) computes no features at all.
 
+The program words that a message reads (section 14.5) are corrected for that message, and
+each correctable word is written back in the following cycle. A host access to the UPDATE or
+FEATURE registers waits for that write-back, so a host write to the same word is performed
+after it and stands.
+
 10.2 Imbalance
 --------------
 

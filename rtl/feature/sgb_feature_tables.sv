@@ -107,7 +107,7 @@ module sgb_feature_tables
   assign use_ue_o = use_i && |{ctrl_use_ue, coef_use_ue, feat_use_ue};
 
   // ===========================================================================
-  // Write-back of every corrected word at use
+  // Write-back of every corrected word, one cycle after the use
   // ===========================================================================
 
   ctrl_code_t [STATE_WORDS-1:0] ctrl_use_code;
@@ -198,6 +198,64 @@ module sgb_feature_tables
   assign ce_feature = ce_feature_first.index[FEATURE_W-1:0];
 
   // ===========================================================================
+  // Pending write-back
+  // ===========================================================================
+
+  // Correcting and writing in the cycle of the use is too long a path, so the
+  // corrected words are written in the next cycle. Update words are held
+  // corrected, and feature words are decoded again then. Nothing else writes
+  // the tables in either cycle, so the words still hold the data that was read.
+  logic                                          wb_pending_q;
+  logic       [     TYPE_W-1:0]                  wb_type_q;
+  pick_e                                         wb_pick_q;
+  logic       [    FIELD_W-1:0]                  wb_word_q;
+  logic                                          wb_feature_found_q;
+  logic       [  FEATURE_W-1:0]                  wb_feature_q;
+  logic       [STATE_WORDS-1:0]                  wb_ctrl_ce_q;
+  logic       [STATE_WORDS-1:0]                  wb_coef_ce_q;
+  ctrl_code_t [STATE_WORDS-1:0]                  wb_ctrl_code_q;
+  coef_code_t [STATE_WORDS-1:0]                  wb_coef_code_q;
+  logic       [STATE_WORDS-1:0][ENTRY_IDX_W-1:0] wb_entry;
+  logic                                          use_ce;
+
+  assign use_ce = use_i && |{ctrl_use_ce, coef_use_ce, feat_use_ce};
+
+  for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update_wb
+    assign wb_entry[w] = {wb_type_q, 4'(w)};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_pending_q       <= 1'b0;
+      wb_type_q          <= '0;
+      wb_pick_q          <= PICK_NONE;
+      wb_word_q          <= '0;
+      wb_feature_found_q <= 1'b0;
+      wb_feature_q       <= '0;
+      wb_ctrl_ce_q       <= '0;
+      wb_coef_ce_q       <= '0;
+    end else begin
+      wb_pending_q <= use_ce;
+      if (use_ce) begin
+        wb_type_q          <= use_type_i;
+        wb_pick_q          <= ce_pick;
+        wb_word_q          <= ce_word;
+        wb_feature_found_q <= ce_feature_found;
+        wb_feature_q       <= ce_feature;
+        wb_ctrl_ce_q       <= ctrl_use_ce;
+        wb_coef_ce_q       <= coef_use_ce;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (use_ce) begin
+      wb_ctrl_code_q <= ctrl_use_code;
+      wb_coef_code_q <= coef_use_code;
+    end
+  end
+
+  // ===========================================================================
   // Single word port
   // ===========================================================================
 
@@ -230,16 +288,20 @@ module sgb_feature_tables
   coef_code_t                      coef_port_fix;
   feat_code_t                      feat_port_fix;
 
-  // A host access waits while a message reads the tables, so the port is free
-  // for that message's write-back.
-  assign reg_rsp_o   = rsp_q;
-  assign host_active = reg_req_i.valid && !rsp_q.ready && !use_i;
-  assign host_update = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
-  assign host_write  = host_active && reg_req_i.write;
-  assign host_read   = host_active && !reg_req_i.write;
+  // A host access waits while a message reads the tables and while the port
+  // writes back that message's corrected words. The port address does not
+  // depend on the use, whose cycle only gates the port's writes.
+  logic                            host_request;
 
-  assign upd_idle    = !use_i && !host_active;
-  assign feat_idle   = upd_idle && !upd_scrub_req;
+  assign reg_rsp_o    = rsp_q;
+  assign host_request = reg_req_i.valid && !rsp_q.ready;
+  assign host_active  = host_request && !use_i && !wb_pending_q;
+  assign host_update  = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
+  assign host_write   = host_active && reg_req_i.write;
+  assign host_read    = host_active && !reg_req_i.write;
+
+  assign upd_idle     = !use_i && !wb_pending_q && !host_active;
+  assign feat_idle    = upd_idle && !upd_scrub_req;
 
   sgb_scrub_walker #(
     .DEPTH(UPDATE_WORDS)
@@ -272,12 +334,12 @@ module sgb_feature_tables
   end
 
   always_comb begin
-    if (host_active) begin
+    if (wb_pending_q) begin
+      upd_port_entry = {wb_type_q, wb_word_q};
+      feat_port_addr = wb_feature_q;
+    end else if (host_request) begin
       upd_port_entry = reg_req_i.addr[UPD_ADDR_W+1:3];
       feat_port_addr = reg_req_i.addr[FEATURE_W+1:2];
-    end else if (use_i) begin
-      upd_port_entry = {use_type_i, ce_word};
-      feat_port_addr = ce_feature;
     end else begin
       upd_port_entry = upd_scrub_addr[UPD_ADDR_W-1:1];
       feat_port_addr = feat_scrub_addr;
@@ -336,10 +398,10 @@ module sgb_feature_tables
                                : (upd_scrub_req && upd_scrub_addr[0]);
   assign feat_read = host_read ? !host_update : feat_scrub_req;
 
-  // The words picked at use, or the port read
-  assign ctrl_checked = use_i ? (ce_pick == PICK_CTRL) : ctrl_read;
-  assign coef_checked = use_i ? (ce_pick == PICK_COEF) : coef_read;
-  assign feat_checked = use_i ? ce_feature_found : feat_read;
+  // The words picked at the use being written back, or the port read
+  assign ctrl_checked = wb_pending_q ? (wb_pick_q == PICK_CTRL) : ctrl_read;
+  assign coef_checked = wb_pending_q ? (wb_pick_q == PICK_COEF) : coef_read;
+  assign feat_checked = wb_pending_q ? wb_feature_found_q : feat_read;
 
   assign ctrl_fix = ctrl_checked && ctrl_port_ce;
   assign coef_fix = coef_checked && coef_port_ce;
@@ -422,7 +484,7 @@ module sgb_feature_tables
     ctrl_port_wdata = ctrl_port_data;
     coef_port_wdata = coef_port_data;
     feat_port_wdata = feat_port_data;
-    if (host_write) begin
+    if (!wb_pending_q && host_request && reg_req_i.write) begin
       ctrl_port_wdata.src = reg_req_i.wdata[7:4];
       ctrl_port_wdata.op  = reg_req_i.wdata[2:0];
       coef_port_wdata     = reg_req_i.wdata;
@@ -520,6 +582,8 @@ module sgb_feature_tables
   // Fault report
   // ===========================================================================
 
+  // A word corrected at use enters its fault in the use's cycle, so its
+  // write-back enters none.
   fault_t fault_d;
   fault_t fault_q;
 
@@ -533,6 +597,16 @@ module sgb_feature_tables
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = (ue_pick == PICK_FEAT) ? 8'(ARR_FEATURE) : 8'(ARR_UPDATE);
       fault_d.index = (ue_pick == PICK_FEAT) ? 16'(ue_feature) : 16'({use_type_i, ue_word});
+    end else if (ce_pick != PICK_NONE) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FAULT_ECC_CORRECTED;
+      fault_d.array = 8'(ARR_UPDATE);
+      fault_d.index = 16'({use_type_i, ce_word});
+    end else if (ce_feature_found) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FAULT_ECC_CORRECTED;
+      fault_d.array = 8'(ARR_FEATURE);
+      fault_d.index = 16'(ce_feature);
     end else if (ctrl_ue_new || coef_ue_new) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
@@ -543,12 +617,12 @@ module sgb_feature_tables
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = 8'(ARR_FEATURE);
       fault_d.index = 16'(feat_port_addr);
-    end else if (ctrl_fix || coef_fix) begin
+    end else if ((ctrl_fix || coef_fix) && !wb_pending_q) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
       fault_d.array = 8'(ARR_UPDATE);
       fault_d.index = 16'(upd_port_entry);
-    end else if (feat_fix) begin
+    end else if (feat_fix && !wb_pending_q) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
       fault_d.array = 8'(ARR_FEATURE);
@@ -560,8 +634,8 @@ module sgb_feature_tables
   // Table writes
   // ===========================================================================
 
-  // A write-back happens in the cycle of its read, so no other write can fall
-  // between them.
+  // Host writes and the scrub wait for a pending write-back, so no other write
+  // can fall between a use and its write-back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned e = 0; e < UPDATE_ENTRIES; e++) begin
@@ -606,15 +680,15 @@ module sgb_feature_tables
         feat_bad_q[feat_port_addr] <= 1'b1;
       end
 
-      // Corrected words at use. The lowest of each array is written again
-      // below through its port, which applies an armed flip.
-      if (use_i) begin
+      // Corrected words of the previous use. The lowest of each array is
+      // written again below through its port, which applies an armed flip.
+      if (wb_pending_q) begin
         for (int unsigned w = 0; w < STATE_WORDS; w++) begin
-          if (ctrl_use_ce[w]) begin
-            ctrl_q[use_entry[w]] <= ctrl_use_code[w];
+          if (wb_ctrl_ce_q[w]) begin
+            ctrl_q[wb_entry[w]] <= wb_ctrl_code_q[w];
           end
-          if (coef_use_ce[w]) begin
-            coef_q[use_entry[w]] <= coef_use_code[w];
+          if (wb_coef_ce_q[w]) begin
+            coef_q[wb_entry[w]] <= wb_coef_code_q[w];
           end
         end
         for (int unsigned j = 0; j < FEATURES; j++) begin
@@ -663,7 +737,11 @@ module sgb_feature_tables
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(scrub_not_with_use, (upd_scrub_req || feat_scrub_req) |-> !use_i && !host_active)
+  `SGB_ASSERT(scrub_not_with_use,
+              (upd_scrub_req || feat_scrub_req) |-> !use_i && !wb_pending_q && !host_active)
+  `SGB_ASSERT(no_use_at_write_back, wb_pending_q |-> !use_i)
+  `SGB_ASSERT(write_back_picked, wb_pending_q && (wb_pick_q != PICK_NONE) |-> ctrl_fix || coef_fix)
+  `SGB_ASSERT(write_back_feature, wb_pending_q && wb_feature_found_q |-> feat_fix)
   `SGB_ASSERT(one_scrub_at_a_time, !(upd_scrub_req && feat_scrub_req))
   `SGB_ASSERT(ready_is_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT(request_window,

@@ -721,6 +721,53 @@ module tb_feature;
     check(eval_seen == eval_expect.size(), "no request for a suppressed message");
   endtask
 
+  // A host write issued with the message that finds its word correctable waits
+  // for the write-back, so the host data stands and the error counts once
+  task automatic test_host_meets_write_back();
+    logic [REG_DATA_W-1:0] coefficient;
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    logic [REG_ADDR_W-1:0] addr;
+    fld_item_t             message;
+    ctx_rsp_t              response;
+    int unsigned           update_ce;
+
+    scrub_cfg.enable = 1'b0;
+    repeat (10) @(negedge clk);
+    faults.delete();
+    addr = 16'h1000 + 16'(128 * 11 + 8 * 2 + 4);
+    reg_access(1'b0, addr, '0, coefficient, error);
+    write_flipped(addr, ARR_UPDATE, 8'd9, 1'b0);
+    check(faults.size() == 0, "no fault from the flipped write");
+    update_ce = ecc_corrected[ARR_UPDATE];
+
+    message             = '0;
+    message.kind        = FLD_MSG;
+    message.msg_type    = 4'd11;
+    message.tag.pkt_id  = 32'h0057_0A11;
+    response            = '0;
+    response.stale      = 1'b1;
+    response.ctx_id     = 7'd21;
+    response.instrument = 10'd7;
+    response.ctx.epoch  = 32'd5;
+    wb_expect.push_back('{ctx_id: 7'd21, instrument: 10'd7, modified: 1'b0, ctx: response.ctx});
+    fork
+      send_item(message, response);
+      reg_access(1'b1, addr, coefficient ^ 32'h0081_0000, rdata, error);
+    join
+    check(!error, "host write beside the message accepted");
+    wait_fault(FAULT_ECC_CORRECTED, ARR_UPDATE, 16'(11 * 16 + 2), 32'h0057_0A11,
+               "coefficient at use beside a host write");
+    reg_access(1'b0, addr, '0, rdata, error);
+    check(rdata == (coefficient ^ 32'h0081_0000), $sformatf(
+          "host write stands over the write-back: read %h", rdata));
+    repeat (20) @(negedge clk);
+    check(faults.size() == 0, "one fault for the corrected coefficient");
+    check(ecc_corrected[ARR_UPDATE] == update_ce + 1, $sformatf(
+          "corrected coefficient counted %0d times", ecc_corrected[ARR_UPDATE] - update_ce));
+    check(wb_seen == wb_expect.size(), "write-back of the message beside the host write");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -758,6 +805,7 @@ module tb_feature;
     test_single_bit();
     test_double_bit();
     test_same_message();
+    test_host_meets_write_back();
 
     $display("%0d items, %0d write-backs, %0d evaluations, %0d cycles", items.size(), wb_seen,
              eval_seen, cycle);
