@@ -57,11 +57,13 @@ module sgb_top
   // ===========================================================================
 
   logic rst_n;
+  logic active;
 
   sgb_reset_sync u_reset_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .rst_no  (rst_n),
+    .active_o(active)
   );
 
   // ===========================================================================
@@ -218,6 +220,7 @@ module sgb_top
   sgb_regfile u_regfile (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
+    .active_i        (active),
     .s_axil_awaddr_i (s_axil_awaddr_i),
     .s_axil_awprot_i (s_axil_awprot_i),
     .s_axil_awvalid_i(s_axil_awvalid_i),
@@ -315,6 +318,7 @@ module sgb_top
   sgb_ingress_parser u_ingress_parser (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
+    .active_i        (active),
     .s_axis_tdata_i  (s_axis_tdata_i),
     .s_axis_tkeep_i  (s_axis_tkeep_i),
     .s_axis_tvalid_i (s_axis_tvalid_i),

@@ -8,6 +8,7 @@ module sgb_regfile
 (
   input logic clk_i,
   input logic rst_ni,
+  input logic active_i,
 
   input  logic [REG_ADDR_W-1:0] s_axil_awaddr_i,
   input  logic [           2:0] s_axil_awprot_i,
@@ -73,6 +74,10 @@ module sgb_regfile
   localparam logic [7:0] OFF_COMMAND_ARG = 8'h1C;
   localparam logic [7:0] OFF_COMMAND_STATUS = 8'h20;
 
+  localparam logic [7:0] OFF_SYMBOL_ENTRY = 8'h04;
+  localparam logic [7:0] OFF_MODEL_CMD = 8'h0C;
+  localparam logic [7:0] OFF_THR_INSTR = 8'h08;
+
   localparam logic [7:0] CMD_STATS_SNAPSHOT = 8'd1;
   localparam logic [7:0] CMD_HOST_CLEAR = 8'd2;
   localparam logic [7:0] CMD_HOST_READ = 8'd3;
@@ -114,9 +119,20 @@ module sgb_regfile
     return result;
   endfunction
 
-  // Every client window except the sequence state and the error manager
-  function automatic logic reaches_array(logic [CLIENT_W-1:0] client);
-    return (client != CLIENT_W'(REG_CLIENT_FRAMER)) && (client != CLIENT_W'(REG_CLIENT_ERROR));
+  // Array registers of each window. The sequence state and error windows hold
+  // none, and the context, model and decision windows keep plain registers
+  // beside one array register each.
+  function automatic logic reaches_array(logic [CLIENT_W-1:0] client, logic [7:0] offset,
+                                         logic write);
+    logic result;
+    unique case (client)
+      CLIENT_W'(REG_CLIENT_FRAMER), CLIENT_W'(REG_CLIENT_ERROR): result = 1'b0;
+      CLIENT_W'(REG_CLIENT_CONTEXT): result = (offset == OFF_SYMBOL_ENTRY);
+      CLIENT_W'(REG_CLIENT_MODEL): result = write && (offset == OFF_MODEL_CMD);
+      CLIENT_W'(REG_CLIENT_DECISION): result = (offset == OFF_THR_INSTR);
+      default: result = 1'b1;
+    endcase
+    return result;
   endfunction
 
   // Type, field, update program and feature program windows
@@ -151,9 +167,9 @@ module sgb_regfile
 
   // The synchronized reset gates the readies, so they are low in reset and
   // can be high in the first cycle after it.
-  assign s_axil_awready_o = rst_ni && !aw_valid_q;
-  assign s_axil_wready_o  = rst_ni && !w_valid_q;
-  assign s_axil_arready_o = rst_ni && !ar_valid_q;
+  assign s_axil_awready_o = active_i && !aw_valid_q;
+  assign s_axil_wready_o  = active_i && !w_valid_q;
+  assign s_axil_arready_o = active_i && !ar_valid_q;
   assign s_axil_bvalid_o  = b_valid_q;
   assign s_axil_bresp_o   = b_resp_q;
   assign s_axil_rvalid_o  = r_valid_q;
@@ -274,12 +290,12 @@ module sgb_regfile
   // arrays to be initialized. Refused accesses are answered at once.
   assign write_waits = !init_done_i && (write_decode.target != TARGET_NONE) && !write_refused
                     && (((write_decode.target == TARGET_CLIENT) && reaches_array(
-    write_decode.client
+    write_decode.client, write_offset, 1'b1
   )) || ((write_decode.target == TARGET_GLOBAL) && (write_offset == OFF_COMMAND) &&
          ((w_data_q[7:0] == CMD_HOST_CLEAR) || (w_data_q[7:0] == CMD_HOST_READ))));
   assign read_waits  = !init_done_i && (read_decode.target == TARGET_CLIENT)
                     && (ar_addr_q[1:0] == 2'b00) && reaches_array(
-    read_decode.client
+    read_decode.client, read_offset, 1'b0
   );
 
   // ===========================================================================

@@ -10,6 +10,7 @@ module sgb_ingress_parser
   /* verilator lint_off SYNCASYNCNET */
   input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
+  input logic active_i,
 
   input  logic [DATA_W-1:0] s_axis_tdata_i,
   input  logic [KEEP_W-1:0] s_axis_tkeep_i,
@@ -75,9 +76,8 @@ module sgb_ingress_parser
   logic      first_beat;
   logic      last_beat;
 
-  // Ready follows the synchronized reset, so it is 1 from the first cycle
-  // after the internal reset ends
-  assign s_axis_tready_o = rst_ni;
+  // Ready is 1 from the first cycle after the internal reset ends
+  assign s_axis_tready_o = active_i;
   assign beat            = s_axis_tvalid_i && s_axis_tready_o;
   assign first_beat      = beat && !in_frame_q;
   assign last_beat       = beat && s_axis_tlast_i;

@@ -52,6 +52,7 @@ module tb_ingress;
   sgb_ingress_parser u_parser (
     .clk_i            (clk),
     .rst_ni           (rst_n),
+    .active_i         (rst_n),
     .s_axis_tdata_i   (tdata),
     .s_axis_tkeep_i   (tkeep),
     .s_axis_tvalid_i  (tvalid),

@@ -67,6 +67,7 @@ module tb_regfile;
   sgb_regfile u_dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
+    .active_i          (rst_n),
     .s_axil_awaddr_i   (awaddr),
     .s_axil_awprot_i   (3'd0),
     .s_axil_awvalid_i  (awvalid),
@@ -316,7 +317,7 @@ module tb_regfile;
     read_expect(16'h00F0, 32'h0, OKAY, "unused global offset");
   endtask
 
-  // Array windows wait for initialization, other registers answer at once
+  // Array registers wait for initialization, other registers answer at once
   task automatic test_init_hold();
     logic [1:0]            wresp;
     logic [1:0]            rresp_held;
@@ -326,34 +327,45 @@ module tb_regfile;
     read_expect(16'h000C, 32'h2, OKAY, "STATUS before init");
     write_expect(16'h0405, 32'h1, SLVERR, "refused table write answers before init");
     write_expect(16'h2210, 32'h1, OKAY, "error window write before init");
+
+    // Plain registers beside the array registers
+    write_expect(16'h0C00, 32'h0000_2ABC, OKAY, "SYMBOL_INDEX write before init");
+    read_expect(16'h0C00, 32'h0000_2ABC, OKAY, "SYMBOL_INDEX read before init");
+    write_expect(16'h2014, 32'h1234_5678, OKAY, "MODEL_CRC write before init");
+    read_expect(16'h2000, {16'hC0DE, 16'h2000}, OKAY, "MODEL_ADDR read before init");
+    read_expect(16'h200C, {16'hC0DE, 16'h200C}, OKAY, "MODEL_CMD read before init");
+    read_expect(16'h2100, {16'hC0DE, 16'h2100}, OKAY, "THR_UPPER read before init");
+
+    // Array registers
     fork
       begin
-        axi_write(16'h0C08, 32'h600D_0001, 4'hF, ORDER_TOGETHER, wresp);
+        axi_write(16'h0C04, 32'h600D_0001, 4'hF, ORDER_TOGETHER, wresp);
         write_done = 1'b1;
       end
       begin
         repeat (30) @(negedge clk);
-        check(!write_done, "context write held before init");
+        check(!write_done, "SYMBOL_ENTRY write held before init");
         read_expect(16'h0304, {16'hC0DE, 16'h0304}, OKAY, "sequence read before init");
         read_expect(16'h2208, {16'hC0DE, 16'h2208}, OKAY, "error window read before init");
         read_expect(16'h0000, 32'h5347_4244, OKAY, "ID before init");
-        check(!write_done, "context write still held");
+        read_expect(16'h2014, 32'h1234_5678, OKAY, "MODEL_CRC read before init");
+        check(!write_done, "SYMBOL_ENTRY write still held");
         fork
           begin
-            axi_read(16'h2000, value, rresp_held);
+            axi_read(16'h2108, value, rresp_held);
             read_done = 1'b1;
           end
           begin
             repeat (20) @(negedge clk);
-            check(!read_done, "model read held before init");
+            check(!read_done, "THR_INSTR read held before init");
             init_done = 1'b1;
           end
         join
       end
     join
     check(wresp == OKAY, "held write completes");
-    check(rresp_held == OKAY && value == {16'hC0DE, 16'h2000}, "held read completes");
-    read_expect(16'h0C08, 32'h600D_0001, OKAY, "held write landed");
+    check(rresp_held == OKAY && value == {16'hC0DE, 16'h2108}, "held read completes");
+    read_expect(16'h0C04, 32'h600D_0001, OKAY, "held write landed");
   endtask
 
   task automatic test_write_orders();
