@@ -164,6 +164,21 @@ module tb_mac_source (
     frames_sent++;
   endtask
 
+  // One-beat frames in consecutive cycles from the current falling edge, used
+  // only while no frame is being sent
+  task automatic probe_beats(input int count);
+    for (int k = 0; k < count; k++) begin
+      tdata_o  = 64'hB0A7_0000_0000_0000 | 64'(k);
+      tkeep_o  = 8'hFF;
+      tlast_o  = 1'b1;
+      tuser_o  = 1'b0;
+      tvalid_o = 1'b1;
+      @(negedge clk_i);
+    end
+    tvalid_o = 1'b0;
+    tlast_o  = 1'b0;
+  endtask
+
   initial begin
     released_batch = 0;
     finished_batch = 0;

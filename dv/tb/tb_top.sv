@@ -381,10 +381,18 @@ module tb_top #(
     end
     if ((!rst_n || since_release <= 2) && mac.cycle > 1) begin
       if (s_axis_tready !== 1'b0 || awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0
-          || m_axis_tvalid !== 1'b0 || irq !== 1'b0) begin
-        fail($sformatf("port active in reset: tready %b awready %b wready %b arready %b tvalid %b irq %b",
-                       s_axis_tready, awready, wready, arready, m_axis_tvalid, irq));
+          || bvalid !== 1'b0 || rvalid !== 1'b0 || m_axis_tvalid !== 1'b0 || irq !== 1'b0) begin
+        fail($sformatf({"port active in reset: tready %b awready %b wready %b arready %b ",
+                        "bvalid %b rvalid %b tvalid %b irq %b"}, s_axis_tready, awready, wready,
+                       arready, bvalid, rvalid, m_axis_tvalid, irq));
       end
+    end
+    // a response needs an access of the host model that waits for it
+    if (rst_n && bvalid === 1'b1 && !host.write_busy) begin
+      fail("write response with no write outstanding");
+    end
+    if (rst_n && rvalid === 1'b1 && !host.read_busy) begin
+      fail("read response with no read outstanding");
     end
   end
 
@@ -494,14 +502,60 @@ module tb_top #(
   endtask
 
   // A reset in mid-traffic; the first access is a read of ID and a write of
-  // COMMAND_ARG, presented at the release of rst_ni or two cycles later.
-  task automatic reset_probe(input int low_cycles, input int hold_from_release);
+  // COMMAND_ARG, presented at the release of rst_ni or two cycles later. With
+  // beats above 0, one-beat frames are presented in every cycle from five cycles
+  // before the release, so that the last seven fall in reset and the next beats
+  // arrive from the first cycle after it.
+  localparam int PROBE_LOST_BEATS = 7;
+
+  // A write started by the host program that must still be waiting when the next
+  // reset comes, which abandons it
+  bit held_active;
+  bit held_answered;
+
+  task automatic held_write(input logic [15:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    held_active   = 1'b1;
+    held_answered = 1'b0;
+    fork
+      begin
+        host.write(addr, data, 4'hF, resp);
+        held_answered = !host.abort;
+        held_active   = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic reset_probe(input int low_cycles, input int hold_from_release, input int beats);
     logic [31:0] data;
     logic [1:0]  read_resp;
     logic [1:0]  write_resp;
     @(negedge clk);
     rst_n = 1'b0;
-    repeat (low_cycles) @(negedge clk);
+    if (held_answered) begin
+      fail("the held write got its response before the reset");
+      held_answered = 1'b0;
+    end
+    if (held_active) begin
+      host.abort = 1'b1;
+      while (held_active) begin
+        @(negedge clk);
+      end
+      host.abort = 1'b0;
+      $display("held write abandoned at cycle %0d", mac.cycle);
+    end
+    if (beats > 0) begin
+      if (low_cycles < 5) begin
+        $fatal(1, "reset with probe beats needs at least 5 low cycles");
+      end
+      repeat (low_cycles - 4) @(negedge clk);
+      fork
+        mac.probe_beats(PROBE_LOST_BEATS + beats);
+      join_none
+      repeat (4) @(negedge clk);
+    end else begin
+      repeat (low_cycles) @(negedge clk);
+    end
     if (received > phase_size[phase]) begin
       fail($sformatf("phase %0d ended with %0d records, expected at most %0d", phase, received,
                      phase_size[phase]));
@@ -805,11 +859,21 @@ module tb_top #(
           end
         end
         "X": begin
-          void'($sscanf(line, "X %d %d", a, b));
-          reset_probe(a, b);
+          if ($sscanf(line, "X %d %d %d", a, b, c) != 3) begin
+            c = 0;
+          end
+          reset_probe(a, b, c);
         end
         "C": begin
           $display("cycle %0d: %s", mac.cycle, line.substr(2, line.len() - 2));
+        end
+        "H": begin
+          void'($sscanf(line, "H %h %h", addr, data));
+          held_write(addr[15:0], data);
+        end
+        "A": begin
+          void'($sscanf(line, "A %d %d %d %d", a, b, c, strb));
+          host.configure(a, b, c, strb);
         end
         "F": begin
           void'($sscanf(line, "F %d %s", a, label));
@@ -863,6 +927,8 @@ module tb_top #(
     beat_index    = 0;
     waiting_first = 1'b1;
     since_release = 0;
+    held_active   = 1'b0;
+    held_answered = 1'b0;
     load_limits();
     load_records();
     // Power-on reset falls before the first clock edge. Simulation applies an

@@ -137,12 +137,15 @@ class InstrumentState:
         self.valid = [False] * STATE_WORDS
         self.word = [0] * STATE_WORDS
         self.epoch = 0
+        # a poisoned row reads with the complement of its reader's epoch
+        self.poisoned = False
 
     def copy(self):
         other = InstrumentState()
         other.valid = self.valid[:]
         other.word = self.word[:]
         other.epoch = self.epoch
+        other.poisoned = self.poisoned
         return other
 
 
@@ -221,6 +224,7 @@ class Engine(errors.ErrorPaths):
         self.thr_upper_shadow = fp.POS_INF
         self.thr_lower_shadow = fp.NEG_INF
         self.thresholds = {}
+        self.thr_instr = 0
 
         self.expected = [0] * PARTITIONS
         self.synced = [False] * PARTITIONS
@@ -240,6 +244,7 @@ class Engine(errors.ErrorPaths):
         self.verify_done = False
         self.verify_pass = False
         self.activate_refused = False
+        self.read_ue = False
         self.crc_result = 0
 
         self.scrub_interval = 64
@@ -408,6 +413,7 @@ class Engine(errors.ErrorPaths):
         elif addr == regs.THR_INSTR:
             if (data & 0x3FF) >= self.instruments:
                 return regs.SLVERR
+            self.thr_instr = data & 0x3FF
             if not data >> 31 & 1:
                 self.write_word(regs.ARR_THRESHOLD, data & 0x3FF)
                 self.thresholds[data & 0x3FF] = (self.thr_upper_shadow, self.thr_lower_shadow)
@@ -508,9 +514,43 @@ class Engine(errors.ErrorPaths):
                 self.hit("model_activate_refused")
                 self.activate_refused = True
         elif code == regs.MCMD_READ:
-            pass
+            return self._model_read()
         else:
             return regs.SLVERR
+        return regs.OKAY
+
+    def _model_read(self):
+        slot_index = (self.model_addr >> 14) & 1
+        slot = self.slots[slot_index]
+        tree = (self.model_addr >> 6) & 0x7F
+        index = self.model_addr & 0x3F
+        if self.model_addr >> 13 & 1:
+            word = ("leaf", tree, index >> 1)
+        elif index >= NODES:
+            return regs.SLVERR
+        else:
+            level = (index + 1).bit_length() - 1
+            word = ("node", tree, level, (index - (2**level - 1)) >> 1)
+        self.hit("model_read_active" if slot_index == self.active_slot else "model_read_inactive")
+        self.read_ue = word in slot.bad_words
+        if self.read_ue:
+            # the data read is not defined, so the tests do not compare it
+            self.hit("model_read_uncorrectable")
+            self.ecc_event(word_array(word), True, word_index(slot_index, word), 0)
+            if slot_index == self.active_slot:
+                self.fault(regs.F_SLOT_RETIRED, 0, slot_index, 0)
+                slot.retired = True
+                self.irq_retired = True
+            slot.verified = False
+            return regs.OKAY
+        if word in slot.corrected_words:
+            self.ecc_event(word_array(word), False, word_index(slot_index, word), 0)
+            slot.corrected_words.discard(word)
+        if word[0] == "leaf":
+            self.model_data0 = slot.image.leaf[tree][index]
+        else:
+            self.model_data0 = slot.image.threshold[tree][index]
+            self.model_data1 = slot.image.ctrl[tree][index]
         return regs.OKAY
 
     def finish_verify(self):
@@ -534,6 +574,7 @@ class Engine(errors.ErrorPaths):
         value |= int(self.verify_pass) << 6
         value |= int(self.pending is not None) << 7
         value |= int(self.activate_refused) << 8
+        value |= int(self.read_ue) << 9
         return value
 
     # -------------------------------------------------------------------------
@@ -557,6 +598,9 @@ class Engine(errors.ErrorPaths):
         slot, partition = resolved
         if self.instrument_state(slot).epoch != self.epoch[partition]:
             self.hit("host_clear_of_stale_instrument")
+        # the lookup reads the row that the clear then replaces
+        if self.read_words(regs.ARR_STATE, [slot], lambda key: key, 0):
+            self.hit("host_clear_state_row_uncorrectable")
         state = InstrumentState()
         state.epoch = self.epoch[partition]
         self.state[slot] = state
@@ -573,8 +617,20 @@ class Engine(errors.ErrorPaths):
         if resolved is None:
             self.host_result = None
             return
+        slot, partition = resolved
         self.count("STATE_READS")
-        self.host_result = self.instrument_state(resolved[0]).copy()
+        if self.read_words(regs.ARR_STATE, [slot], lambda key: key, 0):
+            # the row is rewritten poisoned and the result is not valid
+            self.hit("host_read_state_row_uncorrectable")
+            self.bad_words.pop((regs.ARR_STATE, slot), None)
+            self.state[slot] = self.stale_row(self.epoch[partition])
+            self.host_result = None
+            return
+        state = self.instrument_state(slot).copy()
+        if state.poisoned:
+            self.hit("host_read_poisoned_row")
+            state.epoch = ~self.epoch[partition] & 0xFFFFFFFF
+        self.host_result = state
 
     # -------------------------------------------------------------------------
     # Register reads: expected value for the checks the tests make
@@ -610,6 +666,12 @@ class Engine(errors.ErrorPaths):
         if addr == regs.IRQ_STATUS:
             return (int(self.irq_gap) << 2 | int(self.irq_retired) << 3
                     | int(self.irq_verify_done) << 4 | self.irq_error_bits())
+        if addr == regs.THR_INSTR:
+            self.thr_read = self.read_thresholds(self.thr_instr, 0)
+            return self.thr_instr
+        if addr == regs.OUT_STATUS:
+            # follows the FIFO only while the sink is stalled, and 0 once it has drained
+            return self.fifo_occupancy | self.fifo_reserved << 8
         if addr in (regs.THR_READ_UPPER, regs.THR_READ_LOWER):
             return self.thr_read[(addr - regs.THR_READ_UPPER) // 4]
         if regs.ERROR_BASE + 0x10 < addr < regs.ERROR_BASE + 0x100 or addr in (
@@ -641,6 +703,20 @@ class Engine(errors.ErrorPaths):
             return regs.encode_symbol(valid, slot, partition) if valid else 0
         if addr == regs.SCRUB_INTERVAL:
             return self.scrub_interval
+        if addr == regs.SYMBOL_INDEX:
+            return self.symbol_index
+        if addr == regs.MODEL_ADDR:
+            return self.model_addr & 0x7FFF
+        if addr == regs.MODEL_DATA0:
+            return self.model_data0
+        if addr == regs.MODEL_DATA1:
+            return self.model_data1 & 0x13F
+        if addr == regs.MODEL_CRC:
+            return self.model_crc
+        if regs.FILTER_BASE <= addr < regs.FILTER_BASE + 0x80:
+            entry, port = (addr - regs.FILTER_BASE) // 8, addr & 4
+            value = self.filter_port[entry] & 0x8000FFFF if port else self.filter_addr[entry]
+            return self.host_table_read(regs.ARR_FILTER, (entry, port), value)
         raise ValueError(f"no expected value for register 0x{addr:04x}")
 
     # -------------------------------------------------------------------------
@@ -1054,6 +1130,8 @@ class Engine(errors.ErrorPaths):
             state = packet["spec"][instrument]
         else:
             state = self.instrument_state(instrument).copy()
+        if state.poisoned:
+            state.epoch = ~packet["epoch_eff"] & 0xFFFFFFFF
         stale = state.epoch != packet["epoch_eff"]
         if stale:
             self.hit("message_stale_instrument")

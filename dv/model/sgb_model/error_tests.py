@@ -257,6 +257,84 @@ def test_err_state_row(sc):
     finish(sc, items)
 
 
+def host_read_result(sc, symbol, label):
+    """HOST_READ whose result may be invalid, so that only RESULT_VALID is compared then."""
+    sc.host_command(regs.CMD_HOST_READ, symbol)
+    if sc.engine.host_result is None:
+        sc.read(regs.STATE_VALID, f"{label} STATE_VALID", mask=1 << 31)
+        return
+    sc.read(regs.STATE_VALID, f"{label} STATE_VALID")
+    sc.read(regs.STATE_EPOCH, f"{label} STATE_EPOCH")
+    for w in range(16):
+        sc.read(regs.STATE_WORD + 4 * w, f"{label} STATE_WORD[{w}]")
+
+
+@test
+def test_err_state_host_read(sc):
+    rng = random.Random(318)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.set_enable(False)
+    sc.comment("double-bit error in the state row of a, found by a host read")
+    inject(sc, regs.ARR_STATE)
+    sc.host_clear(a.symbol)
+    check_disarmed(sc, "the host clear")
+    host_read_result(sc, a.symbol, "uncorrectable row")
+    check_ecc(sc, "host read")
+    check_irq(sc, "host read")
+    drain_faults(sc, "host read")
+    sc.comment("the row was rewritten poisoned: valid result, every word invalid")
+    host_read_result(sc, a.symbol, "poisoned row")
+    sc.comment("a gap moves EPOCH, and the poisoned row follows it")
+    sc.set_enable(True)
+    feed.next[0] += 3
+    sc.send([feed.frame(0, [pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_sequence([0])
+    host_read_result(sc, a.symbol, "poisoned row after a gap")
+    sc.write(regs.IRQ_STATUS, regs.IRQ_GAP)
+
+    sc.comment("a message of a gapped packet poisons the row, then another gap")
+    sc.host_clear(a.symbol)
+    inject(sc, regs.ARR_STATE, bit_a=3, bit_b=17)
+    sc.host_clear(a.symbol)
+    check_disarmed(sc, "the second host clear")
+    sc.set_enable(True)
+    feed.next[0] += 2
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    feed.next[0] += 5
+    sc.send([feed.frame(0, [pf.status(b, rng)])])
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_sequence([0])
+    host_read_result(sc, a.symbol, "row poisoned by a message")
+    check_ecc(sc, "message")
+    drain_faults(sc, "message")
+    sc.write(regs.IRQ_STATUS, regs.IRQ_GAP)
+    sc.comment("a snapshot refreshes the instrument")
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.set_enable(False)
+    host_read_result(sc, a.symbol, "refreshed row")
+    sc.comment("a host clear that finds the row uncorrectable replaces it")
+    inject(sc, regs.ARR_STATE, bit_a=6, bit_b=9)
+    sc.host_clear(b.symbol)
+    check_disarmed(sc, "the clear of b")
+    sc.host_clear(b.symbol)
+    host_read_result(sc, b.symbol, "row of b after the second clear")
+    check_ecc(sc, "clear")
+    drain_faults(sc, "clear")
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    finish(sc, items)
+
+
 @test
 def test_err_scb(sc):
     rng = random.Random(306)
@@ -390,6 +468,95 @@ def test_err_node(sc):
     sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the swap",
             mask=regs.MST_RETIRED | regs.MST_VERIFIED1 | regs.MST_ACTIVE_SLOT
             | regs.MST_ACTIVATE_PENDING)
+    finish(sc, items)
+
+
+def model_read(sc, slot, tree, index, leaf, label, compare=True):
+    """MODEL_CMD READ of one node or leaf, then its data and READ_UE."""
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(slot, tree, index, leaf))
+    response = sc.model_command(regs.MCMD_READ)
+    if response != regs.OKAY:
+        return
+    sc.read(regs.MODEL_STATUS, f"{label} READ_UE", mask=regs.MST_READ_UE)
+    if compare and not sc.engine.read_ue:
+        sc.read(regs.MODEL_DATA0, f"{label} MODEL_DATA0")
+        if not leaf:
+            sc.read(regs.MODEL_DATA1, f"{label} MODEL_DATA1")
+
+
+@test
+def test_model_read(sc):
+    rng = random.Random(319)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("READ of the active slot, idle and under traffic, and of the empty slot")
+    for tree, index, leaf in [(0, 0, False), (0, 62, False), (1, 37, False), (0, 5, True),
+                              (1, 63, True), (2, 0, True)]:
+        model_read(sc, 1, tree, index, leaf, f"slot 1 tree {tree} index {index} leaf {leaf}")
+    batch = sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])
+                     for _ in range(4)], wait=False)
+    for tree, index, leaf in [(0, 30, False), (1, 12, True), (0, 61, True)]:
+        model_read(sc, 1, tree, index, leaf, f"slot 1 under traffic tree {tree} index {index}")
+    sc.wait_sent(batch)
+    model_read(sc, 0, 0, 0, False, "empty slot 0 node 0")
+    model_read(sc, 0, 127, 63, True, "empty slot 0 leaf 63")
+    sc.comment("node index 63 is refused for READ and WRITE, and the active slot for WRITE")
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(0, 3, 63, False))
+    sc.model_command(regs.MCMD_READ)
+    sc.model_command(regs.MCMD_WRITE)
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(1, 3, 4, False))
+    sc.model_command(regs.MCMD_WRITE)
+    sc.wait_records()
+
+    sc.comment("a READ that finds an uncorrectable word in the active slot retires it")
+    sc.set_enable(False)
+    bad_slot(sc, 0, pf.model_image(35), (4, 2, False), False)
+    sc.activate()
+    sc.comment("the swap takes place at a dropped frame, so no evaluation reads the word")
+    sc.send([feed.frame(0, [pf.quote(a, rng)], advance=False)])
+    sc.idle(100)
+    model_read(sc, 0, 4, 2, False, "uncorrectable node of the active slot")
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the retiring READ",
+            mask=regs.MST_VERIFIED0 | regs.MST_RETIRED | regs.MST_ACTIVE_SLOT | regs.MST_READ_UE)
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.set_enable(False)
+    check_ecc(sc, "active slot")
+    check_irq(sc, "active slot")
+    drain_faults(sc, "active slot")
+    sc.write(regs.IRQ_STATUS, regs.IRQ_RETIRED)
+    sc.comment("a verified slot restores service")
+    sc.verify(True)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+
+    sc.comment("uncorrectable and correctable words written into the inactive slot")
+    inject(sc, regs.ARR_NODE, bit_a=2, bit_b=40)
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(0, 7, 9, False))
+    sc.write(regs.MODEL_DATA0, fp.from_float(1.5))
+    sc.write(regs.MODEL_DATA1, 0x10A)
+    sc.model_command(regs.MCMD_WRITE)
+    inject(sc, regs.ARR_LEAF, double=False, bit_a=12)
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(0, 7, 40, True))
+    sc.write(regs.MODEL_DATA0, fp.from_float(-0.25))
+    sc.model_command(regs.MCMD_WRITE)
+    check_disarmed(sc, "the leaf write")
+    model_read(sc, 0, 7, 9, False, "uncorrectable node")
+    model_read(sc, 0, 7, 10, False, "its sibling in the same word")
+    model_read(sc, 0, 7, 11, False, "the next word")
+    model_read(sc, 0, 7, 40, True, "correctable leaf")
+    model_read(sc, 0, 7, 40, True, "the leaf after its write-back")
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the reads",
+            mask=regs.MST_VERIFIED0 | regs.MST_RETIRED | regs.MST_READ_UE)
+    check_ecc(sc, "inactive slot")
+    check_irq(sc, "inactive slot")
+    drain_faults(sc, "inactive slot")
+
     finish(sc, items)
 
 

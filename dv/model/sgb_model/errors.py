@@ -150,6 +150,7 @@ class ErrorPaths:
         from .engine import InstrumentState
         state = InstrumentState()
         state.epoch = ~effective_epoch & 0xFFFFFFFF
+        state.poisoned = True
         return state
 
     def read_thresholds(self, instrument, packet_id):

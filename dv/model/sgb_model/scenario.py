@@ -91,6 +91,10 @@ class Scenario:
         self.host.append(f"I {cycles}")
         self.budget += cycles
 
+    def host_timing(self, aw_delay, w_delay, b_delay, r_delay):
+        """Cycles by which the host holds back AW, W, bready and rready from now on."""
+        self.host.append(f"A {aw_delay} {w_delay} {b_delay} {r_delay}")
+
     def irq_pin(self, label):
         level = int(bool(self.engine.read(regs.IRQ_STATUS) & self.engine.irq_enable))
         self.host.append(f"Y {level} {label.replace(' ', '_')}")
@@ -148,16 +152,28 @@ class Scenario:
     # Reset
     # -------------------------------------------------------------------------
 
-    def reset(self, low_cycles, probe):
-        self.engine.hit("reset_mid_traffic" if probe == 0 else "reset_probe_held")
+    def held_write(self, addr, data):
+        """A write that must still wait for initialization when the next reset abandons
+        it, so it never takes effect."""
+        self.host.append(f"H {addr:04x} {data & 0xFFFFFFFF:08x}")
+
+    def reset(self, low_cycles, probe, beats=0):
         """Reset in mid-traffic; probe 0 presents an access in the first cycle after the
-        internal reset ends, probe 1 holds it from the release of rst_ni."""
+        internal reset ends, probe 1 holds it from the release of rst_ni. beats one-beat
+        frames follow seven that fall in reset, from the first cycle after it; the input
+        must be idle then."""
+        self.engine.hit("reset_mid_traffic" if probe == 0 else "reset_probe_held")
         self.phases.append(self.engine.records)
         self.engine.reset()
-        self.host.append(f"X {low_cycles} {probe}")
-        self.budget += low_cycles + 100
+        self.host.append(f"X {low_cycles} {probe} {beats}")
+        self.budget += low_cycles + beats + 100
         # the probe writes COMMAND_ARG
         self.engine.command_arg = 0x00C0FFEE
+        if beats:
+            # taken before initialization is done, so every one is dropped
+            self.engine.hit("reset_first_cycle_beat")
+            self.engine.count("FRAMES", beats)
+            self.engine.count("DROP_NOT_READY", beats)
 
     # -------------------------------------------------------------------------
     # Common sequences

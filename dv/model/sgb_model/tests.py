@@ -724,6 +724,64 @@ def test_table_write_while_running(sc):
     close(sc, items, partitions=(0,))
 
 
+@test
+def test_host_port_timing(sc):
+    rng = random.Random(27)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    sc.wait_init()
+    timings = [
+        (0, 3, 0, 0, "W three cycles after AW"),
+        (4, 0, 0, 0, "AW four cycles after W"),
+        (1, 1, 0, 0, "AW and W together, one cycle late"),
+        (0, 0, 5, 0, "bready five cycles late"),
+        (0, 0, 0, 6, "rready six cycles late"),
+        (2, 5, 3, 2, "every channel held back"),
+    ]
+    for k, (aw, w, bready, rready, label) in enumerate(timings):
+        sc.host_timing(aw, w, bready, rready)
+        sc.comment(f"host accesses with {label}")
+        sc.write(regs.COMMAND_ARG, 0x1000 + k)
+        sc.read(regs.COMMAND_ARG, f"COMMAND_ARG, {label}")
+        sc.write(0x0500, k, expect=regs.DECERR)
+        sc.read(0x0500, f"hole between windows, {label}", mask=0, resp=regs.DECERR)
+        sc.write(regs.COMMAND_ARG + 2, k, expect=regs.SLVERR)
+        sc.read(regs.COMMAND_ARG + 2, f"unaligned, {label}", mask=0, resp=regs.SLVERR)
+        sc.write(regs.COMMAND_ARG, 0xFFFF, strb=0xC, expect=regs.SLVERR)
+        sc.write(regs.ID, 0, expect=regs.SLVERR)
+        sc.write(regs.filter_addr(5), 0x0A000000 + k)
+        sc.read(regs.filter_addr(5), f"FILTER_ADDR[5], {label}")
+        pf.map_symbol(sc, 2000 + k, k, 1)
+        sc.read(regs.SYMBOL_ENTRY, f"SYMBOL_ENTRY, {label}")
+        sc.write(regs.THR_UPPER, fp.from_float(k + 0.5))
+        sc.read(regs.THR_UPPER, f"THR_UPPER, {label}")
+    sc.comment("bring-up and traffic with every channel held back")
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.comment("a read of THR_INSTR loads the pair of the instrument it selects")
+    pf.set_thresholds(sc, b.slot, fp.from_float(2.5), fp.from_float(-3.0))
+    sc.write(regs.THR_INSTR, a.slot | 1 << 31)
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of a")
+    sc.write(regs.THR_INSTR, b.slot | 1 << 31)
+    sc.read(regs.THR_INSTR, "THR_INSTR selecting b")
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of b")
+    sc.read(regs.THR_READ_LOWER, "THR_READ_LOWER of b")
+    sc.comment("OUT_STATUS with records held by a stalled sink")
+    sc.sink(SINK_STALLED)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)]) for _ in range(3)])
+    sc.idle(500)
+    sc.read(regs.OUT_STATUS, "OUT_STATUS with the sink stalled")
+    sc.sink(SINK_READY)
+    sc.wait_records()
+    sc.idle(100)
+    sc.read(regs.OUT_STATUS, "OUT_STATUS once drained")
+    sc.host_clear(b.symbol)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    close(sc, items, partitions=(0,))
+
+
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
@@ -761,6 +819,111 @@ def test_reset_mid_traffic(sc):
     thresholds(sc, items[0], ALWAYS_HIGH)
     sc.send([feed.frame(0, [pf.quote(items[0], rng)])])
     close(sc, items, partitions=(0,))
+
+
+@test
+def test_reset_first_cycle(sc):
+    rng = random.Random(26)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.write(regs.IRQ_ENABLE, 0x3F)
+    sc.write(regs.SCRUB_INTERVAL, 0x100)
+    sc.comment("records held in the output FIFO by a stalled sink")
+    sc.sink(SINK_STALLED)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.status(b, rng), pf.quote(a, rng)])
+             for _ in range(3)])
+    sc.idle(1000)
+    sc.comment("reset with a record presented, one-beat frames and an access from the first "
+               "cycle after it")
+    sc.reset(300, 0, beats=6)
+    sc.sink(SINK_READY)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG written by the first access")
+    sc.wait_init()
+    sc.check_counters("after the first reset")
+    sc.check_sequence([0])
+    for addr, name in [(regs.CTRL, "CTRL"), (regs.STATUS, "STATUS"), (regs.IRQ_ENABLE,
+                       "IRQ_ENABLE"), (regs.IRQ_STATUS, "IRQ_STATUS"),
+                       (regs.MODEL_STATUS, "MODEL_STATUS"), (regs.THR_UPPER, "THR_UPPER"),
+                       (regs.SCRUB_INTERVAL, "SCRUB_INTERVAL"), (regs.FAULT_COUNT, "FAULT_COUNT")]:
+        sc.read(addr, f"{name} after the first reset")
+    sc.irq_pin("irq_o after the first reset")
+    feed = pf.Feed(start=70)
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("the output FIFO was emptied: only new records leave")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)]) for _ in range(2)])
+    sc.wait_records()
+
+    sc.comment("reset with records in flight and the access held from the release")
+    sc.sink(SINK_RANDOM, 40, 5)
+    batch = sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(3)])], wait=False)
+    sc.wait_sent(batch)
+    sc.idle(20)
+    sc.reset(200, 1)
+    sc.sink(SINK_READY)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG written by the held access")
+    sc.comment("a filter write held until initialization is done, abandoned by a reset")
+    sc.held_write(regs.filter_port(0), pf.FILTERS[1][1] | 1 << 31)
+    sc.idle(40)
+    sc.reset(100, 1, beats=3)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG written by the held access")
+    sc.wait_init()
+    sc.check_counters("after the third reset")
+    sc.read(regs.filter_port(0), "FILTER_PORT[0] after the abandoned write")
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("a two-cycle reset in the middle of a frame, whose tail arrives after it")
+    frame = feed.frame(0, [pf.status(b, rng) for _ in range(20)], advance=False)
+    sc.send([frame], wait=False, process=False)
+    sc.wait_beat(frame, 4)
+    sc.reset(1, 0)
+    sc.engine.count("FRAMES")
+    sc.engine.count("DROP_NOT_READY")
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG after the short reset")
+    sc.wait_sent(sc.batch)
+    sc.wait_init()
+    sc.check_counters("after the short reset")
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_register_before_init(sc):
+    """Registers outside the arrays answer while initialization runs. Each register is
+    accessed after its own reset, because one that waits for initialization shows as
+    INIT_DONE = 1 after its access and hides the registers after it."""
+    registers = [
+        (regs.COMMAND_ARG, 0x5A5A0001, "COMMAND_ARG"),
+        (regs.IRQ_ENABLE, 0x20, "IRQ_ENABLE"),
+        (regs.MODEL_ADDR, 0x4ACE, "MODEL_ADDR"),
+        (regs.MODEL_DATA0, 0x3F800000, "MODEL_DATA0"),
+        (regs.MODEL_CRC, 0x12345678, "MODEL_CRC"),
+        (regs.THR_UPPER, 0x40000000, "THR_UPPER"),
+        (regs.THR_LOWER, 0xC0000000, "THR_LOWER"),
+        (regs.SCRUB_INTERVAL, 0x80, "SCRUB_INTERVAL"),
+        (regs.SYMBOL_INDEX, 0x2ABC, "SYMBOL_INDEX"),
+    ]
+    for k, (addr, value, name) in enumerate(registers):
+        if k:
+            sc.reset(20, 0)
+        sc.comment(f"read and write of {name} while initialization runs")
+        sc.read(addr, f"{name} at its reset value")
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE after the read of {name}",
+                mask=regs.STATUS_INIT_DONE, value=0)
+        sc.write(addr, value)
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE after the write of {name}",
+                mask=regs.STATUS_INIT_DONE, value=0)
+        sc.read(addr, f"{name} as written")
+    sc.wait_init()
+    sc.write(regs.IRQ_ENABLE, regs.IRQ_INIT_DONE)
+    sc.read(regs.IRQ_STATUS, "IRQ_STATUS.INIT_DONE", mask=regs.IRQ_INIT_DONE)
+    sc.irq_pin("INIT_DONE interrupt")
+    sc.finish()
 
 
 # -----------------------------------------------------------------------------
