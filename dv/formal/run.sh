@@ -1,0 +1,120 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : SymbiYosys proofs and Verilator runs of the property modules
+# =============================================================================
+set -uo pipefail
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+build="$(mkdir -p "${1:-$root/build/formal}" && cd "${1:-$root/build/formal}" && pwd)"
+cd "$root"
+
+# -----------------------------------------------------------------------------
+# Harnesses
+# -----------------------------------------------------------------------------
+
+declare -A sources=(
+  [fifo]="rtl/common/sgb_fifo.sv"
+  [scrub]="rtl/sgb_pkg.sv rtl/common/sgb_scrub_walker.sv"
+  [axil]="rtl/sgb_pkg.sv rtl/host/sgb_host_pkg.sv rtl/host/sgb_regfile.sv"
+  [fault_queue]="rtl/sgb_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv
+                 rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1r1w.sv
+                 rtl/common/sgb_ram_1r1w_macro.sv rtl/common/sgb_ram_1r1w_tile.sv
+                 rtl/host/sgb_error_mgr.sv"
+  [output_fifo]="rtl/sgb_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv
+                 rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1r1w.sv
+                 rtl/common/sgb_ram_1r1w_macro.sv rtl/common/sgb_ram_1r1w_tile.sv
+                 rtl/score/sgb_output_fifo.sv"
+  [decision]="rtl/sgb_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_scrub_walker.sv
+              rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv
+              rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1rw.sv
+              rtl/common/sgb_ram_1rw_macro.sv rtl/common/sgb_ram_1rw_tile.sv
+              rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+              rtl/common/sgb_ram_1r1w_tile.sv rtl/score/sgb_output_fifo.sv
+              rtl/score/sgb_decision.sv dv/formal/sgb_output_fifo_props.sv"
+  [ring]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
+          rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
+          rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+          rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_row_enc.sv
+          rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_drain.sv
+          rtl/context/sgb_context_ring.sv"
+)
+declare -A props=(
+  [fifo]=sgb_fifo_props
+  [scrub]=sgb_scrub_props
+  [axil]=sgb_axil_props
+  [fault_queue]=sgb_fault_queue_props
+  [output_fifo]=sgb_output_fifo_props
+  [decision]=sgb_decision_props
+  [ring]=sgb_context_ring_props
+)
+declare -A seeds=(
+  [fifo]=1301
+  [fault_queue]=1302
+  [axil]=1303
+  [scrub]=1304
+  [output_fifo]=1305
+  [decision]=1306
+  [ring]=1307
+)
+
+for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 verilator; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "formal: $tool not found"
+    exit 1
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# Proofs and simulations
+# -----------------------------------------------------------------------------
+
+# The fault queue runs its bmc task, the other harnesses all of theirs
+prove() {
+  local harness=$1 task=$2 start=$SECONDS
+  # shellcheck disable=SC2086
+  if sby -f --prefix "$build/$harness" "dv/formal/$harness.sby" $task > "$build/$harness.log" 2>&1; then
+    echo "proof $harness${task:+ $task}: PASS ($((SECONDS - start)) s)"
+  else
+    echo "proof $harness${task:+ $task}: FAIL ($((SECONDS - start)) s, $build/$harness.log)"
+    return 1
+  fi
+}
+
+simulate() {
+  local harness=$1 start=$SECONDS
+  local obj="$build/sim/$harness" log="$build/sim_$harness.log"
+  mkdir -p "$obj"
+  # shellcheck disable=SC2086
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+       --x-assign unique --x-initial unique -Irtl -Idv/formal rtl/sgb_lint.vlt \
+       -CFLAGS -O1 --top-module "tb_${props[$harness]#sgb_}" --Mdir "$obj" -j 2 \
+       --build-jobs 1 -o sim ${sources[$harness]} "dv/formal/${props[$harness]}.sv" \
+       "dv/formal/tb_${props[$harness]#sgb_}.sv" > "$log" 2>&1 \
+     && (cd "$obj" && ./sim "+verilator+rand+reset+2" "+verilator+seed+${seeds[$harness]}") >> "$log" 2>&1 \
+     && grep -q "TEST PASSED" "$log"; then
+    echo "simulation $harness: PASS ($((SECONDS - start)) s)"
+  else
+    echo "simulation $harness: FAIL ($((SECONDS - start)) s, $log)"
+    return 1
+  fi
+}
+
+# The bounded fault queue proof takes most of the time, so it runs beside the
+# rest
+start=$SECONDS
+prove fault_queue bmc > "$build/fault_queue.status" &
+queue_job=$!
+
+status=0
+for harness in fifo scrub axil output_fifo decision ring; do
+  prove "$harness" "" || status=1
+done
+for harness in fifo scrub axil fault_queue output_fifo decision ring; do
+  simulate "$harness" || status=1
+done
+
+wait "$queue_job" || status=1
+cat "$build/fault_queue.status"
+
+echo "formal: $([ $status -eq 0 ] && echo PASS || echo FAIL) ($((SECONDS - start)) s)"
+exit $status
