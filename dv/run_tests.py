@@ -23,6 +23,18 @@ VERILATOR_FLAGS = [
     "-Irtl", "rtl/sgb_lint.vlt",
 ]
 
+# Line and branch points of every module and the cover properties of the
+# testbenches. Each simulation writes coverage.dat in its run folder.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE = False
+
+# A synthesized netlist and its cell models replace the RTL of sgb_top in the
+# top-level builds. The macro models and a shim that takes the RTL parameters
+# go with them. The netlist is large, so its C++ is compiled at -O1.
+NETLIST = None
+NETLIST_CFLAGS = "-O1"
+NETLIST_FILES = ["-f", "rtl/common/asap7/asap7_models.f", "dv/gls/sgb_top.sv"]
+
 # C++ optimization: unit simulations are short, so their builds are kept
 # cheap. The top-level simulations run about 1.5 times faster at -O2.
 UNIT_CFLAGS = "-O1"
@@ -82,11 +94,18 @@ def verilate(top, files, outdir, params, log, jobs, cflags):
     # Sources are named relative to the checkout, so that copies of it produce
     # the same C++ and a compiler cache serves them
     outdir.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "-CFLAGS", cflags, "--top-module", top,
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
            "--Mdir", str(outdir), "-j", str(jobs), "--build-jobs", str(jobs), "-o", "sim"]
+
+    # With coverage the constructors register every point of every instance,
+    # which gcc takes longer to optimize than the model, so they build at -O0
+    if COVERAGE:
+        cmd += [*COVERAGE_FLAGS, "-MAKEFLAGS", f"OPT_FAST={cflags}", "-MAKEFLAGS", "OPT_SLOW=-O0"]
+    else:
+        cmd += ["-CFLAGS", cflags]
     cmd += [f"-G{name}={value}" for name, value in params.items()]
     cmd += files
-    return run(cmd, ROOT, log, 1800)
+    return run(cmd, ROOT, log, 5400 if NETLIST else 1800)
 
 
 def passed(log):
@@ -113,6 +132,7 @@ def unit_test(name, seed, jobs):
     files = read_list(folder / "files.f")
     if verilate(f"tb_{name}", files, outdir / "obj", {}, log, jobs, UNIT_CFLAGS):
         return False, log
+    (rundir / "coverage.dat").unlink(missing_ok=True)
     status = run([str(outdir / "obj" / "sim"), *sim_args(seed)], rundir, log, 900)
     return status == 0 and passed(log), log
 
@@ -124,8 +144,11 @@ def top_build(config, jobs):
     outdir.mkdir(parents=True, exist_ok=True)
     log.write_text("")
     files = ["-f", "rtl/sgb.f", "-f", "dv/tb/files.f"]
+    if NETLIST:
+        files = ["rtl/sgb_pkg.sv", *map(show, NETLIST), *NETLIST_FILES, "-f", "dv/tb/files.f"]
     status = verilate("tb_top", files, outdir / "obj",
-                      {"LANES": lanes, "INSTRUMENTS": instruments}, log, jobs, TOP_CFLAGS)
+                      {"LANES": lanes, "INSTRUMENTS": instruments}, log, jobs,
+                      NETLIST_CFLAGS if NETLIST else TOP_CFLAGS)
     return status == 0, log
 
 
@@ -149,6 +172,7 @@ def top_simulate(name, config, seed):
     outdir = BUILD / "top" / config
     rundir = outdir / name
     log = rundir / "test.log"
+    (rundir / "coverage.dat").unlink(missing_ok=True)
     status = run([str(outdir / "obj" / "sim"), *sim_args(seed)], rundir, log, 1800)
     return status == 0 and passed(log), log
 
@@ -243,7 +267,17 @@ def main():
     parser.add_argument("--top", nargs="*", help="top-level tests to run (default all)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build-dir", help="build folder (default build/)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover property coverage")
+    parser.add_argument("--netlist", nargs="+",
+                        help="netlist of sgb_top and its cell models, tested in place of the RTL")
     args = parser.parse_args()
+    if args.netlist:
+        global NETLIST
+        NETLIST = [Path(p).resolve() for p in args.netlist]
+    if args.coverage:
+        global COVERAGE
+        COVERAGE = True
     if args.build_dir:
         global BUILD
         BUILD = Path(args.build_dir).resolve()
@@ -269,6 +303,8 @@ def main():
             tops.append((fields[0], fields[1], seed))
         if args.top:
             tops = [t for t in tops if t[0] in args.top]
+        if NETLIST:
+            tops = [t for t in tops if t[1] == "reduced"]
 
     seeds = {}
     for entry in read_list(UNIT_SEEDS):
