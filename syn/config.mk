@@ -46,3 +46,13 @@ export GDS_ALLOW_EMPTY     = fake.*
 
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
+
+# Hold is repaired with global-route parasitics, and the extracted ones after detailed
+# routing are a few picoseconds worse at the fast corner, so the repair keeps a margin.
+export HOLD_SLACK_MARGIN       = 10
+export SGB_HOLD_BUFFER_PERCENT = 50
+export PRE_CTS_TCL             = $(SGB_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL    = $(SGB_ROOT)/syn/pnr_hold.tcl
+
+# Slack by corner and unrouted nets, for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL   = $(SGB_ROOT)/syn/pnr_final.tcl

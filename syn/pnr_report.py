@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : routed unit checks from the flow's reports
+# =============================================================================
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNER_LINE = re.compile(
+    r"corner\s+(\S+)\s+setup_ws\s+(\S+)\s+setup_tns\s+(\S+)\s+hold_ws\s+(\S+)\s+hold_tns\s+(\S+)")
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec")
+
+
+class ReportError(Exception):
+    pass
+
+
+def number(text, where):
+    try:
+        return float(text)
+    except ValueError as error:
+        raise ReportError(f"{where}: cannot parse '{text}'") from error
+
+
+def metrics(path):
+    if not path.exists():
+        raise ReportError(f"missing report {path.name}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path.name}: {error}") from error
+
+
+def metric(values, key, path):
+    if key not in values:
+        raise ReportError(f"{path.name}: no {key}")
+    return number(str(values[key]), f"{path.name} {key}")
+
+
+def corners(path):
+    if not path.exists():
+        raise ReportError(f"missing report {path.name}")
+    slack = {}
+    unrouted = None
+    for line in path.read_text().splitlines():
+        match = CORNER_LINE.fullmatch(line.strip())
+        if match:
+            slack[match.group(1)] = [number(value, path.name) for value in match.groups()[1:]]
+        elif line.startswith("unrouted_nets "):
+            unrouted = int(number(line.split()[1], path.name))
+        elif line.strip():
+            raise ReportError(f"{path.name}: cannot parse '{line}'")
+    for corner in ("WC", "BC"):
+        if corner not in slack:
+            raise ReportError(f"{path.name}: no corner {corner}")
+    if unrouted is None:
+        raise ReportError(f"{path.name}: no unrouted net count")
+    return slack, unrouted
+
+
+def run_seconds(logs):
+    seconds = 0.0
+    for log in logs.glob("*.log"):
+        for match in ELAPSED.finditer(log.read_text(errors="replace")):
+            hours, minutes, rest = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+    return seconds
+
+
+def check(work):
+    unit = work.name
+    logs = work / "logs" / "asap7" / unit / "base"
+    reports = work / "reports" / "asap7" / unit / "base"
+    row = {"unit": unit, "problems": []}
+    try:
+        route_path = logs / "5_2_route.json"
+        finish_path = logs / "6_report.json"
+        # Cells and utilization after timing repair, before filler cells are placed
+        grt_path = logs / "5_1_grt.json"
+        route = metrics(route_path)
+        finish = metrics(finish_path)
+        grt = metrics(grt_path)
+        row["cells"] = int(metric(grt, "globalroute__design__instance__count__stdcell",
+                                  grt_path))
+        row["area"] = metric(finish, "finish__design__instance__area", finish_path)
+        row["buffers"] = int(metric(
+            finish, "finish__design__instance__count__class:timing_repair_buffer", finish_path))
+        row["macros"] = int(metric(finish, "finish__design__instance__count__macros",
+                                   finish_path))
+        row["utilization"] = 100 * metric(
+            grt, "globalroute__design__instance__utilization", grt_path)
+        row["drc"] = int(metric(route, "detailedroute__route__drc_errors", route_path))
+        row["slack"], row["unrouted"] = corners(reports / "6_corners.rpt")
+    except ReportError as error:
+        row["problems"].append(str(error))
+        return row
+    row["seconds"] = run_seconds(logs)
+
+    # Checks
+    if row["unrouted"]:
+        row["problems"].append(f"{row['unrouted']} unrouted nets")
+    if row["drc"]:
+        row["problems"].append(f"{row['drc']} router DRC violations")
+    for corner, (setup_ws, _, hold_ws, _) in sorted(row["slack"].items()):
+        if setup_ws < 0:
+            row["problems"].append(f"setup slack {setup_ws:.1f} ps at {corner}")
+        if hold_ws < 0:
+            row["problems"].append(f"hold slack {hold_ws:.1f} ps at {corner}")
+    return row
+
+
+def print_table(rows):
+    print(f"{'unit':<22}{'cells':>8}{'buffers':>8}{'macros':>8}{'area um2':>11}{'util %':>8}"
+          f"{'WC WNS':>9}{'WC TNS':>9}{'BC hold':>9}{'WC hold':>9}{'DRC':>6}{'min':>6}  result")
+    for row in rows:
+        if "seconds" not in row:
+            print(f"{row['unit']:<22}{'':>100}FAIL")
+            continue
+        wc_setup, wc_tns, wc_hold, _ = row["slack"]["WC"]
+        bc_hold = row["slack"]["BC"][2]
+        print(f"{row['unit']:<22}{row['cells']:>8}{row['buffers']:>8}{row['macros']:>8}"
+              f"{row['area']:>11.1f}{row['utilization']:>8.1f}{wc_setup:>9.1f}{wc_tns:>9.1f}{bc_hold:>9.1f}"
+              f"{wc_hold:>9.1f}{row['drc']:>6}{row['seconds'] / 60:>6.0f}  "
+              f"{'FAIL' if row['problems'] else 'pass'}")
+    for row in rows:
+        for problem in row["problems"]:
+            print(f"pnr: {row['unit']}: {problem}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work", type=Path, nargs="+", help="flow WORK_HOME of each unit")
+    args = parser.parse_args()
+
+    rows = [check(work) for work in args.work]
+    print_table(rows)
+    sys.exit(1 if any(row["problems"] for row in rows) else 0)
+
+
+if __name__ == "__main__":
+    main()
