@@ -10,7 +10,7 @@ REDUCED_PARAMS := -GLANES=4 -GINSTRUMENTS=256
 JOBS         ?= $(shell nproc)
 BUILD        := build
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab synth model mutants mutants-ci format clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top coverage elab formal synth synth-unit pnr pnr-unit gls model mutants mutants-ci format clean
 
 all: lint test elab
 
@@ -41,6 +41,14 @@ test-unit:
 test-top:
 	python3 dv/run_tests.py --jobs $(JOBS) --top $(TESTS)
 
+# Every test again with line, branch and cover property coverage. The report is
+# written even when a test fails, and either fails the target.
+coverage:
+	python3 dv/run_tests.py --coverage --jobs $(JOBS) --build-dir $(BUILD)/coverage; \
+	status=$$?; \
+	python3 dv/coverage/report.py --build-dir $(BUILD)/coverage || status=1; \
+	exit $$status
+
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
@@ -48,6 +56,13 @@ test-top:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Proofs at small sizes, and the same properties in Verilator
+# -----------------------------------------------------------------------------
+
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing of the full instance (outside CI)
@@ -58,6 +73,57 @@ SYNTH_INSTRUMENTS ?= 1024
 
 synth:
 	SGB_LANES=$(SYNTH_LANES) SGB_INSTRUMENTS=$(SYNTH_INSTRUMENTS) bash syn/synth.sh $(BUILD)/synth
+
+# Size parameters of a unit alone: $(call unit_params,UNIT,LANES,INSTRUMENTS)
+unit_params = $(if $(filter sgb_model_store sgb_tree_array sgb_leaf_reduce,$(1)),LANES $(2),$(if \
+              $(filter sgb_context_mgr sgb_decision,$(1)),INSTRUMENTS $(3),))
+
+# One unit alone at full size, its ports timed by the same SDC: make synth-unit UNIT=sgb_decision
+synth-unit:
+	SGB_DESIGN=$(UNIT) SGB_PARAMS="$(call unit_params,$(UNIT),$(SYNTH_LANES),$(SYNTH_INSTRUMENTS))" bash syn/synth.sh $(BUILD)/synth-$(UNIT)
+
+# -----------------------------------------------------------------------------
+# Place and route unit by unit at reduced size (outside CI)
+# -----------------------------------------------------------------------------
+
+PNR_LANES       ?= 4
+PNR_INSTRUMENTS ?= 256
+PNR_CORES       ?= 3
+PNR_DIR         ?= $(BUILD)/pnr
+PNR_UNITS       ?= sgb_model_store sgb_ingress_buffer sgb_decision sgb_regfile sgb_msg_framer \
+                   sgb_ingress_parser sgb_tree_array sgb_feature_unit sgb_leaf_reduce sgb_context_mgr \
+                   sgb_error_mgr sgb_field_extractor
+
+# Every unit is run and checked, and the target fails at the end if any unit did
+pnr:
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
+	[ -z "$$failed" ] || { echo "pnr: failed:$$failed"; exit 1; }
+
+pnr-unit:
+	mkdir -p $(PNR_DIR)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGB_ROOT=$(CURDIR) \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)) DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS="$(call unit_params,$(UNIT),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
+	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp finish 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
+	  status=$${PIPESTATUS[0]}; \
+	  python3 syn/pnr_report.py $(PNR_DIR)/$(UNIT) && exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the reduced-size netlist (outside CI)
+# -----------------------------------------------------------------------------
+
+GLS_BUILD   ?= $(BUILD)/gls
+GLS_NETLIST ?= $(GLS_BUILD)/synth/results/asap7/sgb_top/base/1_2_yosys.v
+
+# The netlist of an earlier make synth at this size is reused. It is not rebuilt
+# when the RTL changes, so delete it to test new RTL.
+$(GLS_NETLIST):
+	$(MAKE) synth SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 BUILD=$(GLS_BUILD)
+
+gls: $(GLS_NETLIST)
+	bash dv/gls/run_gls.sh $(GLS_NETLIST) $(GLS_BUILD)
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)

@@ -282,3 +282,24 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | empty. Its words keep       |                                      |
 |    |                       |          | SECDED.                     |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D5 | The input ports are   | timing   | The synchronized reset      | make synth, test_reset_first_cycle,  |
+|    | ready while the block |          | reaches about 36,000 reset  | test_reset_mid_traffic               |
+|    | is out of reset,      |          | pins, and before placement  |                                      |
+|    | taken from the        |          | that net is unbuffered, so  |                                      |
+|    | synchronized reset.   |          | its use in the ready logic  |                                      |
+|    |                       |          | put a 54 ns net on data     |                                      |
+|    |                       |          | paths. The readies now take |                                      |
+|    |                       |          | a copy of the               |                                      |
+|    |                       |          | synchronizer's last stage,  |                                      |
+|    |                       |          | held inverted so that       |                                      |
+|    |                       |          | synthesis keeps it apart.   |                                      |
+|    |                       |          | The ports behave as before. |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D6 | The feature unit      | timing   | Decode, pick, re-encode and | make synth, feature unit test        |
+|    | corrects the program  |          | write in one cycle missed   | (test_host_meets_write_back),        |
+|    | words a message reads |          | 320 MHz by 959 ps. The      | test_err_program_tables              |
+|    | and writes them back  |          | corrected words are written |                                      |
+|    | in the same cycle.    |          | back in the next cycle, and |                                      |
+|    |                       |          | host accesses and the scrub |                                      |
+|    |                       |          | wait for that cycle.        |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+

@@ -26,16 +26,30 @@ failure, so it does not fail the run.
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K2     | make synth has not completed at full size, so no cell        | With the platform's default hierarchy, ABC's   |
 |        | count, area or slow-corner timing figure exists and no path  | mapping of the feature unit's program tables   |
-|        | has been fixed from a timing report. make pnr is not built.  | (sgb_feature_tables, about 134,000 cells that  |
+|        | has been fixed from a timing report.                         | (sgb_feature_tables, about 134,000 cells that  |
 |        |                                                              | decode every program word each cycle) ran for  |
 |        |                                                              | more than 30 minutes. syn/config.mk now keeps  |
 |        |                                                              | every module's hierarchy, which maps the       |
 |        |                                                              | tables alone in under ten minutes, but a full  |
 |        |                                                              | run with it has not finished yet.              |
+|        |                                                              |                                                |
+|        | make pnr runs the units one at a time at reduced size. Three | Hold repair put 18 buffers on the failing      |
+|        | of the twelve are routed. sgb_model_store and                | path. The macros' clock pins are reached up to |
+|        | sgb_ingress_buffer pass. sgb_decision has no DRC violation   | 200 ps after the registers', and the 50 ps     |
+|        | or unrouted net but misses setup by 23.6 ps at WC on one     | clock uncertainty also applies to hold, so     |
+|        | path, from score_i through the output FIFO's SECDED encoder  | hold repair added 5,786 buffers to the         |
+|        | and error injection to its RAM macro. The other nine units   | decision unit. Detailed routing took 17 to 45  |
+|        | have not been run.                                           | minutes for each of the three smallest units   |
+|        |                                                              | on a shared machine, so the larger units did   |
+|        |                                                              | not fit in the run.                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K3     | The coverage and formal targets do not exist yet, so CI runs | Not built yet. Every unit now runs at the top  |
-|        | lint, test, elab and the mutants of the units listed in      | level, so these targets are due.               |
-|        | dv/mutants/ci_units.txt.                                     |                                                |
+| K3     | make formal proves the fault queue of the error manager only | An unbounded proof of the fault queue's        |
+|        | to a depth of 12 cycles from reset, which does not reach the | counting properties ran for more than 8        |
+|        | wrap of its read pointer. The context manager is proved only | minutes without closing, and a 200,000-cycle   |
+|        | in its ring: at most one speculative version of an           | simulation of the same property module covers  |
+|        | instrument is checked by an assertion in simulation, and the | the wrap (Test Plan, section 5.4). A proof of  |
+|        | instrument map has no proof.                                 | the whole context manager has not been         |
+|        |                                                              | attempted.                                     |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K12    | The scrub target is not met as measured with 32-byte         | The reduced tree array issues one evaluation   |
 |        | evaluating messages at line rate in the reduced              | every 32 cycles, so this traffic overloads it  |
@@ -49,12 +63,35 @@ failure, so it does not fail the run.
 |        | scaled round is 1,053,924 cycles (3.29 ms). The scaling is   | line-rate test stays listed until the target   |
 |        | stated in the README.                                        | is measured at full size.                      |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K13    | No gate-level simulation of a synthesized netlist has been   | Depends on make pnr (K2).                      |
-|        | run.                                                         |                                                |
+| K13    | make gls completes neither gate-level run of the reduced     | The build machine is shared and had 11 to 14   |
+|        | netlist (1,503,420 cells and 146,480 flops). Icarus and      | GB free. The tree array (570,015 cells) and    |
+|        | Verilator were each stopped at 7 to 15 GB while still        | the feature unit (547,343 cells) make up three |
+|        | reading it, with the cells given either as the ASAP7 cell    | quarters of the netlist, and the simulators    |
+|        | models or as their Liberty functions, so no result exists    | had taken up to 10 KB for each cell when       |
+|        | for test_basic on the netlist or for the reset from unknown  | stopped. The runs need a machine with more     |
+|        | state.                                                       | memory or a smaller netlist.                   |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K25    | The reference model's host read does not check a STATE row   | Found while fixing RESULT_VALID in the context |
-|        | for ECC errors (section 15.8 gives RESULT_VALID = 0 for an   | manager. The context unit test checks          |
-|        | uncorrectable row), and for a poisoned row it returns the    | both rules, and no top-level test reads such a |
-|        | epoch saved at poisoning where section 14.4 gives the        | row yet.                                       |
-|        | complement of the partition's current epoch.                 |                                                |
+| K27    | A MODEL_CMD write of one node into a pair word that holds an | The specification does not say what such a     |
+|        | uncorrectable error counts the ECC event and writes the pair | write does. A rule is needed first (for        |
+|        | back with the other node as it was read, so that node is     | example, refuse the write or retire the slot,  |
+|        | corrupt with no fault of its own until the next read or      | as a read does). test_model_read avoids the    |
+|        | scrub of the word finds it.                                  | case.                                          |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K28    | Sections 2.5 and 15.3 do not settle whether a HOST_READ or   | Found while writing the host port tests. Not   |
+|        | HOST_CLEAR command written before STATUS.INIT_DONE is held   | settled in the specification yet.              |
+|        | at the write or answered at once with BUSY set. The RTL      |                                                |
+|        | holds the write, and no test checks either.                  |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K29    | Accesses to the unused addresses of the filter window        | The register file holds an access by window    |
+|        | (0x0280 to 0x02FF) and refusals that a client decides (a     | and offset. These cases were left as they were |
+|        | SYMBOL_ENTRY slot or THR_INSTR instrument out of range, an   | when the hold was narrowed to the array        |
+|        | unknown MODEL_CMD code) wait for initialization, although    | registers.                                     |
+|        | section 2.5 can be read to have them answer at once.         |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K30    | sgb_feature_unit synthesized alone (make synth-unit          | The SDC gives a unit's inputs 30% of the       |
+|        | UNIT=sgb_feature_unit) misses 320 MHz by 70 ps on the cone   | period. In the full instance fld_i leaves a    |
+|        | from the message type in fld_i through the table read and    | register of the extractor about 435 ps after   |
+|        | the update-program decode into the first multiplier stage.   | the clock, so the path has about 430 ps of     |
+|        | make pnr will see the same path for this unit.               | slack there. Registering fld_i would add a     |
+|        |                                                              | cycle of latency.                              |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -42,13 +42,16 @@ INSTRUMENTS parameters and the three bus-functional models in the following tabl
 |               | instead be sent as a burst of one beat per cycle, and the credit it borrows is   |
 |               | paid back before the next frame. A flood frame is sent at one beat per cycle and |
 |               | pays nothing back, so the input runs above line rate. tuser is set on the last   |
-|               | beat.                                                                            |
+|               | beat. Around a reset it can also present one-beat frames in consecutive cycles.  |
 +---------------+----------------------------------------------------------------------------------+
 | tb_sink       | Holds m_axis_tready_i at 1, at 0, or at a random level with a set percentage     |
 |               | from a seeded xorshift generator.                                                |
 +---------------+----------------------------------------------------------------------------------+
-| tb_axil_host  | Performs AXI4-Lite writes (AW and W together) and reads, and returns the         |
-|               | response. The host program adds expected data, masks and polls on status bits.   |
+| tb_axil_host  | Performs AXI4-Lite writes and reads, and returns the response. AW and W are      |
+|               | presented together unless the host program holds either back by a number of      |
+|               | cycles, and bready and rready can be held back too. A reset abandons the access  |
+|               | in progress. The host program adds expected data, masks and polls on status      |
+|               | bits.                                                                            |
 +---------------+----------------------------------------------------------------------------------+
 
 Inputs change at the falling edge of the clock and outputs are sampled one time unit later, so
@@ -232,11 +235,35 @@ addition the points in the following table.
 |                                      | taken. A type disabled while idle makes its messages      |
 |                                      | unknown.                                                  |
 +--------------------------------------+-----------------------------------------------------------+
+| test_host_port_timing                | Register, filter, symbol and threshold accesses with      |
+|                                      | OKAY, SLVERR and DECERR responses, with W up to five      |
+|                                      | cycles after AW, AW four cycles after W, and bready and   |
+|                                      | rready held back, then a bring-up and traffic with every  |
+|                                      | channel held back.                                        |
++--------------------------------------+-----------------------------------------------------------+
 | test_reset_mid_traffic               | Reset during a frame header with records in flight, an    |
 |                                      | access in the first cycle after the internal reset ends,  |
 |                                      | then a second reset with the access held from the release |
 |                                      | of rst_ni. The records before each reset must be a prefix |
 |                                      | of the expected ones.                                     |
++--------------------------------------+-----------------------------------------------------------+
+| test_reset_first_cycle               | One-beat frames in every cycle from five cycles before    |
+|                                      | the release of rst_ni: the seven beats that fall in reset |
+|                                      | must be lost, and every beat from the first cycle after   |
+|                                      | it must be taken (FRAMES and DROP_NOT_READY count exactly |
+|                                      | those). An AXI4-Lite read and write in the same first     |
+|                                      | cycle, or held from the release, complete with OKAY. A    |
+|                                      | reset with records held in the output FIFO by a stalled   |
+|                                      | sink, after which none of them is sent, one with records  |
+|                                      | in flight under random backpressure, and a two-cycle      |
+|                                      | reset in the middle of a frame whose tail counts once in  |
+|                                      | DROP_NOT_READY.                                           |
++--------------------------------------+-----------------------------------------------------------+
+| test_register_before_init            | After each of nine resets one register outside the        |
+|                                      | arrays (global, model store, decision, error and context  |
+|                                      | windows) is read and written while initialization runs.   |
+|                                      | STATUS.INIT_DONE must still be 0 after each access, and   |
+|                                      | the values must read back. Then the INIT_DONE interrupt.  |
 +--------------------------------------+-----------------------------------------------------------+
 | test_latency_32b                     | Group 1 (limit 56 cycles): six full frames of 32-byte     |
 |                                      | messages with handover points at message bytes 16, 20, 32 |
@@ -322,8 +349,8 @@ The checks that the requirements name are covered as in the following table.
 +------------------------------------------+-------------------------------------------------------+
 | 20,000 messages evaluated, none dropped  | test_throughput_20000                                 |
 +------------------------------------------+-------------------------------------------------------+
-| Reset in mid-traffic and an access in    | test_reset_mid_traffic and the random tests           |
-| the first cycle after it                 |                                                       |
+| Reset in mid-traffic and an access in    | test_reset_mid_traffic, test_reset_first_cycle and    |
+| the first cycle after it                 | the random tests                                      |
 +------------------------------------------+-------------------------------------------------------+
 | Every scrubbed word read within 10 ms at | test_scrub_line_rate, scaled as the README states     |
 | line rate                                |                                                       |
@@ -379,6 +406,15 @@ The tests are listed in the following table.
 |                              | suppressed, later messages score the instrument as stale, and a   |
 |                              | snapshot refreshes it.                                            |
 +------------------------------+-------------------------------------------------------------------+
+| test_err_state_host_read     | A double-bit error written by HOST_CLEAR and found by HOST_READ:  |
+|                              | RESULT_VALID is 0 and ECC_UNCORRECTED enters with PACKET_ID 0.    |
+|                              | The row is rewritten poisoned and reads with every word invalid   |
+|                              | and the complement of the partition's EPOCH, also after a gap     |
+|                              | has moved EPOCH. The same for a row that a message of a gapped    |
+|                              | packet poisoned, read after a later gap, and a snapshot           |
+|                              | refreshes it. A HOST_CLEAR whose lookup finds the row             |
+|                              | uncorrectable enters its fault and leaves a clean row.            |
++------------------------------+-------------------------------------------------------------------+
 | test_err_scb                 | Uncorrectable and correctable speculative context buffer entries  |
 |                              | found by the commit drain, the first one stored poisoned.         |
 +------------------------------+-------------------------------------------------------------------+
@@ -395,6 +431,16 @@ The tests are listed in the following table.
 |                              | write-back retires the active slot at its first evaluation. Then  |
 |                              | a leaf word retires the active slot while an activation is        |
 |                              | pending, and the swap still takes place at the next frame start.  |
++------------------------------+-------------------------------------------------------------------+
+| test_model_read              | MODEL_CMD READ of nodes and leaves of the active slot, idle and   |
+|                              | under traffic, and of the empty slot, with MODEL_DATA0,           |
+|                              | MODEL_DATA1 and READ_UE compared. Node index 63 gets SLVERR for   |
+|                              | READ and WRITE. In the inactive slot an uncorrectable node word   |
+|                              | sets READ_UE for both nodes of the word, and a correctable leaf   |
+|                              | is corrected and written back. An uncorrectable node word of the  |
+|                              | active slot, made active at a dropped frame, retires the slot at  |
+|                              | its READ (SLOT_RETIRED with PACKET_ID 0), and evaluations are     |
+|                              | suppressed until a verified slot is activated.                    |
 +------------------------------+-------------------------------------------------------------------+
 | test_err_threshold           | An uncorrectable threshold pair suppresses its evaluation         |
 |                              | (EVAL_SUPPRESSED_ECC), reads back as +inf and -inf, and never     |
@@ -428,6 +474,40 @@ The tests are listed in the following table.
 Several uncorrectable node words in one cycle cannot be placed at the top level, because the
 verify walk corrects every single-bit word and its write-back takes only one armed flip, so
 the tree lanes' merging rule is left to their unit test.
+
+2.4 Gate-level simulation
+-------------------------
+
+make gls (outside CI) simulates the netlist that make synth writes for the reduced
+configuration (4 lanes, 256 instruments). It takes the netlist of an earlier make synth at
+that size from build/gls and runs the synthesis when there is none. A netlist older than
+the RTL is used with a warning. Two runs are made, as the following table gives.
+
++---------------------------+-----------------------------------------------------------------+
+| Run                       | Check                                                           |
++===========================+=================================================================+
+| test_basic in Verilator   | The testbench, stimulus, expected records and seed of the       |
+|                           | reduced test_basic, with the netlist in place of the RTL and    |
+|                           | every flop starting from random state                           |
++---------------------------+-----------------------------------------------------------------+
+| Reset from unknown state  | tb_gls_reset in dv/gls. Every flop starts unknown and the       |
+| in Icarus                 | clock runs for 4 cycles before rst_ni is asserted for 16. From  |
+|                           | the third cycle of reset to 1,000 cycles after its release,     |
+|                           | s_axis_tready_o, m_axis_tvalid_o, every AXI4-Lite valid and     |
+|                           | ready and irq_o must be 0 or 1, and so must the payload that a  |
+|                           | valid qualifies. A read of ID must then return 0x53474244.      |
++---------------------------+-----------------------------------------------------------------+
+
+Icarus runs the netlist as synthesized, with the ASAP7 cell models of the flow. Verilator
+does not take their UDP tables, so for Verilator Yosys puts the Liberty function of each
+cell in its place. It does this one part of the netlist at a time, because the whole netlist
+needed more memory than was free. The macros use the models in rtl/common/asap7, since the
+platform's own models merge a write into the old word by OR and give the register files a
+single port. These models fill each array with random bits at time zero, as a RAM holds at
+power-up, while the flops start unknown. The testbench reads no signal inside sgb_top, so it
+is used unchanged, and a shim in dv/gls gives the netlist the RTL parameters. The RTL
+assertions are not in the netlist and are not checked. Neither run has completed (K13 in the
+known issues).
 
 3. Cover Points
 ===============
@@ -511,6 +591,10 @@ Each cover point must be hit by at least one test of the list.
 | model_write_during_verify,           | during a verify, a retired slot          |                                  |
 | model_slot_retired                   |                                          |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
+| model_read_active,                   | a READ of each slot, and one that finds  | test_model_read                  |
+| model_read_inactive,                 | an uncorrectable word                    |                                  |
+| model_read_uncorrectable             |                                          |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
 | host_clear, host_read,               | host state operations, a clear of a      | test_gap_host_clear, every test  |
 | host_clear_of_stale_instrument       | stale instrument                         |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
@@ -535,6 +619,13 @@ Each cover point must be hit by at least one test of the list.
 | sink_stalled_traffic                 | traffic with the sink held off           | test_sink_stall_failing_packet   |
 +--------------------------------------+------------------------------------------+----------------------------------+
 | reset_mid_traffic, reset_probe_held  | each reset variant                       | test_reset_mid_traffic           |
++--------------------------------------+------------------------------------------+----------------------------------+
+| reset_first_cycle_beat               | input beats from the first cycle after   | test_reset_first_cycle           |
+|                                      | the internal reset ends                  |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| host_read_state_row_uncorrectable,   | a HOST_READ of an uncorrectable and of a | test_err_state_host_read         |
+| host_read_poisoned_row,              | poisoned STATE row, and a HOST_CLEAR of  |                                  |
+| host_clear_state_row_uncorrectable   | an uncorrectable one                     |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
 
 The score flags underflow and infinite cannot be raised by an addition of FP32 values, so
@@ -567,6 +658,97 @@ coverage run reads from the coverage data file.
 +----------------------------+---------------------------------------------------------------------+
 | cp_write_and_read_together | an AXI4-Lite write and read presented in the same cycle             |
 +----------------------------+---------------------------------------------------------------------+
+
+3.3 Code coverage
+-----------------
+
+``make coverage`` builds every unit testbench and both top-level configurations again with
+Verilator line coverage and cover properties (--coverage-line and --coverage-user), runs
+every test of section 2.1 and every unit test on its recorded seed, and merges the
+coverage.dat files of all runs with verilator_coverage. Verilator gives every block of
+statements a line point and every arm of an if or case statement a branch point. Concurrent
+assertions and cover properties have no line or branch points. A point is counted once for
+its source line, over all instances and both configurations, and is hit when any of them
+reaches it. Only the files under rtl/ are counted, and the goal is 90% of the line points and
+90% of the branch points that are not excluded.
+
+The model cover points of section 3.1 are read from cover.txt of every top-level test, and
+the port cover properties of section 3.2 from the merged coverage data. The list that the
+target checks is dv/coverage/cover_points.txt, which writes out the drop reasons, byte lanes
+and arrays of section 3.1 one by one. A cover point that the model counts but that no test is
+meant to reach is listed there as optional.
+
+The target fails in the cases in the following table. A test that doc/known_issues.rst lists
+stays a known failure, as in ``make test``, and its missing data is reported but does not
+fail the target.
+
++-------------------------------------------------------------------------------------------+
+| Failing case                                                                              |
++===========================================================================================+
+| The line or the branch points of rtl/ below 90%                                           |
++-------------------------------------------------------------------------------------------+
+| A listed cover point that no test hits, or a hit one that the list does not hold          |
++-------------------------------------------------------------------------------------------+
+| A test that fails or crashes                                                              |
++-------------------------------------------------------------------------------------------+
+| A test without its coverage.dat, or a top-level test without its cover.txt                |
++-------------------------------------------------------------------------------------------+
+| A line of a data file, cover.txt, the exclusions or the cover point list that cannot be   |
+| read, an exclusion without a reason, and an exclusion that matches no point               |
++-------------------------------------------------------------------------------------------+
+
+The report is written to build/coverage/report.txt. It gives the points hit per file, the
+exclusions, the hits of every cover point with the tests that hit it, and the cover
+properties of the RTL, which are reported but are not goals. The points never hit are listed
+in build/coverage/holes.txt, and an annotated copy of every source is written to
+build/coverage/annotated.
+
+Exclusions are kept in dv/coverage/exclusions.txt. A row names a file, a piece of source text
+and the reason, and it excludes every point that starts on a line of that file containing
+the text. A text that opens a function or an ```ifndef`` block excludes the whole block. The
+rows fall into the groups in the following table.
+
++----------------------------------------------+--------------------------------------------+--------+
+| Group                                        | Files                                      | Points |
++==============================================+============================================+========+
+| Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     81 |
+| localparams at elaboration                   | sgb_tree_lane, sgb_ram_1rw_macro,          |        |
+|                                              | sgb_ram_1r1w_macro                         |        |
++----------------------------------------------+--------------------------------------------+--------+
+| Simulation-only code under ```ifndef         | sgb_secded_enc, sgb_secded_dec, sgb_crc32, |     20 |
+| SYNTHESIS`` (assertion helpers and the       | sgb_context_ring, sgb_tree_array,          |        |
+| random start content of the RAM models)      | sgb_ram_1rw, sgb_ram_1r1w                  |        |
++----------------------------------------------+--------------------------------------------+--------+
+| Default arms for state encodings that are    | sgb_context_drain, sgb_context_lookup      |      2 |
+| never assigned                               |                                            |        |
++----------------------------------------------+--------------------------------------------+--------+
+
+3.4 Coverage results
+--------------------
+
+The last complete run of ``make coverage`` merged the data of 74 simulations: 59 top-level
+tests and the 15 unit tests. test_scrub_line_rate and test_register_before_init, which are
+known failures, wrote no data. test_host_port_timing and test_model_read were added to the
+list after that run and are not in it. The run measured the figures in the following table.
+
++-----------------------------------+------------+--------+---------+
+| Measure                           | Points hit | Points | Result  |
++===================================+============+========+=========+
+| Line points                       |        852 |    861 |  99.0%  |
++-----------------------------------+------------+--------+---------+
+| Branch points                     |      1,385 |  1,422 |  97.4%  |
++-----------------------------------+------------+--------+---------+
+| Line points before exclusions     |        865 |    954 |  90.7%  |
++-----------------------------------+------------+--------+---------+
+| Branch points before exclusions   |      1,388 |  1,432 |  96.9%  |
++-----------------------------------+------------+--------+---------+
+| Cover points of sections 3.1, 3.2 |        123 |    123 | all hit |
++-----------------------------------+------------+--------+---------+
+
+Of the 46 points not hit, 32 are in sgb_feature_tables, and holes.txt lists them all. The
+run took 65 minutes with two jobs on a shared machine. Each top-level build took about 13
+minutes at one compiler job, and a simulation with coverage took about 2.5 times its usual
+CPU time, except test_gap_snapshot, which took about 20 times as long.
 
 4. Limits
 =========
@@ -604,3 +786,289 @@ free.
 | tests with the scrub running             | IRQ_STATUS bits with a fixed outcome, check that no   |
 |                                          | uncorrectable word was found, and report the rest     |
 +------------------------------------------+-------------------------------------------------------+
+
+5. Formal Properties
+====================
+
+5.1 Harnesses
+-------------
+
+make formal proves the properties of seven harnesses in dv/formal with SymbiYosys and then runs
+the same property modules in Verilator. A harness is one property module, bound into the
+module that it checks, and one .sby file. The property module watches the ports, builds its
+own reference state from them in auxiliary registers and writes every property as a single
+clocked expression, because the proof front end takes no implication or sequence operator.
+Both tools therefore read the same text. The environment that a proof needs is written as
+assumptions in the same module. In simulation these assumptions check the stimulus, which a
+small random testbench per harness (tb_<harness>_props.sv) drives on a fixed seed, from
+random initial state and with resets in mid-traffic. A proof starts in reset and lets rst_ni
+change freely after the first cycle.
+
+Order, loss and duplication are checked with a watched entry. A free input of the property
+module, left open in the proof, picks any one accepted entry in any cycle. The module counts
+the entries ahead of it from the handshakes and checks that the watched entry leaves exactly
+when that count reaches zero, carrying its own data. Because the choice is free, the proof
+holds for every entry.
+
+The record RAM of the output FIFO and the SCB RAM of the context ring are too large to prove
+as built, so their harnesses read a one-word model of sgb_ram_1r1w (sgb_ram_1r1w_tracked.sv)
+in its place. It keeps only the word written while its track_i input is high and returns
+free data for every other read, so every behaviour of the real RAM is also one of its
+behaviours. The output FIFO scripts tie track_i to the cycle in which the watched record is
+taken and hand the kept word back to the property module, which states where the watched
+record sits at every step. These connections are made with connect after flatten, because
+the proof front end takes no hierarchical reference. The Verilator runs use the real RAM.
+The k-induction proofs close because the property modules also state the invariants of the
+pointers and stages that the induction needs, and these are proved like every other
+property.
+
+The harnesses are listed in the following table with the run times of the last make formal
+run. The whole run took 202 s on two jobs, the time of the other proofs and the seven
+simulations, because the fault queue proof runs beside them.
+
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| Harness     | Module           | Size                             | Engine          | Kind                   | Run time |
++=============+==================+==================================+=================+========================+==========+
+| fifo        | sgb_fifo         | DEPTH 4 and 3, WIDTH 4           | abc pdr         | unbounded              | 1 s      |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| scrub       | sgb_scrub_walker | DEPTH 5 and 4                    | abc pdr         | unbounded              | 2 s      |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| axil        | sgb_regfile      | as built                         | abc pdr         | unbounded              | 8 s      |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| fault_queue | sgb_error_mgr    | as built (64 entries)            | smtbmc bitwuzla | bounded, 12 cycles     | 72 s     |
+|             |                  |                                  |                 | from reset             |          |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| output_fifo | sgb_output_fifo  | as built (32 records), record    | smtbmc yices    | unbounded, k-induction | 12 s     |
+|             |                  | RAM replaced by the one-word     |                 | at depth 2             |          |
+|             |                  | model                            |                 |                        |          |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| decision    | sgb_decision     | INSTRUMENTS 2, record RAM        | smtbmc bitwuzla | unbounded, k-induction | 39 s     |
+|             |                  | replaced by the one-word model   |                 | at depth 2             |          |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| ring        | sgb_context_ring | as built (128 entries),          | smtbmc bitwuzla | unbounded, k-induction | 52 s     |
+|             |                  | INSTRUMENTS 2, SCB RAM replaced  |                 | at depth 3             |          |
+|             |                  | by the one-word model            |                 |                        |          |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+
+5.2 Properties
+--------------
+
+The properties are given in the following table. Every one was proved as the table above
+states, and every one but the three that exist only in the proof passed its Verilator run.
+
++-------------+----------------------------+----------------------------------------------------------------------+
+| Harness     | Property                   | Statement                                                            |
++=============+============================+======================================================================+
+| fifo        | count_exact                | count_o equals the pushes less the pops since reset                  |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | full_exact, empty_exact    | in_ready_o is 0 exactly at DEPTH entries, out_valid_o is 1 exactly   |
+|             |                            | while an entry is held                                               |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_inside,            | the watched word stays among the entries held and leaves, with its   |
+|             | watched_in_order           | data, when every word ahead of it has left                           |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | output_held                | a stalled output keeps out_valid_o and out_o                         |
++-------------+----------------------------+----------------------------------------------------------------------+
+| scrub       | address_in_order           | reads go to addresses 0, 1 up to DEPTH - 1 and back to 0 from reset  |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | wrap_exact                 | wrap_o marks exactly the read of the last address                    |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | read_when_allowed          | a read is made only while enabled and idle                           |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | visit_bound                | while enabled, any one address is read within DEPTH x (INTERVAL_MAX  |
+|             |                            | + IDLE_GAP - 1) cycles of the enable or of its previous read (30     |
+|             |                            | cycles at DEPTH 5, 24 at DEPTH 4). The proof fails with one cycle    |
+|             |                            | less.                                                                |
++-------------+----------------------------+----------------------------------------------------------------------+
+| axil        | b_held, r_held             | bvalid and rvalid stay asserted, with response and data unchanged,   |
+|             |                            | until bready and rready                                              |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | aw_single, w_single,       | awready, wready and arready are 0 while a write address, write data  |
+|             | ar_single                  | or read address is held, so one write and one read are owned at a    |
+|             |                            | time                                                                 |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | b_after_aw_w, r_after_ar   | a response is given only for an accepted request, once               |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | write_bound, read_bound    | once STATUS.INIT_DONE is 1, an accepted request waits at most 2 x    |
+|             |                            | CLIENT_BOUND + 2 cycles (8) without its response, because it can     |
+|             |                            | wait for one client access of the other direction. The read bound    |
+|             |                            | fails with one cycle less.                                           |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | write_decerr, read_decerr  | the response is DECERR exactly for an address outside every window   |
+|             |                            | of section 15.1 of the specification                                 |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | one_request, request_held  | at most one client request is open, and it stays valid and           |
+|             |                            | unchanged until its ready                                            |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | quiet_in_reset             | awready, wready, arready, bvalid and rvalid are 0 in reset from its  |
+|             |                            | second cycle                                                         |
++-------------+----------------------------+----------------------------------------------------------------------+
+| fault_queue | pending_exact              | fault_pending_o is 1 exactly while entries are held, from the cycle  |
+|             |                            | in which a fault is taken to the FAULT_HI read that removes it       |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | overflow_exact             | the overflow pulse follows exactly the cycles in which more faults   |
+|             |                            | arrive than there is room for, so a fault is dropped only when 64    |
+|             |                            | entries are held and the lowest sources fill the room                |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | count_exact                | FAULT_COUNT reads the number of entries held                         |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_inside,            | the watched fault is read through FAULT_LO and FAULT_HI when every   |
+|             | watched_low_in_order,      | entry ahead of it has been removed, counting the faults of earlier   |
+|             | watched_high_in_order      | cycles and those of lower sources in its own cycle                   |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | other_low_zero,            | in the proof, every other read of FAULT_LO and FAULT_HI returns a    |
+|             | other_high_zero            | zero entry, so no entry is duplicated or mixed with another          |
++-------------+----------------------------+----------------------------------------------------------------------+
+| output_fifo | occupancy_exact,           | occupancy_o equals the records taken less the records whose second   |
+|             | occupancy_bounded          | beat has left, and never exceeds 32                                  |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | last_on_second_beat        | tlast is set exactly on the second beat of each record               |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_inside,            | the watched record stays among the records held and leaves, both     |
+|             | watched_first_beat,        | beats with its own data, when every record ahead of it has left. A   |
+|             | watched_second_beat        | single-bit ECC injection does not change it                          |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | output_held                | a stalled output keeps tvalid, tdata and tlast                       |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | stages_sum,                | the occupancy is the sum of the RAM count and the landing, staged    |
+|             | pointers_follow_count,     | and output stages, the RAM pointers differ by the RAM count, and a   |
+|             | ram_bounded, beat_exact,   | landing record always finds the staged stage empty                   |
+|             | landing_into_empty_stage,  |                                                                      |
+|             | no_beat_without_record     |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_somewhere,         | the watched record sits, with its data, in the stage that its count  |
+|             | watched_out_stage,         | of records ahead names                                               |
+|             | watched_staged,            |                                                                      |
+|             | watched_landing,           |                                                                      |
+|             | watched_ram_rank           |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_ram_word           | in the proof, a watched record in the RAM is the word that the       |
+|             |                            | one-word model keeps, at the address that its rank names             |
++-------------+----------------------------+----------------------------------------------------------------------+
+| decision    | occupancy_exact,           | the FIFO occupancy follows the records queued and sent, occupancy    |
+|             | reserve_bound, record_fits | plus reservations never exceeds 32, and every record queued finds a  |
+|             |                            | free entry. The output_fifo properties are proved again inside the   |
+|             |                            | unit, with their room rule as an assertion                           |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | open_packet_reserved,      | exactly one entry is reserved while the current packet has queued a  |
+|             | open_flag_exact            | signal and its closing record is not yet queued, and none otherwise  |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | record_kind_known,         | a packet's first signal is queued only with two spare entries and a  |
+|             | first_signal_room,         | later one with one spare entry (section 12.4 of the specification),  |
+|             | later_signal_room,         | and a signal is dropped only when that rule refuses it               |
+|             | drop_only_when_full        |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | dropped_exact,             | DROPPED is set in a queued record exactly when a signal was dropped  |
+|             | dropped_flag               | since the previous record was queued                                 |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | close_at_token,            | a confirm or retract is queued only at its packet's token and only   |
+|             | close_uses_reservation,    | against the reservation, which it releases. At each token it is      |
+|             | close_once_if_signaled     | queued exactly when the packet queued a signal, so every signaling   |
+|             |                            | packet gets exactly one                                              |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | close_names_packet,        | every record carries the ID of the packet in progress                |
+|             | signal_names_packet        |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | no_count_without_signal,   | beat 1 of a closing record carries the number of signal records that |
+|             | signal_count_exact,        | its packet queued                                                    |
+|             | close_counts_signals       |                                                                      |
++-------------+----------------------------+----------------------------------------------------------------------+
+| ring        | ring_bound,                | the ring never holds more than 128 entries, its committed part lies  |
+|             | drain_only_committed       | inside it, and the drain reads and writes only committed entries     |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | clear_entry_pending        | a speculative host clear entry keeps the clear pending, so no token  |
+|             |                            | meets its commit                                                     |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_live,              | from allocation until it is drained or released, the watched entry   |
+|             | watched_owner_kept         | stays inside the ring and keeps the instrument that allocated it, so |
+|             |                            | no allocation takes a live entry                                     |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_commit_kept,       | a committed entry stays committed until drained, and its drain       |
+|             | watched_drain_to_owner     | writes the state row of its own instrument, once                     |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | released_alone,            | an entry released by an abort lies beyond the tail until it is       |
+|             | released_beyond_tail,      | allocated again, and meanwhile it is neither drained nor written     |
+|             | released_not_drained,      | back                                                                 |
+|             | released_not_written       |                                                                      |
++-------------+----------------------------+----------------------------------------------------------------------+
+
+The fault queue harness also carries four cover properties, which the cover task of its
+.sby file reached within the same 12 cycles: a drop (step 9), a removal from a full queue
+(step 10), the write pointer wrap (step 9) and a watched fault read after entries that were
+ahead of it (step 9). The cover task took 15 minutes in its last run, on a shared machine,
+so make formal leaves it out.
+
+5.3 Environment
+---------------
+
+The assumptions of each harness are given in the following table.
+
++-------------+----------------------------------------------------------------------------------------+
+| Harness     | Assumptions                                                                            |
++=============+========================================================================================+
+| fifo        | none                                                                                   |
++-------------+----------------------------------------------------------------------------------------+
+| scrub       | the interval is at most INTERVAL_MAX = 4, the port is idle at least once in every      |
+|             | IDLE_GAP = 3 cycles, and the watched address is chosen in reset                        |
++-------------+----------------------------------------------------------------------------------------+
+| axil        | awvalid, wvalid and arvalid stay asserted with their payload until the handshake, a    |
+|             | client raises ready only for its own open request and within CLIENT_BOUND = 3 cycles   |
+|             | of it, and init_done_i stays 1 once set                                                |
++-------------+----------------------------------------------------------------------------------------+
+| fault_queue | a register request stays valid and unchanged up to its ready cycle and lies in the     |
+|             | error window, and ECC_INJECT is never written. In the proof every fault but the        |
+|             | watched one carries a zero entry and the watched one a fixed pattern, because the      |
+|             | queue control never looks at an entry and a free entry would make the solver prove the |
+|             | SECDED code as well. The ECC counts and scrub wraps, which feed only the counters, are |
+|             | tied to 0 in the .sby script.                                                          |
++-------------+----------------------------------------------------------------------------------------+
+| output_fifo | a record is offered only while occupancy_o is below 32, which the decision harness     |
+|             | proves, and an ECC injection flips one bit, because a double flip corrupts the record  |
+|             | on purpose                                                                             |
++-------------+----------------------------------------------------------------------------------------+
+| decision    | packets arrive one after another, each score and token carries the ID of the packet in |
+|             | progress, and each token ends that packet. A score has its threshold pair waiting, at  |
+|             | most 8 prefetches are outstanding, and a prefetch comes after initialization and names |
+|             | an instrument below INSTRUMENTS. An ECC injection flips one bit. Score values and      |
+|             | flags, host requests, scrub settings and tready are free                               |
++-------------+----------------------------------------------------------------------------------------+
+| ring        | the lookup allocates only into a ring with room, after initialization, never beside a  |
+|             | token and never while a host clear is pending, and a host clear opens its own packet   |
+|             | group. A token comes after initialization and not while a host clear is pending, a     |
+|             | lost token aborts, and a write-back goes to a speculative entry of its own instrument. |
+|             | These are the rules that the lookup keeps, and here they are assumed, not proved       |
++-------------+----------------------------------------------------------------------------------------+
+
+5.4 Left out
+------------
+
+The fault queue proof is bounded at 12 cycles from reset. It does not reach the read
+pointer wrap (64 removals) or any long run, and the random simulation of 200,000 cycles is
+all that checks those. An unbounded PDR run of its counting properties alone did not finish
+within 8 minutes. The property fixes the order of a FAULT_HI read and a fault that arrives
+at a full queue in the same cycle, which the specification leaves free, to the one the RTL
+has: the removal makes room from the cycle after the read is accepted. ECC injection into
+the queue and the SECDED code are left to the error manager's unit test.
+
+The output FIFO and decision harnesses prove the record path with the record RAM replaced,
+and the watched record's data only under single-bit injections. ECC reporting from the record
+RAM (ecc_ce_o, ecc_ue_o and the fault entries) is not checked by them. In the decision
+harness the score and flags are free, so whether a score signals is not checked against the
+thresholds, and the threshold RAM, its scrub and the register port are exercised but carry
+no property. The decision harness takes packets strictly in order with one token each, as
+the units before it deliver them, and a stream that breaks this is left to the RTL's own
+assertions in simulation.
+
+The ring harness checks the SCB ring alone, with the rules of the lookup assumed. That the
+map and the lookup keep at most one speculative version per instrument, the first invariant
+of the Murphi models, is checked only by the RTL's one_speculative_version assertion in
+simulation, because a proof of the whole context manager was not attempted. The harness does
+not check the contents of drained rows, ECC counts, epochs, gap declarations or the packet
+IDs of drain faults.
+
+The axil harness checks the handshakes, ownership, response bound and address decode, not
+the register contents or the behaviour behind the client windows. Its response bound counts
+from INIT_DONE, because accesses that reach an array wait for initialization.
+
+The RTL's own assertions use implication, so the proofs define SYNTHESIS and leave them out.
+They run in every Verilator simulation.

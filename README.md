@@ -58,24 +58,35 @@ check is retracted. The host configures the block over 32-bit AXI4-Lite.
 The test command is:
 
 ```
-make lint test elab
+make lint elab formal coverage
 ```
 
-It needs Verilator 5.052, slang, Yosys with read_slang, and Python 3.11 with softfloatpy and
-scapy (`.ci/run` installs the Python packages). `make model` runs the two Murphi models of the
-context protocol (Debian package rumur) outside CI. Both passed in the latest run: the
-message model explored 10,864,140 states in 93 s and the pipeline model 4,660,419 states in
-106 s.
+It needs Verilator 5.052 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys
+with yosys-abc, yosys-smtbmc and bitwuzla, and Python 3.11 with softfloatpy and scapy
+(`.ci/run` installs the Python packages). The targets are given in the following table.
 
-Every simulation starts from random initial state on a fixed seed (the seed lists are named
-in the test plan). `.ci/run` runs lint, elaboration, the unit and top-level tests and the CI
-mutants. It starts the top-level tests at once, beside lint and elaboration, and runs the
-unit tests and then the mutants at a lower priority on the cores they leave idle. Verilator
-builds go through ccache (Debian package ccache), so a mutant build recompiles only what its
-fault changes. The last run of `.ci/run` on a clean clone, with one job per core on an 8-core
-machine that was also running synthesis, passed in 9 minutes 41 seconds of wall time and 44
-minutes of CPU time. The unit tests were done after 6.3 minutes, and lint, elaboration, the
-top-level tests and the CI mutants after 9.7 minutes.
+| Target | What it does | In CI |
+|---|---|---|
+| make lint | Verilator -Wall and slang on both configurations | yes |
+| make elab | Yosys elaboration of both configurations: no latch, loop, undriven or multiply driven net | yes |
+| make test | the unit tests and the top-level tests on their recorded seeds | through make coverage |
+| make coverage | every test of make test again with line, branch and cover-property coverage, and the check of the goals in the test plan | yes |
+| make formal | SymbiYosys proofs of the property modules in dv/formal at small sizes, and the same properties in Verilator | yes |
+| make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them | yes |
+| make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
+| make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
+| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners (three units run so far, K2) | no |
+| make gls | the reduced-size netlist of make synth in Icarus from unknown state and in Verilator with test_basic (no run has completed yet, K13 in doc/known_issues.rst) | no |
+| make model | the two Murphi models of the context protocol (Debian package rumur) | no |
+
+The whole block is far past 40,000 cells even at reduced size, so make pnr takes each unit on
+its own. Every simulation starts from random initial state on a fixed seed (the seed lists are
+named in the test plan). `.ci/run` starts make coverage at once, beside lint, elaboration and
+the proofs, because the top-level builds and the longest simulations set the length of the
+run. The plain unit tests and then the CI mutants run at a lower priority on the cores left
+idle. Verilator builds go through ccache (Debian package ccache), so a mutant build recompiles
+only what its fault changes. The two Murphi models passed in their latest run: the message
+model explored 10,864,140 states in 93 s and the pipeline model 4,660,419 states in 106 s.
 
 ## Measured results
 
@@ -93,6 +104,10 @@ test that measured it.
 | Scrub of every array word, SCRUB_INTERVAL 64, tree array as busy as at full-size line rate (reduced size, 11 of 80 messages per full frame evaluating, scaled) | 10 ms | 3.29 ms (1,053,924 cycles, the symbol table pass) | make test, test_scrub_issue_load |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance at the slow corner | 320 MHz | not measured: make synth has not completed (doc/known_issues.rst, K2) | make synth |
+| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
+| Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
+| Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not met: 17,901 cells and 5 macros, 3,775.9 um2, setup slack -23.6 ps at WC on one path, hold slack 2.3 ps at BC, 0 DRC violations, 0 unrouted nets (doc/known_issues.rst, K2) | make pnr |
+| Place and route of the other nine units at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
 
 The scrub figures are measured in the reduced configuration (4 lanes, 256 instruments). The
 testbench times the cycles between two increments of SCRUB_PASSES_ARRAY for every scrubbed
@@ -107,6 +122,6 @@ at line rate overload it four times (172,207 of 236,153 evaluations were dropped
 test_scrub_line_rate), and its node and leaf banks are then free only in the gaps that a
 4,096-cycle wait forces.
 
-`make test` runs 15 unit tests and 58 top-level tests, and `make elab` and `make lint` check
-both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
+`make test` runs 15 unit tests and 63 top-level tests (60 tests, three of them in both
+configurations), and `make elab` and `make lint` check both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
 survivors and every other open point are listed in doc/known_issues.rst.
