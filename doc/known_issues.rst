@@ -24,16 +24,7 @@ failure, so it does not fail the run.
 |        | back, where 249 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make synth has not completed at full size, so no cell        | With the platform's default hierarchy, ABC's   |
-|        | count, area or slow-corner timing figure exists and no path  | mapping of the feature unit's program tables   |
-|        | has been fixed from a timing report.                         | (sgb_feature_tables, about 134,000 cells that  |
-|        |                                                              | decode every program word each cycle) ran for  |
-|        |                                                              | more than 30 minutes. syn/config.mk now keeps  |
-|        |                                                              | every module's hierarchy, which maps the       |
-|        |                                                              | tables alone in under ten minutes, but a full  |
-|        |                                                              | run with it has not finished yet.              |
-|        |                                                              |                                                |
-|        | make pnr runs the units one at a time at reduced size. Three | Hold repair put 18 buffers on the failing      |
+| K2     | make pnr runs the units one at a time at reduced size. Three | Hold repair put 18 buffers on the failing      |
 |        | of the twelve are routed. sgb_model_store and                | path. The macros' clock pins are reached up to |
 |        | sgb_ingress_buffer pass. sgb_decision has no DRC violation   | 200 ps after the registers', and the 50 ps     |
 |        | or unrouted net but misses setup by 23.6 ps at WC on one     | clock uncertainty also applies to hold, so     |
@@ -90,8 +81,8 @@ failure, so it does not fail the run.
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K30    | sgb_feature_unit synthesized alone (make synth-unit          | The SDC gives a unit's inputs 30% of the       |
 |        | UNIT=sgb_feature_unit) misses 320 MHz by 70 ps on the cone   | period. In the full instance fld_i leaves a    |
-|        | from the message type in fld_i through the table read and    | register of the extractor about 435 ps after   |
-|        | the update-program decode into the first multiplier stage.   | the clock, so the path has about 430 ps of     |
-|        | make pnr will see the same path for this unit.               | slack there. Registering fld_i would add a     |
-|        |                                                              | cycle of latency.                              |
+|        | from the message type in fld_i through the table read and    | register of the extractor, and the same cone   |
+|        | the update-program decode into the first multiplier stage.   | is the worst path of make synth with 378.8 ps  |
+|        | make pnr will see the same path for this unit.               | of slack. Registering fld_i would add a cycle  |
+|        |                                                              | of latency.                                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+

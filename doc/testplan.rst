@@ -726,29 +726,28 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last complete run of ``make coverage`` merged the data of 74 simulations: 59 top-level
-tests and the 15 unit tests. test_scrub_line_rate and test_register_before_init, which are
-known failures, wrote no data. test_host_port_timing and test_model_read were added to the
-list after that run and are not in it. The run measured the figures in the following table.
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 77
+simulations: 62 top-level tests and the 15 unit tests. test_scrub_line_rate, a known failure,
+wrote no data. The run measured the figures in the following table.
 
 +-----------------------------------+------------+--------+---------+
 | Measure                           | Points hit | Points | Result  |
 +===================================+============+========+=========+
-| Line points                       |        852 |    861 |  99.0%  |
+| Line points                       |        834 |    837 |  99.6%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points                     |      1,385 |  1,422 |  97.4%  |
+| Branch points                     |      1,327 |  1,342 |  98.9%  |
 +-----------------------------------+------------+--------+---------+
-| Line points before exclusions     |        865 |    954 |  90.7%  |
+| Line points before exclusions     |        847 |    930 |  91.1%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points before exclusions   |      1,388 |  1,432 |  96.9%  |
+| Branch points before exclusions   |      1,330 |  1,352 |  98.4%  |
 +-----------------------------------+------------+--------+---------+
-| Cover points of sections 3.1, 3.2 |        123 |    123 | all hit |
+| Cover points of sections 3.1, 3.2 |        126 |    126 | all hit |
 +-----------------------------------+------------+--------+---------+
 
-Of the 46 points not hit, 32 are in sgb_feature_tables, and holes.txt lists them all. The
-run took 65 minutes with two jobs on a shared machine. Each top-level build took about 13
-minutes at one compiler job, and a simulation with coverage took about 2.5 times its usual
-CPU time, except test_gap_snapshot, which took about 20 times as long.
+The 18 points not hit are listed in holes.txt. The top-level tests with coverage took 17
+minutes of wall time beside the rest of the CI run on an 8-core machine. A simulation with
+coverage takes about 2.5 times its usual CPU time, except test_gap_snapshot, which takes about
+20 times as long.
 
 4. Limits
 =========

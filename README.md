@@ -47,10 +47,10 @@ check is retracted. The host configures the block over 32-bit AXI4-Lite.
 | Folder | Content |
 |---|---|
 | rtl/ | RTL, one folder per unit, `sgb.f` file list |
-| dv/ | unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), test list (dv/tests), mutants (dv/mutants) |
+| dv/ | unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), test list (dv/tests), mutants (dv/mutants), proof harnesses (dv/formal), coverage goals and exclusions (dv/coverage), gate-level testbench (dv/gls) |
 | doc/ | interface specification, design review, test plan, known issues |
 | model/ | Murphi models of the context protocol |
-| syn/ | elaboration checks, flow configuration and constraints, synthesis and timing scripts (`make synth`) |
+| syn/ | elaboration checks, flow configuration and constraints, synthesis, timing and place-and-route scripts (`make synth`, `make synth-unit`, `make pnr`) |
 | sw/include/ | C register header |
 
 ## Build and test
@@ -82,17 +82,22 @@ with yosys-abc, yosys-smtbmc and bitwuzla, and Python 3.11 with softfloatpy and 
 The whole block is far past 40,000 cells even at reduced size, so make pnr takes each unit on
 its own. Every simulation starts from random initial state on a fixed seed (the seed lists are
 named in the test plan). `.ci/run` starts make coverage at once, beside lint, elaboration and
-the proofs, because the top-level builds and the longest simulations set the length of the
-run. The plain unit tests and then the CI mutants run at a lower priority on the cores left
-idle. Verilator builds go through ccache (Debian package ccache), so a mutant build recompiles
-only what its fault changes. The two Murphi models passed in their latest run: the message
-model explored 10,864,140 states in 93 s and the pipeline model 4,660,419 states in 106 s.
+the proofs, because the top-level builds and the longest simulations set the length of the run.
+The plain unit tests and then the CI mutants run at a lower priority on the cores left idle.
+Verilator builds go through ccache (Debian package ccache), so a mutant build recompiles only
+what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core machine that
+was also running synthesis, passed in 17 minutes 20 seconds: line coverage 99.6%, branch
+coverage 98.9% and every cover point of the test plan hit (Test Plan, section 3.4), the seven
+proofs with their Verilator runs, and 30 of 30 mutants caught. The two Murphi models passed in
+their latest run: the message model explored 10,864,140 states in 93 s and the pipeline model
+4,660,419 states in 106 s.
 
 ## Measured results
 
-The following figures come from simulation of the full configuration (16 lanes, 1,024
-instruments), except where a row names the reduced size. Each names the make target and the
-test that measured it.
+The following figures come from simulation, synthesis and place and route of the full
+configuration (16 lanes, 1,024 instruments), except where a row names the reduced size. Each
+names the make target and, for simulation, the test that measured it. Synthesis figures are
+before placement, so they contain no wire delay.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -103,7 +108,8 @@ test that measured it.
 | Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
 | Scrub of every array word, SCRUB_INTERVAL 64, tree array as busy as at full-size line rate (reduced size, 11 of 80 messages per full frame evaluating, scaled) | 10 ms | 3.29 ms (1,053,924 cycles, the symbol table pass) | make test, test_scrub_issue_load |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
-| Clock on ASAP7, full instance at the slow corner | 320 MHz | not measured: make synth has not completed (doc/known_issues.rst, K2) | make synth |
+| Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
+| Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
 | Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not met: 17,901 cells and 5 macros, 3,775.9 um2, setup slack -23.6 ps at WC on one path, hold slack 2.3 ps at BC, 0 DRC violations, 0 unrouted nets (doc/known_issues.rst, K2) | make pnr |
