@@ -303,3 +303,30 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | host accesses and the scrub |                                      |
 |    |                       |          | wait for that cycle.        |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D8 | The field table (256  | area     | Each type's 16 FIELD words  | extractor unit test (passes), with   |
+|    | words of 23 bits) is  |          | form one 368-bit row of a   | host reads just before and after the |
+|    | a flop array outside  |          | one-read one-write RAM of   | first lookup of the row,             |
+|    | the RAM wrappers,     |          | eight 32 by 46 register     | test_latency_32b (passes),           |
+|    | with a SECDED decoder |          | file macros, half used,     | test_err_same_cycle (passes), make   |
+|    | and encoder beside    |          | because the wrapper keeps   | synth-unit UNIT=sgb_field_extractor  |
+|    | each of the 16 words  |          | shallower arrays in flops.  |                                      |
+|    | that a message reads. |          | A message reads its row at  |                                      |
+|    |                       |          | its first beat, and the     |                                      |
+|    |                       |          | row serves that beat in the |                                      |
+|    |                       |          | next cycle, so the latency  |                                      |
+|    |                       |          | is unchanged. Only a        |                                      |
+|    |                       |          | four-byte field at OFFSET 4 |                                      |
+|    |                       |          | ends in the first beat, so  |                                      |
+|    |                       |          | its byte position is fixed  |                                      |
+|    |                       |          | and the byte select does    |                                      |
+|    |                       |          | not wait for the RAM. Every |                                      |
+|    |                       |          | read is checked and its     |                                      |
+|    |                       |          | row written back in the     |                                      |
+|    |                       |          | next cycle, a host write    |                                      |
+|    |                       |          | merging its word into the   |                                      |
+|    |                       |          | row, and a read of a row    |                                      |
+|    |                       |          | being written takes the     |                                      |
+|    |                       |          | written row. The TYPE table |                                      |
+|    |                       |          | (16 words of 16 bits) stays |                                      |
+|    |                       |          | in flops.                   |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+

@@ -46,6 +46,7 @@ module sgb_field_extractor
   localparam int unsigned END_W = 7;
   localparam int unsigned BEAT_W = 3;
   localparam logic [1:0] KIND_SYMBOL = 2'd3;
+  localparam logic [3:0] FIRST_BEAT_START = {1'b1, 3'(MSG_HDR_BYTES)};
 
   // ===========================================================================
   // Types
@@ -123,8 +124,10 @@ module sgb_field_extractor
   logic [            7:0]                   type_byte;
   logic                                     lookup;
   logic [TYPE_DATA_W-1:0]                   type_data;
+  logic                                     fields_valid;
   logic [     FIELDS-1:0][FIELD_DATA_W-1:0] field_data;
   logic                                     table_bad;
+  logic                                     init_done;
 
   assign accept     = item_valid_i && item_ready_o;
   assign first_beat = accept && (item_i.kind == ITEM_MSG) && item_i.first;
@@ -138,6 +141,7 @@ module sgb_field_extractor
     .lookup_type_i  (type_byte[TYPE_W-1:0]),
     .lookup_pkt_id_i(item_i.tag.pkt_id),
     .type_o         (type_data),
+    .fields_valid_o (fields_valid),
     .fields_o       (field_data),
     .table_bad_o    (table_bad),
     .reg_req_i      (reg_req_i),
@@ -147,17 +151,19 @@ module sgb_field_extractor
     .scrub_cfg_i    (scrub_cfg_i),
     .ecc_inject_i   (ecc_inject_i),
     .inject_done_o  (inject_done_o),
-    .init_done_o    (init_done_o),
+    .init_done_o    (init_done),
     .scrub_wrap_o   (scrub_wrap_o)
   );
+
+  assign init_done_o = init_done;
 
   // ===========================================================================
   // Lookup results of the current message
   // ===========================================================================
 
-  // The decoded entries are registered at the first beat and the plan is
-  // formed from them a cycle later, to keep the wide table select apart
-  // from the field arithmetic.
+  // The type entry is registered at the first beat. The field row arrives
+  // from the RAM while the first beat is processed, which uses it directly,
+  // and is registered for the later beats.
   logic [            7:0]                   type_byte_q;
   logic [           15:0]                   msg_length_q;
   logic [TYPE_DATA_W-1:0]                   type_data_q;
@@ -168,71 +174,9 @@ module sgb_field_extractor
       type_byte_q  <= type_byte;
       msg_length_q <= item_i.data[15:0];
       type_data_q  <= type_data;
+    end
+    if (fields_valid) begin
       field_data_q <= field_data;
-    end
-  end
-
-  // ===========================================================================
-  // Message plan
-  // ===========================================================================
-
-  type_entry_t                          type_entry;
-  field_entry_t [FIELDS-1:0]            field_entry;
-  logic         [FIELDS-1:0]            field_legal;
-  logic         [FIELDS-1:0][END_W-1:0] field_end;
-  logic         [ END_W-1:0]            symbol_end;
-  logic         [ END_W-1:0]            marker_end;
-  logic         [ END_W-1:0]            handover;
-  msg_plan_t                            plan;
-
-  // Beat that holds the byte before a field end
-  function automatic logic [BEAT_W-1:0] last_beat(logic [END_W-1:0] field_end_byte);
-    return BEAT_W'((field_end_byte - END_W'(1)) >> 3);
-  endfunction
-
-  assign type_entry = type_entry_t'(type_data_q);
-
-  always_comb begin
-    for (int unsigned f = 0; f < FIELDS; f++) begin
-      field_entry[f] = field_entry_t'(field_data_q[f]);
-      field_end[f] = END_W'(field_entry[f].offset) + (field_entry[f].size8 ? END_W'(8) : END_W'(4));
-      // Header bytes are never a field, and raw FP32 and symbol fields are four bytes
-      field_legal[f] = (field_entry[f].offset >= 6'(MSG_HDR_BYTES))
-                    && !(field_entry[f].kind[1] && field_entry[f].size8);
-    end
-  end
-
-  // Handover point: the later end of the symbol and marker fields
-  assign symbol_end = field_end[type_entry.symbol];
-  assign marker_end = field_end[type_entry.marker];
-  assign handover   = (symbol_end > marker_end) ? symbol_end : marker_end;
-
-  always_comb begin
-    plan = '0;
-    plan.skip_unknown = (type_byte_q >= 8'(TYPES)) || !type_entry.enable;
-    plan.skip_format   = !plan.skip_unknown
-                      && (!field_entry[type_entry.symbol].valid
-                          || !field_entry[type_entry.marker].valid
-                          || !field_legal[type_entry.symbol]
-                          || !field_legal[type_entry.marker]
-                          || (field_entry[type_entry.symbol].kind != KIND_SYMBOL)
-                          || (16'(handover) > msg_length_q));
-    plan.msg_type = type_byte_q[TYPE_W-1:0];
-    plan.evaluate = type_entry.evaluate;
-    plan.snapshot = type_entry.snapshot;
-    plan.symbol_field = type_entry.symbol;
-    plan.symbol_beat = last_beat(symbol_end);
-    plan.handover_beat = last_beat(handover);
-    for (int unsigned f = 0; f < FIELDS; f++) begin
-      plan.field[f].present = field_entry[f].valid && field_legal[f] && (field_end[f] <= handover);
-      plan.field[f].beat = last_beat(field_end[f]);
-      plan.field[f].start = {
-        field_entry[f].offset[5:3] == last_beat(field_end[f]), field_entry[f].offset[2:0]
-      };
-      plan.field[f].size8 = field_entry[f].size8;
-      plan.field[f].big_endian = field_entry[f].big_endian;
-      plan.field[f].kind = field_entry[f].kind;
-      plan.field[f].frac = field_entry[f].frac;
     end
   end
 
@@ -273,6 +217,92 @@ module sgb_field_extractor
   end
 
   // ===========================================================================
+  // Message plan
+  // ===========================================================================
+
+  type_entry_t                          type_entry;
+  field_entry_t [FIELDS-1:0]            field_entry;
+  logic         [FIELDS-1:0]            field_legal;
+  logic         [FIELDS-1:0][END_W-1:0] field_end;
+  logic         [ END_W-1:0]            symbol_end;
+  logic         [ END_W-1:0]            marker_end;
+  logic         [ END_W-1:0]            handover;
+  field_entry_t [FIELDS-1:0]            held_entry;
+  logic         [FIELDS-1:0][      3:0] lane_start;
+  logic         [FIELDS-1:0]            lane_size8;
+  msg_plan_t                            plan;
+
+  // Beat that holds the byte before a field end
+  function automatic logic [BEAT_W-1:0] last_beat(logic [END_W-1:0] field_end_byte);
+    return BEAT_W'((field_end_byte - END_W'(1)) >> 3);
+  endfunction
+
+  assign type_entry = type_entry_t'(type_data_q);
+
+  always_comb begin
+    for (int unsigned f = 0; f < FIELDS; f++) begin
+      field_entry[f] = field_entry_t'(in_item_q.first ? field_data[f] : field_data_q[f]);
+      field_end[f] = END_W'(field_entry[f].offset) + (field_entry[f].size8 ? END_W'(8) : END_W'(4));
+      // Header bytes are never a field, and raw FP32 and symbol fields are four bytes
+      field_legal[f] = (field_entry[f].offset >= 6'(MSG_HDR_BYTES))
+                    && !(field_entry[f].kind[1] && field_entry[f].size8);
+    end
+  end
+
+  // Only a four-byte field at OFFSET 4 ends in the first beat, in its upper
+  // half. The lanes take that position there, so the byte select never waits
+  // for the row that the RAM returns in the same cycle.
+  always_comb begin
+    for (int unsigned f = 0; f < FIELDS; f++) begin
+      held_entry[f] = field_entry_t'(field_data_q[f]);
+      if (in_item_q.first) begin
+        lane_start[f] = FIRST_BEAT_START;
+        lane_size8[f] = 1'b0;
+      end else begin
+        lane_start[f] = {
+          held_entry[f].offset[5:3] == last_beat(
+            END_W'(held_entry[f].offset) + (held_entry[f].size8 ? END_W'(8) : END_W'(4))
+          ),
+          held_entry[f].offset[2:0]
+        };
+        lane_size8[f] = held_entry[f].size8;
+      end
+    end
+  end
+
+  // Handover point: the later end of the symbol and marker fields
+  assign symbol_end = field_end[type_entry.symbol];
+  assign marker_end = field_end[type_entry.marker];
+  assign handover   = (symbol_end > marker_end) ? symbol_end : marker_end;
+
+  always_comb begin
+    plan = '0;
+    plan.skip_unknown = (type_byte_q >= 8'(TYPES)) || !type_entry.enable;
+    plan.skip_format   = !plan.skip_unknown
+                      && (!field_entry[type_entry.symbol].valid
+                          || !field_entry[type_entry.marker].valid
+                          || !field_legal[type_entry.symbol]
+                          || !field_legal[type_entry.marker]
+                          || (field_entry[type_entry.symbol].kind != KIND_SYMBOL)
+                          || (16'(handover) > msg_length_q));
+    plan.msg_type = type_byte_q[TYPE_W-1:0];
+    plan.evaluate = type_entry.evaluate;
+    plan.snapshot = type_entry.snapshot;
+    plan.symbol_field = type_entry.symbol;
+    plan.symbol_beat = last_beat(symbol_end);
+    plan.handover_beat = last_beat(handover);
+    for (int unsigned f = 0; f < FIELDS; f++) begin
+      plan.field[f].present = field_entry[f].valid && field_legal[f] && (field_end[f] <= handover);
+      plan.field[f].beat = last_beat(field_end[f]);
+      plan.field[f].start = lane_start[f];
+      plan.field[f].size8 = lane_size8[f];
+      plan.field[f].big_endian = field_entry[f].big_endian;
+      plan.field[f].kind = field_entry[f].kind;
+      plan.field[f].frac = field_entry[f].frac;
+    end
+  end
+
+  // ===========================================================================
   // Field lanes
   // ===========================================================================
 
@@ -303,6 +333,10 @@ module sgb_field_extractor
       .raw_o       (lane_raw[f]),
       .value_o     (lane_value[f])
     );
+
+    `SGB_ASSERT(a_first_beat_field,
+                launch[f] && in_item_q.first |-> (field_entry[f].offset == 6'(MSG_HDR_BYTES))
+                && !field_entry[f].size8)
   end
 
   // ===========================================================================
@@ -490,7 +524,7 @@ module sgb_field_extractor
     end
   end
 
-  assign item_ready_o = running_q && (fld_claims < (OUT_COUNT_W + 2)'(OUT_DEPTH))
+  assign item_ready_o = running_q && init_done && (fld_claims < (OUT_COUNT_W + 2)'(OUT_DEPTH))
                      && (sym_claims < (OUT_COUNT_W + 2)'(OUT_DEPTH));
 
   assign busy_o = in_valid_q || in_message_q || meta_valid_q || meta_valid_d2_q
@@ -536,6 +570,8 @@ module sgb_field_extractor
   `SGB_ASSERT(a_lost_only_on_token, fld_valid_o && fld_o.lost |-> fld_o.kind == FLD_TOKEN)
   `SGB_ASSERT(a_lost_never_commits, fld_valid_o && fld_o.lost |-> !fld_o.commit)
   `SGB_ASSERT(a_suppress_only_on_message, fld_valid_o && fld_o.suppress |-> fld_o.kind == FLD_MSG)
+  `SGB_ASSERT(a_row_at_first_beat,
+              is_msg && in_item_q.first && (type_byte_q < 8'(TYPES)) |-> fields_valid)
   `SGB_ASSERT(a_symbol_field_kind,
               symbol_ready |-> plan.field[plan.symbol_field].kind == KIND_SYMBOL)
 

@@ -14,11 +14,13 @@ module sgb_field_tables
   input logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
 
-  // Lookup of one type and its fields, at the first beat of a message
+  // Lookup of one type at the first beat of a message. The type entry comes
+  // back at once and the field entries of the type in the next cycle.
   input  logic                                        lookup_i,
   input  logic    [     TYPE_W-1:0]                   lookup_type_i,
   input  pkt_id_t                                     lookup_pkt_id_i,
   output logic    [TYPE_DATA_W-1:0]                   type_o,
+  output logic                                        fields_valid_o,
   output logic    [     FIELDS-1:0][FIELD_DATA_W-1:0] fields_o,
 
   // Any word uncorrectable and not yet rewritten
@@ -41,26 +43,31 @@ module sgb_field_tables
   localparam int unsigned FIELD_CODE_W = FIELD_DATA_W + secded_check_w(FIELD_DATA_W);
   localparam int unsigned FIELD_WORDS = TYPES * FIELDS;
   localparam int unsigned FIELD_IDX_W = TYPE_W + FIELD_W;
+  localparam int unsigned ROW_BITS = FIELDS * FIELD_CODE_W;
+
+  // The wrapper keeps arrays shallower than the smallest register file macro
+  // (32 words) in flops, so the row RAM is declared 32 deep and its upper half
+  // is never addressed.
+  localparam int unsigned ROW_DEPTH = 2 * TYPES;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROW_DEPTH);
 
   typedef logic [TYPE_CODE_W-1:0] type_code_t;
   typedef logic [FIELD_CODE_W-1:0] field_code_t;
+  typedef field_code_t [FIELDS-1:0] row_code_t;
 
-  type_code_t  [      TYPES-1:0] type_q;
-  field_code_t [FIELD_WORDS-1:0] field_q;
-  logic        [      TYPES-1:0] type_bad_q;
-  logic        [FIELD_WORDS-1:0] field_bad_q;
+  type_code_t [      TYPES-1:0] type_q;
+  logic       [      TYPES-1:0] type_bad_q;
+  logic       [FIELD_WORDS-1:0] field_bad_q;
+  logic                         init_done_q;
 
   // ===========================================================================
-  // Lookup port
+  // Type lookup
   // ===========================================================================
 
-  logic        [TYPE_DATA_W-1:0] lookup_type_data;
-  logic                          lookup_type_ce;
-  logic                          lookup_type_ue;
-  type_code_t                    lookup_type_fix;
-  logic        [     FIELDS-1:0] lookup_field_ce;
-  logic        [     FIELDS-1:0] lookup_field_ue;
-  field_code_t [     FIELDS-1:0] lookup_field_fix;
+  logic       [TYPE_DATA_W-1:0] lookup_type_data;
+  logic                         lookup_type_ce;
+  logic                         lookup_type_ue;
+  type_code_t                   lookup_type_fix;
 
   sgb_secded_dec #(
     .DATA_W(TYPE_DATA_W)
@@ -80,24 +87,6 @@ module sgb_field_tables
 
   assign type_o = lookup_type_data;
 
-  for (genvar f = 0; f < FIELDS; f++) begin : g_lookup_field
-    sgb_secded_dec #(
-      .DATA_W(FIELD_DATA_W)
-    ) u_dec (
-      .code_i(field_q[{lookup_type_i, FIELD_W'(f)}]),
-      .data_o(fields_o[f]),
-      .ce_o  (lookup_field_ce[f]),
-      .ue_o  (lookup_field_ue[f])
-    );
-
-    sgb_secded_enc #(
-      .DATA_W(FIELD_DATA_W)
-    ) u_enc (
-      .data_i(fields_o[f]),
-      .code_o(lookup_field_fix[f])
-    );
-  end
-
   // ===========================================================================
   // Host access
   // ===========================================================================
@@ -106,15 +95,13 @@ module sgb_field_tables
   logic                       host_field;
   logic                       host_valid;
   logic                       host_write_type;
-  logic                       host_write_field;
   logic                       host_read_type;
-  logic                       host_read_field;
   logic     [     TYPE_W-1:0] host_type_idx;
   logic     [FIELD_IDX_W-1:0] host_field_idx;
   reg_rsp_t                   rsp_q;
 
-  // The response pulse is one cycle after the request, so a request still
-  // shown during its own response is not performed twice.
+  // The response pulse follows the request, so a request still shown during
+  // its own response is not performed twice.
   assign host_valid = reg_req_i.valid && !rsp_q.ready;
   assign host_type  = (reg_req_i.addr[15:8] == REG_BASE_TYPE[15:8])
                    && (reg_req_i.addr[7:6] == 2'b00) && (reg_req_i.addr[1:0] == 2'b00);
@@ -124,9 +111,7 @@ module sgb_field_tables
   assign host_type_idx = reg_req_i.addr[5:2];
   assign host_field_idx = reg_req_i.addr[9:2];
   assign host_write_type = host_valid && reg_req_i.write && host_type;
-  assign host_write_field = host_valid && reg_req_i.write && host_field;
   assign host_read_type = host_valid && !reg_req_i.write && host_type;
-  assign host_read_field = host_valid && !reg_req_i.write && host_field;
 
   // Register layouts
   logic        [ TYPE_DATA_W-1:0] host_type_data;
@@ -168,31 +153,13 @@ module sgb_field_tables
     .done_o  (inject_done_type)
   );
 
-  sgb_ecc_inject #(
-    .CODE_W(FIELD_CODE_W),
-    .ARRAY (ARR_FIELD)
-  ) u_inject_field (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .inject_i(ecc_inject_i),
-    .write_i (host_write_field),
-    .code_i  (host_field_code),
-    .code_o  (host_field_stored),
-    .done_o  (inject_done_field)
-  );
-
-  assign inject_done_o = inject_done_type | inject_done_field;
-
   // ===========================================================================
-  // Side port: host reads, then scrub reads
+  // Type side reads: host reads, then scrub reads
   // ===========================================================================
 
-  logic                   scrub_type_req;
-  logic [     TYPE_W-1:0] scrub_type_addr;
-  logic                   scrub_type_wrap;
-  logic                   scrub_field_req;
-  logic [FIELD_IDX_W-1:0] scrub_field_addr;
-  logic                   scrub_field_wrap;
+  logic              scrub_type_req;
+  logic [TYPE_W-1:0] scrub_type_addr;
+  logic              scrub_type_wrap;
 
   sgb_scrub_walker #(
     .DEPTH(TYPES)
@@ -206,47 +173,15 @@ module sgb_field_tables
     .wrap_o(scrub_type_wrap)
   );
 
-  sgb_scrub_walker #(
-    .DEPTH(FIELD_WORDS)
-  ) u_scrub_field (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .cfg_i (scrub_cfg_i),
-    .idle_i(!(host_valid && host_field)),
-    .req_o (scrub_field_req),
-    .addr_o(scrub_field_addr),
-    .wrap_o(scrub_field_wrap)
-  );
+  logic                         side_type_read;
+  logic       [     TYPE_W-1:0] side_type_idx;
+  logic       [TYPE_DATA_W-1:0] side_type_data;
+  logic                         side_type_ce;
+  logic                         side_type_ue;
+  type_code_t                   side_type_fix;
 
-  always_comb begin
-    for (int unsigned a = 0; a < ARRAYS; a++) begin
-      if (a == 32'(ARR_TYPE)) begin
-        scrub_wrap_o[a] = scrub_type_wrap;
-      end else if (a == 32'(ARR_FIELD)) begin
-        scrub_wrap_o[a] = scrub_field_wrap;
-      end else begin
-        scrub_wrap_o[a] = 1'b0;
-      end
-    end
-  end
-
-  logic                           side_type_read;
-  logic        [      TYPE_W-1:0] side_type_idx;
-  logic        [ TYPE_DATA_W-1:0] side_type_data;
-  logic                           side_type_ce;
-  logic                           side_type_ue;
-  type_code_t                     side_type_fix;
-  logic                           side_field_read;
-  logic        [ FIELD_IDX_W-1:0] side_field_idx;
-  logic        [FIELD_DATA_W-1:0] side_field_data;
-  logic                           side_field_ce;
-  logic                           side_field_ue;
-  field_code_t                    side_field_fix;
-
-  assign side_type_read  = host_read_type | scrub_type_req;
-  assign side_type_idx   = host_read_type ? host_type_idx : scrub_type_addr;
-  assign side_field_read = host_read_field | scrub_field_req;
-  assign side_field_idx  = host_read_field ? host_field_idx : scrub_field_addr;
+  assign side_type_read = host_read_type | scrub_type_req;
+  assign side_type_idx  = host_read_type ? host_type_idx : scrub_type_addr;
 
   sgb_secded_dec #(
     .DATA_W(TYPE_DATA_W)
@@ -264,79 +199,9 @@ module sgb_field_tables
     .code_o(side_type_fix)
   );
 
-  sgb_secded_dec #(
-    .DATA_W(FIELD_DATA_W)
-  ) u_side_field_dec (
-    .code_i(field_q[side_field_idx]),
-    .data_o(side_field_data),
-    .ce_o  (side_field_ce),
-    .ue_o  (side_field_ue)
-  );
-
-  sgb_secded_enc #(
-    .DATA_W(FIELD_DATA_W)
-  ) u_side_field_enc (
-    .data_i(side_field_data),
-    .code_o(side_field_fix)
-  );
-
   // ===========================================================================
-  // Register response
+  // Type words, write-back and bad marks
   // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else begin
-      rsp_q <= '0;
-      if (host_valid) begin
-        rsp_q.ready <= 1'b1;
-        if (reg_req_i.write) begin
-          rsp_q.error <= !(host_type || host_field);
-        end else if (host_type) begin
-          rsp_q.rdata <= {20'd0, side_type_data[10:3], 1'b0, side_type_data[2:0]};
-        end else if (host_field) begin
-          rsp_q.rdata <= {15'd0, side_field_data};
-        end
-      end
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
-
-  // ===========================================================================
-  // Words, write-back and bad marks
-  // ===========================================================================
-
-  // A host write wins over a write-back of the same word in the same cycle,
-  // which cancels the write-back.
-  logic [      TYPES-1:0] type_ce;
-  logic [      TYPES-1:0] type_ue;
-  logic [FIELD_WORDS-1:0] field_ce;
-  logic [FIELD_WORDS-1:0] field_ue;
-
-  always_comb begin
-    type_ce  = '0;
-    type_ue  = '0;
-    field_ce = '0;
-    field_ue = '0;
-    if (lookup_i) begin
-      type_ce[lookup_type_i] = lookup_type_ce;
-      type_ue[lookup_type_i] = lookup_type_ue;
-      for (int unsigned f = 0; f < FIELDS; f++) begin
-        field_ce[{lookup_type_i, FIELD_W'(f)}] = lookup_field_ce[f];
-        field_ue[{lookup_type_i, FIELD_W'(f)}] = lookup_field_ue[f];
-      end
-    end
-    if (side_type_read) begin
-      type_ce[side_type_idx] = type_ce[side_type_idx] | side_type_ce;
-      type_ue[side_type_idx] = type_ue[side_type_idx] | side_type_ue;
-    end
-    if (side_field_read) begin
-      field_ce[side_field_idx] = field_ce[side_field_idx] | side_field_ce;
-      field_ue[side_field_idx] = field_ue[side_field_idx] | side_field_ue;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,7 +218,8 @@ module sgb_field_tables
           end else if (side_type_read && side_type_ce && (side_type_idx == TYPE_W'(t))) begin
             type_q[t] <= side_type_fix;
           end
-          if (type_ue[t]) begin
+          if ((lookup_i && lookup_type_ue && (lookup_type_i == TYPE_W'(t)))
+              || (side_type_read && side_type_ue && (side_type_idx == TYPE_W'(t)))) begin
             type_bad_q[t] <= 1'b1;
           end
         end
@@ -361,30 +227,302 @@ module sgb_field_tables
     end
   end
 
+  // Type events wait a cycle for the field events of the same lookup
+  typedef struct packed {
+    logic              lookup_ce;
+    logic              lookup_ue;
+    logic              lookup_new_ue;
+    logic [TYPE_W-1:0] lookup_idx;
+    logic              side_ce;
+    logic              side_ue;
+    logic              side_new_ue;
+    logic [TYPE_W-1:0] side_idx;
+  } type_events_t;
+
+  type_events_t type_events_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      field_q     <= '0;
+      type_events_q <= '0;
+    end else begin
+      type_events_q.lookup_ce     <= lookup_i && lookup_type_ce;
+      type_events_q.lookup_ue     <= lookup_i && lookup_type_ue;
+      type_events_q.lookup_new_ue <= lookup_i && lookup_type_ue && !type_bad_q[lookup_type_i];
+      type_events_q.lookup_idx    <= lookup_type_i;
+      type_events_q.side_ce       <= side_type_read && side_type_ce;
+      type_events_q.side_ue       <= side_type_read && side_type_ue;
+      type_events_q.side_new_ue   <= side_type_read && side_type_ue && !type_bad_q[side_type_idx];
+      type_events_q.side_idx      <= side_type_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Field row port
+  // ===========================================================================
+
+  // One row per type, the 16 field words side by side. A lookup reads the
+  // port first, then a host access, then the scrub. Every read is checked in
+  // the next cycle, which also writes the row back when it changed.
+  logic                   port_free;
+  logic                   host_field_start;
+  logic                   scrub_field_req;
+  logic [FIELD_IDX_W-1:0] scrub_field_addr;
+  logic                   scrub_field_wrap;
+  logic                   row_host_q;
+
+  assign port_free        = init_done_q && !lookup_i;
+  assign host_field_start = port_free && host_valid && host_field && !row_host_q;
+
+  sgb_scrub_walker #(
+    .DEPTH(FIELD_WORDS)
+  ) u_scrub_field (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i (scrub_cfg_i),
+    .idle_i(port_free && !(host_valid && host_field)),
+    .req_o (scrub_field_req),
+    .addr_o(scrub_field_addr),
+    .wrap_o(scrub_field_wrap)
+  );
+
+  always_comb begin
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
+      if (a == 32'(ARR_TYPE)) begin
+        scrub_wrap_o[a] = scrub_type_wrap;
+      end else if (a == 32'(ARR_FIELD)) begin
+        scrub_wrap_o[a] = scrub_field_wrap;
+      end else begin
+        scrub_wrap_o[a] = 1'b0;
+      end
+    end
+  end
+
+  logic                   row_read;
+  logic [     TYPE_W-1:0] row_read_type;
+  logic [FIELD_IDX_W-1:0] side_field_idx;
+
+  assign side_field_idx = host_field_start ? host_field_idx : scrub_field_addr;
+  assign row_read       = lookup_i || host_field_start || scrub_field_req;
+  assign row_read_type  = lookup_i ? lookup_type_i : side_field_idx[FIELD_IDX_W-1-:TYPE_W];
+
+  // Read stage
+  logic                      row_lookup_q;
+  logic                      row_side_q;
+  logic                      row_write_q;
+  logic        [ TYPE_W-1:0] row_type_q;
+  logic        [FIELD_W-1:0] row_field_q;
+  pkt_id_t                   row_pkt_id_q;
+  field_code_t               host_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_lookup_q <= 1'b0;
+      row_side_q   <= 1'b0;
+      row_write_q  <= 1'b0;
+      row_host_q   <= 1'b0;
+      row_type_q   <= '0;
+      row_field_q  <= '0;
+      row_pkt_id_q <= '0;
+    end else begin
+      row_lookup_q <= lookup_i;
+      // A host write reads the row only to merge its word, so it checks nothing
+      row_side_q   <= scrub_field_req || (host_field_start && !reg_req_i.write);
+      row_write_q  <= host_field_start && reg_req_i.write;
+      row_host_q   <= host_field_start;
+      if (row_read) begin
+        row_type_q  <= row_read_type;
+        row_field_q <= side_field_idx[FIELD_W-1:0];
+      end
+      if (lookup_i) begin
+        row_pkt_id_q <= lookup_pkt_id_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_field_start) begin
+      host_code_q <= host_field_code;
+    end
+  end
+
+  // Initialization writes every row empty, one per cycle
+  logic              init_write;
+  logic [TYPE_W-1:0] init_row_q;
+
+  assign init_write = !init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_row_q  <= '0;
+      init_done_q <= 1'b0;
+    end else if (init_write) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == TYPE_W'(TYPES - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Row RAM and write forwarding
+  logic                       row_we;
+  logic      [ROW_ADDR_W-1:0] row_waddr;
+  row_code_t                  row_wdata;
+  row_code_t                  row_rdata;
+  row_code_t                  row_code;
+  logic                       forward_q;
+  row_code_t                  forward_row_q;
+
+  sgb_ram_1r1w #(
+    .WIDTH(ROW_BITS),
+    .DEPTH(ROW_DEPTH)
+  ) u_rows (
+    .clk_i  (clk_i),
+    .we_i   (row_we),
+    .waddr_i(row_waddr),
+    .wdata_i(row_wdata),
+    .re_i   (row_read),
+    .raddr_i(ROW_ADDR_W'(row_read_type)),
+    .rdata_o(row_rdata)
+  );
+
+  // A read of the row being written returns the old row, so the written row is
+  // kept and taken instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= row_read && row_we && (row_waddr == ROW_ADDR_W'(row_read_type));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_read && row_we) begin
+      forward_row_q <= row_wdata;
+    end
+  end
+
+  assign row_code = forward_q ? forward_row_q : row_rdata;
+
+  // ===========================================================================
+  // Field check and write-back
+  // ===========================================================================
+
+  logic      [FIELDS-1:0][FIELD_DATA_W-1:0] row_data;
+  logic      [FIELDS-1:0]                   row_ce;
+  logic      [FIELDS-1:0]                   row_ue;
+  row_code_t                                row_fix;
+  logic      [FIELDS-1:0]                   field_checked;
+  logic      [FIELDS-1:0]                   field_ce;
+  logic      [FIELDS-1:0]                   field_ue;
+  logic      [FIELDS-1:0]                   field_new_ue;
+  logic      [FIELDS-1:0]                   field_host;
+
+  for (genvar f = 0; f < FIELDS; f++) begin : g_row_word
+    sgb_secded_dec #(
+      .DATA_W(FIELD_DATA_W)
+    ) u_dec (
+      .code_i(row_code[f]),
+      .data_o(row_data[f]),
+      .ce_o  (row_ce[f]),
+      .ue_o  (row_ue[f])
+    );
+
+    sgb_secded_enc #(
+      .DATA_W(FIELD_DATA_W)
+    ) u_enc (
+      .data_i(row_data[f]),
+      .code_o(row_fix[f])
+    );
+
+    // A lookup checks every word of the row, a scrub or host read only its own
+    assign field_checked[f] = row_lookup_q || (row_side_q && (row_field_q == FIELD_W'(f)));
+    assign field_ce[f]      = field_checked[f] && row_ce[f];
+    assign field_ue[f]      = field_checked[f] && row_ue[f];
+    assign field_new_ue[f]  = field_ue[f] && !field_bad_q[{row_type_q, FIELD_W'(f)}];
+    assign field_host[f]    = row_write_q && (row_field_q == FIELD_W'(f));
+  end
+
+  assign fields_valid_o = row_lookup_q;
+  assign fields_o       = row_data;
+
+  sgb_ecc_inject #(
+    .CODE_W(FIELD_CODE_W),
+    .ARRAY (ARR_FIELD)
+  ) u_inject_field (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (row_write_q),
+    .code_i  (host_code_q),
+    .code_o  (host_field_stored),
+    .done_o  (inject_done_field)
+  );
+
+  assign inject_done_o = inject_done_type | inject_done_field;
+
+  // Words not checked or not in error go back as they were read, so the
+  // errors of other words stay for their own reads to find.
+  always_comb begin
+    row_we    = init_write || row_write_q || (|field_ce);
+    row_waddr = ROW_ADDR_W'(init_write ? init_row_q : row_type_q);
+    for (int unsigned f = 0; f < FIELDS; f++) begin
+      if (init_write) begin
+        row_wdata[f] = '0;
+      end else if (field_host[f]) begin
+        row_wdata[f] = host_field_stored;
+      end else if (field_ce[f]) begin
+        row_wdata[f] = row_fix[f];
+      end else begin
+        row_wdata[f] = row_code[f];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       field_bad_q <= '0;
     end else begin
-      for (int unsigned w = 0; w < FIELD_WORDS; w++) begin
-        if (host_write_field && (host_field_idx == FIELD_IDX_W'(w))) begin
-          field_q[w]     <= host_field_stored;
-          field_bad_q[w] <= 1'b0;
-        end else begin
-          if (lookup_i && (lookup_type_i == TYPE_W'(w / FIELDS)) && lookup_field_ce[w%FIELDS]) begin
-            field_q[w] <= lookup_field_fix[w%FIELDS];
-          end else if (side_field_read && side_field_ce && (side_field_idx == FIELD_IDX_W'(w))) begin
-            field_q[w] <= side_field_fix;
-          end
-          if (field_ue[w]) begin
-            field_bad_q[w] <= 1'b1;
-          end
+      for (int unsigned f = 0; f < FIELDS; f++) begin
+        if (field_host[f]) begin
+          field_bad_q[{row_type_q, FIELD_W'(f)}] <= 1'b0;
+        end else if (field_ue[f]) begin
+          field_bad_q[{row_type_q, FIELD_W'(f)}] <= 1'b1;
         end
       end
     end
   end
 
-  assign table_bad_o = (|type_bad_q) | (|field_bad_q);
+  assign table_bad_o = (|type_bad_q) | (|field_bad_q) | (|field_ue);
+
+  // ===========================================================================
+  // Register response
+  // ===========================================================================
+
+  // Type words and refused accesses answer in the next cycle, and field words
+  // when their row has been read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= '0;
+      if (host_valid && !host_field) begin
+        rsp_q.ready <= 1'b1;
+        if (reg_req_i.write) begin
+          rsp_q.error <= !host_type;
+        end else if (host_type) begin
+          rsp_q.rdata <= {20'd0, side_type_data[10:3], 1'b0, side_type_data[2:0]};
+        end
+      end
+      if (row_host_q) begin
+        rsp_q.ready <= 1'b1;
+        if (!row_write_q) begin
+          rsp_q.rdata <= {15'd0, row_data[row_field_q]};
+        end
+      end
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
 
   // ===========================================================================
   // ECC events of the cycle
@@ -392,32 +530,16 @@ module sgb_field_tables
 
   // Every read that finds an error counts, a word already known to be bad
   // included. A word that turns bad gives TABLE_CORRUPT once.
-  logic                   lookup_type_new_ue;
-  logic                   side_type_new_ue;
-  logic                   side_field_new_ue;
-  logic [     FIELDS-1:0] lookup_field_new_ue;
   logic [ECC_COUNT_W-1:0] type_ce_count;
   logic [ECC_COUNT_W-1:0] type_ue_count;
   logic [ECC_COUNT_W-1:0] field_ce_count;
   logic [ECC_COUNT_W-1:0] field_ue_count;
 
-  assign lookup_type_new_ue = lookup_i && lookup_type_ue && !type_bad_q[lookup_type_i];
-  assign side_type_new_ue   = side_type_read && side_type_ue && !type_bad_q[side_type_idx];
-  assign side_field_new_ue  = side_field_read && side_field_ue && !field_bad_q[side_field_idx];
-
   always_comb begin
-    type_ce_count  = ECC_COUNT_W'(lookup_i && lookup_type_ce)
-                   + ECC_COUNT_W'(side_type_read && side_type_ce);
-    type_ue_count  = ECC_COUNT_W'(lookup_i && lookup_type_ue)
-                   + ECC_COUNT_W'(side_type_read && side_type_ue);
-    field_ce_count = ECC_COUNT_W'(side_field_read && side_field_ce)
-                   + count_ones(COUNT_ONES_N'(lookup_field_ce & {FIELDS{lookup_i}}));
-    field_ue_count = ECC_COUNT_W'(side_field_read && side_field_ue)
-                   + count_ones(COUNT_ONES_N'(lookup_field_ue & {FIELDS{lookup_i}}));
-    for (int unsigned f = 0; f < FIELDS; f++) begin
-      lookup_field_new_ue[f] = lookup_i && lookup_field_ue[f]
-                            && !field_bad_q[{lookup_type_i, FIELD_W'(f)}];
-    end
+    type_ce_count  = ECC_COUNT_W'(type_events_q.lookup_ce) + ECC_COUNT_W'(type_events_q.side_ce);
+    type_ue_count  = ECC_COUNT_W'(type_events_q.lookup_ue) + ECC_COUNT_W'(type_events_q.side_ue);
+    field_ce_count = count_ones(COUNT_ONES_N'(field_ce));
+    field_ue_count = count_ones(COUNT_ONES_N'(field_ue));
   end
 
   ecc_counts_t ecc_count_q;
@@ -443,42 +565,11 @@ module sgb_field_tables
   // One entry per cycle: a newly bad word before a correctable one, the TYPE
   // table before the FIELD table, then the lowest word. Other events of the
   // cycle are counted only.
-  logic                   lookup_field_ue_any;
-  logic                   lookup_field_ce_any;
-  logic [    FIELD_W-1:0] lookup_field_ue_first;
-  logic [    FIELD_W-1:0] lookup_field_ce_first;
-  logic                   pick_valid;
-  logic                   pick_ue;
-  logic                   pick_field;
-  logic                   pick_lookup;
-  logic [FIELD_IDX_W-1:0] pick_index;
+  first_one_t field_ue_first;
+  first_one_t field_ce_first;
 
-  always_comb begin
-    lookup_field_ue_any   = 1'b0;
-    lookup_field_ce_any   = 1'b0;
-    lookup_field_ue_first = '0;
-    lookup_field_ce_first = '0;
-    for (int f = FIELDS - 1; f >= 0; f--) begin
-      if (lookup_field_new_ue[f]) begin
-        lookup_field_ue_any   = 1'b1;
-        lookup_field_ue_first = FIELD_W'(f);
-      end
-      if (lookup_i && lookup_field_ce[f]) begin
-        lookup_field_ce_any   = 1'b1;
-        lookup_field_ce_first = FIELD_W'(f);
-      end
-    end
-  end
-
-  logic [FIELD_IDX_W-1:0] lookup_type_word;
-  logic [FIELD_IDX_W-1:0] side_type_word;
-  logic [FIELD_IDX_W-1:0] lookup_field_ue_word;
-  logic [FIELD_IDX_W-1:0] lookup_field_ce_word;
-
-  assign lookup_type_word     = FIELD_IDX_W'(lookup_type_i);
-  assign side_type_word       = FIELD_IDX_W'(side_type_idx);
-  assign lookup_field_ue_word = {lookup_type_i, lookup_field_ue_first};
-  assign lookup_field_ce_word = {lookup_type_i, lookup_field_ce_first};
+  assign field_ue_first = first_one(COUNT_ONES_N'(field_new_ue));
+  assign field_ce_first = first_one(COUNT_ONES_N'(field_ce));
 
   // Lower of a lookup word and a side word, flagged when the lookup's
   typedef struct packed {
@@ -495,34 +586,51 @@ module sgb_field_tables
     return '{valid: b_valid, lookup: 1'b0, index: b_index};
   endfunction
 
+  logic                   pick_valid;
+  logic                   pick_ue;
+  logic                   pick_field;
+  logic                   pick_lookup;
+  logic [FIELD_IDX_W-1:0] pick_index;
+
   always_comb begin
     pick_t type_ue_pick;
-    pick_t field_ue_pick;
     pick_t type_ce_pick;
-    pick_t field_ce_pick;
     pick_t pick;
 
-    type_ue_pick = lower(lookup_type_new_ue, lookup_type_word, side_type_new_ue, side_type_word);
-    field_ue_pick =
-      lower(lookup_field_ue_any, lookup_field_ue_word, side_field_new_ue, side_field_idx);
-    type_ce_pick = lower(lookup_i && lookup_type_ce, lookup_type_word,
-                         side_type_read && side_type_ce, side_type_word);
-    field_ce_pick = lower(lookup_field_ce_any, lookup_field_ce_word,
-                          side_field_read && side_field_ce, side_field_idx);
+    type_ue_pick = lower(
+      type_events_q.lookup_new_ue,
+      FIELD_IDX_W'(type_events_q.lookup_idx),
+      type_events_q.side_new_ue,
+      FIELD_IDX_W'(type_events_q.side_idx)
+    );
+    type_ce_pick = lower(
+      type_events_q.lookup_ce,
+      FIELD_IDX_W'(type_events_q.lookup_idx),
+      type_events_q.side_ce,
+      FIELD_IDX_W'(type_events_q.side_idx)
+    );
 
     pick_ue = 1'b0;
     pick_field = 1'b0;
     if (type_ue_pick.valid) begin
       pick    = type_ue_pick;
       pick_ue = 1'b1;
-    end else if (field_ue_pick.valid) begin
-      pick       = field_ue_pick;
-      pick_ue    = 1'b1;
+    end else if (field_ue_first.found) begin
+      pick = '{
+        valid: 1'b1,
+        lookup: row_lookup_q,
+        index: {row_type_q, FIELD_W'(field_ue_first.index)}
+      };
+      pick_ue = 1'b1;
       pick_field = 1'b1;
     end else if (type_ce_pick.valid) begin
       pick = type_ce_pick;
     end else begin
-      pick       = field_ce_pick;
+      pick = '{
+        valid: field_ce_first.found,
+        lookup: row_lookup_q,
+        index: {row_type_q, FIELD_W'(field_ce_first.index)}
+      };
       pick_field = 1'b1;
     end
     pick_valid  = pick.valid;
@@ -544,46 +652,39 @@ module sgb_field_tables
         fault_q.index <= 16'(pick_index);
         // Scrub and host reads carry no packet
         if (pick_lookup) begin
-          fault_q.pkt_id <= lookup_pkt_id_i;
+          fault_q.pkt_id <= row_pkt_id_q;
         end
       end
     end
   end
 
-  assign fault_o = fault_q;
+  assign fault_o     = fault_q;
 
   // ===========================================================================
   // Initialization
   // ===========================================================================
 
-  // The all-zero codeword is valid, so the reset value is the empty table
-  logic init_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-    end else begin
-      init_done_q <= 1'b1;
-    end
-  end
-
+  // The all-zero codeword is valid, so the empty table is all zeros
   assign init_done_o = init_done_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  logic pick_known_bad;
-
-  assign pick_known_bad = pick_field ? field_bad_q[pick_index] : type_bad_q[TYPE_W'(pick_index)];
-
   `SGB_ASSERT_KNOWN(a_lookup_known, lookup_i)
   `SGB_ASSERT_KNOWN(a_req_known, reg_req_i.valid)
   `SGB_ASSERT(a_rsp_one_cycle, reg_rsp_o.ready |=> !reg_rsp_o.ready)
-  `SGB_ASSERT(a_no_write_in_lookup, !(lookup_i && (host_write_type || host_write_field)))
+  `SGB_ASSERT(a_lookup_after_init, lookup_i |-> init_done_q)
+  `SGB_ASSERT(a_no_type_write_in_lookup, !(lookup_i && host_write_type))
   `SGB_ASSERT(a_one_side_read_type, !(host_read_type && scrub_type_req))
-  `SGB_ASSERT(a_one_side_read_field, !(host_read_field && scrub_field_req))
+  `SGB_ASSERT(a_one_row_read, $onehot0({lookup_i, host_field_start, scrub_field_req}))
+  `SGB_ASSERT(a_one_row_reader, $onehot0({row_lookup_q, row_side_q, row_write_q}))
+  `SGB_ASSERT(a_no_read_in_init, init_write |-> !row_read)
   `SGB_ASSERT(a_fault_entry_counted, fault_q.valid |-> ecc_count_q != '0)
-  `SGB_ASSERT(a_bad_word_reported_once, pick_valid && pick_ue |-> !pick_known_bad)
+  `SGB_ASSERT(a_field_reported_once,
+              pick_valid && pick_ue && pick_field |-> !field_bad_q[pick_index])
+  `SGB_ASSERT(a_type_marked_bad,
+              type_events_q.lookup_ue |-> type_bad_q[type_events_q.lookup_idx] || $past
+              (host_write_type))
 
 endmodule

@@ -226,6 +226,10 @@ class Script:
     def fault(self, code, array, index, pkt_id=0):
         self.line(f"F {code:x} {array:x} {index:x} {pkt_id:x}")
 
+    def fault_any_packet(self, code, array, index):
+        """A fault that a lookup or a host read may find first."""
+        self.line(f"G {code:x} {array:x} {index:x}")
+
     def fault_at_lookup(self, code, array, index, msg_type):
         """A fault that the next message of msg_type finds, with its packet ID."""
         self.pending_fault = (code, array, index, msg_type)
@@ -462,6 +466,35 @@ def directed_ecc(out, rng, types, fields, pkt_id):
     return pkt_id
 
 
+def directed_races(out, rng, types, fields, pkt_id):
+    """A host read of a row just before or after the first lookup of its type. A 16-byte
+    message of an unknown type leads, and the read is delayed by 0 to 7 cycles, so that a
+    lookup and a host read each find the corrected word in the cycle of the other's
+    write-back."""
+    out.write_tables(rng, types, fields)
+    out.line("P 100 100 100 0")
+    out.line("S 0 0")
+    out.line("D")
+    out.line("K")
+    for k in range(48):
+        f = (5 * k) % FIELDS
+        out.line(f"I {ARR_FIELD:x} {k % 23:x} 0 0")
+        out.line(f"W {FIELD_BASE + 64 + 4 * f:04x} {fields[1][f].word():08x}")
+        out.fault_any_packet(FAULT_ECC_CORRECTED, ARR_FIELD, 16 + f)
+        lead = bytearray(rng.getrandbits(8) for _ in range(16))
+        lead[0], lead[1], lead[2] = 16, 0, 16 + k
+        pkt_id += 1
+        send_message(out, rng, types, fields, bytes(lead), 16, random_tag(rng, pkt_id, 0), False)
+        for _ in range(3):
+            pkt_id = single_packet(out, rng, types, fields, 1, pkt_id, 1)
+        out.line(f"Y {k % 8:d}")
+        out.line(f"R {FIELD_BASE + 64 + 4 * f:04x} {fields[1][f].word():08x} ffffffff")
+        out.line("D")
+        out.ecc(0, 0, 1, 0)
+    out.line("V")
+    return pkt_id
+
+
 def main():
     out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -542,6 +575,9 @@ def main():
 
     # Several ECC events in one lookup
     pkt_id = directed_ecc(out, rng, types, fields, pkt_id)
+
+    # A corrected word is written back once, whichever read finds it first
+    pkt_id = directed_races(out, rng, types, fields, pkt_id)
 
     # Reset in mid-traffic: outputs of the cut traffic are not checked, the
     # tables come back empty and a register access right after reset works

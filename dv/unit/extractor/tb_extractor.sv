@@ -10,6 +10,7 @@ module tb_extractor;
   localparam int unsigned CYCLE_LIMIT = 400_000;
   localparam int unsigned DRAIN_LIMIT = 20_000;
   localparam int unsigned LATENCY = 3;
+  localparam int unsigned INIT_LIMIT = 40;
   localparam int SEED_TB = 11;
 
   logic clk;
@@ -84,6 +85,7 @@ module tb_extractor;
     logic [7:0]  array;
     logic [15:0] index;
     logic [31:0] pkt_id;
+    bit          any_pkt;
   } fault_exp_t;
 
   sym_req_t    sym_exp       [$];
@@ -105,6 +107,8 @@ module tb_extractor;
   int unsigned type_uncorrected;
   int unsigned field_corrected;
   int unsigned field_uncorrected;
+  int unsigned lookup_forwards;
+  int unsigned side_forwards;
 
   // Traffic profile, in percent
   int unsigned sym_ready_pct;
@@ -224,7 +228,8 @@ module tb_extractor;
           fault_exp_t expected;
           expected = fault_exp.pop_front();
           if (fault.code !== expected.code || fault.array !== expected.array
-              || fault.index !== expected.index || fault.pkt_id !== expected.pkt_id) begin
+              || fault.index !== expected.index
+              || (fault.pkt_id !== expected.pkt_id && !expected.any_pkt)) begin
             report($sformatf(
                    "fault %h, expected code %h array %h index %h packet %h",
                    fault,
@@ -247,6 +252,10 @@ module tb_extractor;
           report($sformatf("ECC count in array %0d", a));
         end
       end
+
+      // Coverage of the row forwarding inside the tables
+      lookup_forwards += int'(u_dut.u_tables.forward_q && u_dut.u_tables.row_lookup_q);
+      side_forwards += int'(u_dut.u_tables.forward_q && !u_dut.u_tables.row_lookup_q);
 
       unknown_count += int'(count_inc[CNT_MSG_UNKNOWN_TYPE]);
       format_count += int'(count_inc[CNT_MSG_FORMAT]);
@@ -291,6 +300,22 @@ module tb_extractor;
     field_corrected   = 0;
     field_uncorrected = 0;
   endfunction
+
+  // The field rows are written empty after reset, and no beat is taken before
+  task automatic wait_init();
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (!init_done) begin
+      if (item_ready) begin
+        report("beat taken before the tables are initialized");
+      end
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > INIT_LIMIT) begin
+        $fatal(1, "tables not initialized %0d cycles after reset", INIT_LIMIT);
+      end
+    end
+  endtask
 
   task automatic drain();
     int unsigned wait_cycles;
@@ -342,6 +367,7 @@ module tb_extractor;
       report("register read right after reset failed");
     end
     reg_req <= '0;
+    wait_init();
   endtask
 
   // ===========================================================================
@@ -422,7 +448,20 @@ module tb_extractor;
         end
         "F": begin
           void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
-          fault_exp.push_back('{code: 8'(a), array: 8'(b), index: 16'(c), pkt_id: 32'(d)});
+          fault_exp.push_back('{code: 8'(a), array: 8'(b), index: 16'(c), pkt_id: 32'(d),
+                               any_pkt: 1'b0});
+        end
+        "G": begin
+          void'($fscanf(fd, "%h %h %h", a, b, c));
+          fault_exp.push_back('{code: 8'(a), array: 8'(b), index: 16'(c), pkt_id: '0,
+                               any_pkt: 1'b1});
+        end
+        "V": begin
+          if (lookup_forwards == 0 || side_forwards == 0) begin
+            report("a lookup or a host read never read a row in the cycle of its write-back");
+          end
+          $display("rows read in the cycle of their write-back: %0d by lookups, %0d by others",
+                   lookup_forwards, side_forwards);
         end
         "Y": begin
           void'($fscanf(fd, "%d", a));
@@ -498,10 +537,7 @@ module tb_extractor;
     load_expected();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
-    if (!init_done) begin
-      $fatal(1, "tables not initialized after reset");
-    end
+    wait_init();
 
     run_script();
 
