@@ -1063,8 +1063,8 @@ The model commands are written to MODEL_CMD. Their effects are given in the foll
 | other |          | none                                                | always                            |
 +-------+----------+-----------------------------------------------------+-----------------------------------+
 
-A read of the active slot waits for free cycles of its banks, which can take a few thousand
-cycles at line rate. A verify walk ends with VERIFY_DONE = 1, sets IRQ_STATUS.VERIFY_DONE and
+A read of the active slot waits for free cycles of its banks, which can take a few hundred
+cycles at line rate (section 14.2). A verify walk ends with VERIFY_DONE = 1, sets IRQ_STATUS.VERIFY_DONE and
 writes the CRC it computed to MODEL_CRC_RESULT. VERIFY_PASS and VERIFIED are set when the CRC
 matches MODEL_CRC. A walk that finds an uncorrectable word, or that a write to the slot cancels,
 ends at once with VERIFY_DONE = 1, VERIFY_PASS = 0 and MODEL_CRC_RESULT = 0. A failed verify
@@ -1162,15 +1162,56 @@ A lookup reads the instrument's MAP word and STATE row together.
 -------------------------
 
 Each scrubbed array is read in the background, one word every SCRUB_INTERVAL cycles (64 after
-reset), using cycles in which its port is free. An array whose port is rarely free at line rate
-(the node and leaf banks of the active slot) gets a one-cycle gap in evaluation when a scrub
-or host access has waited 4,096 cycles. SCRUB_INTERVAL = 0 stops the scrub.
+reset), using cycles in which its port is free. SCRUB_INTERVAL = 0 stops the scrub.
+
+The NODE and LEAF arrays are read in steps that cover every lane at once. A NODE step reads
+pair word i of the six node banks of one slot in every lane, level k in the k-th cycle after
+the step starts, and skips the levels whose banks hold i words or fewer. A LEAF step reads word
+i of the leaf bank of one slot in every lane. The index i runs over the words of the largest
+bank, slot 0 first. A NODE step starts in a cycle in which level 0 of its slot is not read by
+a tree, and a LEAF step in a cycle in which no issue slot of its slot is fetching leaves, so a
+step follows an issue cycle down the levels and meets no evaluation read. The steps of a pass
+are given in the following table.
+
++--------------------------------------+------------+-----------+
+| Steps of one pass                    | LANES = 16 | LANES = 4 |
++======================================+============+===========+
+| NODE, per slot (level 5 bank words)  | 128        | 512       |
++--------------------------------------+------------+-----------+
+| LEAF, per slot (leaf bank words)     | 256        | 1,024     |
++--------------------------------------+------------+-----------+
+
+The inactive slot's banks are free in nearly every cycle. The active slot's banks are free only
+in issue cycles that carry no tree, and the tree array leaves one free when it must. When a
+scrub step, a host read or a write-back of the active slot's node or leaf banks has waited 512
+cycles, the next evaluation start is delayed by one cycle (a bubble, counted in SCRUB_BUBBLES).
+A waiting host read or write-back takes the bubble before the scrub. Bubbles are at least 512
+cycles apart, so they take at most one issue cycle in 512. A host read of the active slot
+waits at most 512 + 128 / LANES + 16 cycles for its bank unless a write-back of the same bank
+waits beside it.
+
+With every issue cycle wanted and SCRUB_INTERVAL = S, a step of the active slot starts at most
+S + 128 / LANES + 530 cycles after the one before it, and a step of the inactive slot about S
+cycles after it. A pass of the LEAF array, the longer one, therefore takes at most the number
+of cycles in the following table, which is below 10 ms at both sizes. Each host read and
+write-back of the active slot's banks can add one step time.
+
++--------------------------------------+----------------------+----------------------+
+| Longest NODE or LEAF pass            | LANES = 16           | LANES = 4            |
++======================================+======================+======================+
+| any S                                | 256 (2S + 538)       | 1,024 (2S + 562)     |
++--------------------------------------+----------------------+----------------------+
+| S = 64, at 320 MHz                   | 170,496 (0.53 ms)    | 706,560 (2.21 ms)    |
++--------------------------------------+----------------------+----------------------+
 
 A correctable word found by any read is corrected for that read, and the corrected word is
 written back. The write-back is cancelled when any other write reached the same word between
 the read and the write-back (a host write, a commit, a rewrite after an error), so a
 write-back never restores old data. The same rule applies to the rewrites after an
-uncorrectable word in the next section.
+uncorrectable word in the next section. The node and the leaf banks each hold one write-back
+at a time (for NODE one pair word in any set of lanes). A correctable word found while it is
+occupied, or beside a lower lane's word in one LEAF step, is corrected for its read only and is
+written back when a later read finds it again.
 
 14.3 Ingress buffer overrun
 ---------------------------
@@ -1531,7 +1572,7 @@ COMMAND performs the following operations:
 
 Counter id n is read at 0x0100 + 4n. Every counter is 32 bits wide, counts up by one per event
 and wraps. Reads return the shadow copy taken by the last STATS_SNAPSHOT, so all counters are
-read as of one cycle. Ids 39 to 63 read as 0. An event is counted within a few cycles of its
+read as of one cycle. Ids 40 to 63 read as 0. An event is counted within a few cycles of its
 occurrence, and every count of a packet's events is complete once the block is idle again
 (STATUS.IDLE with ENABLE cleared, or no input for 2,000 cycles). The counters are given in the
 following table.
@@ -1618,6 +1659,9 @@ following table.
 |    |                        | evaluation queue entry)                                                      |
 +----+------------------------+------------------------------------------------------------------------------+
 | 38 | EVAL_SUPPRESSED_ECC    | scores discarded for an uncorrectable node, leaf or threshold word           |
++----+------------------------+------------------------------------------------------------------------------+
+| 39 | SCRUB_BUBBLES          | issue cycles that the tree array left empty for a scrub or host access of    |
+|    |                        | the active slot's banks (section 14.2)                                       |
 +----+------------------------+------------------------------------------------------------------------------+
 
 When the block is idle the counts satisfy PACKETS = PKT_COMMITTED + PKT_ABORTED +
@@ -1941,11 +1985,13 @@ depth 6) at 320 MHz.
 | update     | for any sequence of instruments, one           | the ingress buffer                           |
 | rate       | instrument back to back included               |                                              |
 +------------+------------------------------------------------+----------------------------------------------+
-| Tree issue | one evaluation every 8 cycles (128 / LANES)    |                                              |
+| Tree issue | one evaluation every 8 cycles (128 / LANES),   |                                              |
+|            | less at most one issue cycle in 512 for        |                                              |
+|            | bubbles (section 14.2)                         |                                              |
 +------------+------------------------------------------------+----------------------------------------------+
 | Scrub      | every word of every scrubbed array read within | evaluation at line rate, SCRUB_INTERVAL =    |
-|            | 10 ms                                          | 64, measured at reduced array sizes and      |
-|            |                                                | scaled                                       |
+|            | 10 ms, the NODE and LEAF arrays within the     | 64, measured at reduced array sizes and      |
+|            | bound of section 14.2 under any issue load     | scaled                                       |
 +------------+------------------------------------------------+----------------------------------------------+
 
 Latency is counted in clock cycles between the edge at which the input beat is taken and the

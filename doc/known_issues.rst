@@ -42,18 +42,6 @@ failure, so it does not fail the run.
 |        | instrument map has no proof.                                 | the whole context manager has not been         |
 |        |                                                              | attempted.                                     |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K12    | The scrub target is not met as measured with 32-byte         | The reduced tree array issues one evaluation   |
-|        | evaluating messages at line rate in the reduced              | every 32 cycles, so this traffic overloads it  |
-|        | configuration: test:test_scrub_line_rate saw no complete     | four times (172,207 of 236,153 evaluations     |
-|        | pass of the NODE and LEAF arrays in 2,045,118 cycles (6.39   | dropped) and its active-slot banks are free    |
-|        | ms at 320 MHz), so SCRUB_PASSES did not advance. The other   | only in the gaps that a 4,096-cycle wait       |
-|        | arrays passed, the longest in 1,050,960 cycles (SYMBOL), and | forces. At full size the same traffic keeps    |
-|        | the test ends when they have, after at least 1.2 million     | the tree array busy for about 92% of its issue |
-|        | cycles. With the tree array as busy as at full-size line     | cycles. The reduced measurement with that load |
-|        | rate (test_scrub_issue_load) every array passed and the      | is therefore taken as the figure, and the      |
-|        | scaled round is 1,053,924 cycles (3.29 ms). The scaling is   | line-rate test stays listed until the target   |
-|        | stated in the README.                                        | is measured at full size.                      |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K13    | make gls completes neither gate-level run of the reduced     | The build machine is shared and had 11 to 14   |
 |        | netlist (1,503,420 cells and 146,480 flops). Icarus and      | GB free. The tree array (570,015 cells) and    |
 |        | Verilator were each stopped at 7 to 15 GB while still        | the feature unit (547,343 cells) make up three |

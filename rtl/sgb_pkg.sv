@@ -206,7 +206,8 @@ package sgb_pkg;
     CNT_PKT_BUFFER_ECC         = 6'd35,
     CNT_HOST_OPS               = 6'd36,
     CNT_EVAL_SUPPRESSED_MODEL  = 6'd37,
-    CNT_EVAL_SUPPRESSED_ECC    = 6'd38
+    CNT_EVAL_SUPPRESSED_ECC    = 6'd38,
+    CNT_SCRUB_BUBBLES          = 6'd39
   } counter_e;
 
   localparam int unsigned COUNTERS = 48;

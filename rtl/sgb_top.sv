@@ -204,6 +204,7 @@ module sgb_top
   node_bank_rsp_t                                     node_rsp;
   leaf_bank_req_t                                     leaf_req;
   logic                                               leaf_req_ready;
+  logic                                               leaf_wait;
   leaf_bank_rsp_t                                     leaf_rsp;
   logic           [              1:0]                 slot_inflight;
   logic                                               node_ue_event;
@@ -495,6 +496,7 @@ module sgb_top
     .token_valid_o   (tree_token_valid),
     .node_req_i      (node_req),
     .node_req_ready_o(node_req_ready),
+    .leaf_wait_i     (leaf_wait),
     .node_rsp_o      (node_rsp),
     .slot_inflight_o (slot_inflight),
     .ue_event_o      (node_ue_event),
@@ -524,6 +526,7 @@ module sgb_top
     .leaf_req_i      (leaf_req),
     .leaf_req_ready_o(leaf_req_ready),
     .leaf_rsp_o      (leaf_rsp),
+    .leaf_wait_o     (leaf_wait),
     .ue_event_o      (leaf_ue_event),
     .ue_slot_o       (leaf_ue_slot),
     .ue_pkt_id_o     (leaf_ue_pkt_id),

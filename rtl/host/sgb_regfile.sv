@@ -90,7 +90,7 @@ module sgb_regfile
   localparam int unsigned IRQ_VERIFY_DONE = 4;
   localparam int unsigned IRQ_INIT_DONE = 5;
 
-  localparam int unsigned USED_COUNTERS = 32'(CNT_EVAL_SUPPRESSED_ECC) + 1;
+  localparam int unsigned USED_COUNTERS = 32'(CNT_SCRUB_BUBBLES) + 1;
   localparam int unsigned COUNTER_IDX_W = $clog2(COUNTERS);
 
   // ===========================================================================
@@ -341,7 +341,7 @@ module sgb_regfile
   always_comb begin
     read_local_data = '0;
     if (read_decode.target == TARGET_COUNTER) begin
-      if (read_offset[7:2] <= 6'(CNT_EVAL_SUPPRESSED_ECC)) begin
+      if (read_offset[7:2] <= 6'(CNT_SCRUB_BUBBLES)) begin
         read_local_data = shadow_q[COUNTER_IDX_W'(read_offset[7:2])];
       end
     end else begin

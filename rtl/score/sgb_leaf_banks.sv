@@ -20,6 +20,7 @@ module sgb_leaf_banks
   input  leaf_bank_req_t leaf_req_i,
   output logic           leaf_req_ready_o,
   output leaf_bank_rsp_t leaf_rsp_o,
+  output logic           leaf_wait_o,
 
   // Errors
   output logic        ue_event_o,
@@ -51,7 +52,7 @@ module sgb_leaf_banks
   localparam int unsigned WORD_W = $clog2(BANK_WORDS);
   localparam int unsigned CODE_W = LEAF_PAIR_W + secded_check_w(LEAF_PAIR_W);
   localparam int unsigned MODEL_SLOTS = 2;
-  localparam int unsigned SCRUB_WORDS = MODEL_SLOTS * LANES * BANK_WORDS;
+  localparam int unsigned SCRUB_WORDS = MODEL_SLOTS * BANK_WORDS;
   localparam int unsigned SCRUB_W = $clog2(SCRUB_WORDS);
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(BANK_WORDS - 1);
@@ -78,13 +79,13 @@ module sgb_leaf_banks
   logic                   scrub_go;
   logic [    SCRUB_W-1:0] scrub_addr;
   logic                   scrub_slot;
-  logic [     LANE_W-1:0] scrub_lane;
   logic [     WORD_W-1:0] scrub_word;
 
   logic                   side_go;
   logic                   side_we;
   logic                   side_slot;
   logic [     LANE_W-1:0] side_lane;
+  logic [      LANES-1:0] side_lanes;
   logic [     WORD_W-1:0] side_word;
   logic [LEAF_PAIR_W-1:0] side_wdata;
   logic [     CODE_W-1:0] side_code;
@@ -94,8 +95,8 @@ module sgb_leaf_banks
     assign eval_busy[s] = leaf_slot_i.valid && (leaf_slot_i.model_slot == 1'(s));
   end
 
+  // A scrub read takes one word of every lane's bank of one slot
   assign scrub_slot = scrub_addr[SCRUB_W-1];
-  assign scrub_lane = LANE_W'(scrub_addr >> WORD_W);
   assign scrub_word = scrub_addr[WORD_W-1:0];
 
   // Host first, then the write-back, then the scrub. Evaluation owns its
@@ -118,11 +119,34 @@ module sgb_leaf_banks
     .wrap_o(scrub_wrap_o)
   );
 
+  // Bubble request toward the tree array: a host access, a write-back or a
+  // late scrub read that finds its slot's banks taken by evaluation
+  logic [16:0] scrub_age_q;
+  logic        scrub_late;
+
+  assign scrub_late = scrub_cfg_i.enable && (scrub_age_q > {1'b0, scrub_cfg_i.interval});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_age_q <= '0;
+      leaf_wait_o <= 1'b0;
+    end else begin
+      if (scrub_go) begin
+        scrub_age_q <= '0;
+      end else if (scrub_age_q != '1) begin
+        scrub_age_q <= scrub_age_q + 1'b1;
+      end
+      leaf_wait_o <= (leaf_req_i.valid && !host_go) || (wb_valid_q && !wb_go)
+                     || (scrub_late && !scrub_go);
+    end
+  end
+
   always_comb begin
     side_go    = 1'b0;
     side_we    = 1'b0;
     side_slot  = 1'b0;
     side_lane  = '0;
+    side_lanes = '1;
     side_word  = init_addr_q;
     side_wdata = '0;
     if (!init_done_q) begin
@@ -133,6 +157,7 @@ module sgb_leaf_banks
       side_we    = leaf_req_i.write;
       side_slot  = leaf_req_i.slot;
       side_lane  = LANE_W'(leaf_req_i.lane);
+      side_lanes = LANES'(1) << side_lane;
       side_word  = WORD_W'(leaf_req_i.addr);
       side_wdata = leaf_req_i.wdata;
     end else if (wb_go) begin
@@ -140,12 +165,12 @@ module sgb_leaf_banks
       side_we    = 1'b1;
       side_slot  = wb_slot_q;
       side_lane  = wb_lane_q;
+      side_lanes = LANES'(1) << side_lane;
       side_word  = wb_word_q;
       side_wdata = wb_data_q;
     end else if (scrub_go) begin
       side_go   = 1'b1;
       side_slot = scrub_slot;
-      side_lane = scrub_lane;
       side_word = scrub_word;
     end
   end
@@ -188,9 +213,8 @@ module sgb_leaf_banks
       logic [WORD_W-1:0] bank_addr;
       logic [CODE_W-1:0] bank_wdata;
 
-      assign side_hit  = side_go && (!init_done_q
-                         || ((side_slot == 1'(s)) && (side_lane == LANE_W'(l))));
-      assign bank_req = eval_busy[s] || side_hit;
+      assign side_hit  = side_go && (!init_done_q || ((side_slot == 1'(s)) && side_lanes[l]));
+      assign bank_req  = eval_busy[s] || side_hit;
       assign bank_addr = eval_busy[s] ? eval_word[l] : side_word;
 
       // Initialization writes every bank at once, and an armed flip lands in one
@@ -243,6 +267,7 @@ module sgb_leaf_banks
   logic                                side_host_q;
   logic                                side_slot_q;
   logic       [LANE_W-1:0]             side_lane_q;
+  logic       [ LANES-1:0]             side_lanes_q;
   logic       [WORD_W-1:0]             side_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,9 +287,10 @@ module sgb_leaf_banks
       read_half_q[l] <= leaf_idx_i[l][0];
       read_word_q[l] <= eval_word[l];
     end
-    side_slot_q <= side_slot;
-    side_lane_q <= side_lane;
-    side_word_q <= side_word;
+    side_slot_q  <= side_slot;
+    side_lane_q  <= side_lane;
+    side_lanes_q <= side_lanes;
+    side_word_q  <= side_word;
   end
 
   // ===========================================================================
@@ -329,31 +355,53 @@ module sgb_leaf_banks
   // Host and scrub check
   // ===========================================================================
 
-  logic [LEAF_PAIR_W-1:0] side_pair;
-  logic                   side_ce_raw;
-  logic                   side_ue_raw;
-  logic                   side_ce;
-  logic                   side_ue;
+  logic [ LANES-1:0][LEAF_PAIR_W-1:0] side_pair;
+  logic [ LANES-1:0]                  side_ce_raw;
+  logic [ LANES-1:0]                  side_ue_raw;
+  logic [ LANES-1:0]                  side_ce;
+  logic [ LANES-1:0]                  side_ue;
+  logic                               side_any_ce;
+  logic                               side_any_ue;
+  logic [LANE_W-1:0]                  side_ce_lane;
+  logic [LANE_W-1:0]                  side_ue_lane;
 
-  sgb_secded_dec #(
-    .DATA_W(LEAF_PAIR_W)
-  ) u_side_dec (
-    .code_i(bank_rdata[side_slot_q][side_lane_q]),
-    .data_o(side_pair),
-    .ce_o  (side_ce_raw),
-    .ue_o  (side_ue_raw)
-  );
+  for (genvar l = 0; l < LANES; l++) begin : g_side_dec
+    sgb_secded_dec #(
+      .DATA_W(LEAF_PAIR_W)
+    ) u_side_dec (
+      .code_i(bank_rdata[side_slot_q][l]),
+      .data_o(side_pair[l]),
+      .ce_o  (side_ce_raw[l]),
+      .ue_o  (side_ue_raw[l])
+    );
+  end
 
-  assign side_ce = side_read_q && side_ce_raw;
-  assign side_ue = side_read_q && side_ue_raw;
+  assign side_ce     = (side_read_q ? side_lanes_q : '0) & side_ce_raw;
+  assign side_ue     = (side_read_q ? side_lanes_q : '0) & side_ue_raw;
+  assign side_any_ce = |side_ce;
+  assign side_any_ue = |side_ue;
+
+  // Lowest lane first
+  always_comb begin
+    side_ce_lane = '0;
+    side_ue_lane = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (side_ce[l]) begin
+        side_ce_lane = LANE_W'(l);
+      end
+      if (side_ue[l]) begin
+        side_ue_lane = LANE_W'(l);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leaf_rsp_o <= '0;
     end else begin
       leaf_rsp_o.valid <= side_host_q;
-      leaf_rsp_o.ue    <= side_host_q && side_ue_raw;
-      leaf_rsp_o.rdata <= side_pair;
+      leaf_rsp_o.ue    <= side_host_q && side_ue_raw[side_lane_q];
+      leaf_rsp_o.rdata <= side_pair[side_lane_q];
     end
   end
 
@@ -362,7 +410,8 @@ module sgb_leaf_banks
   // ===========================================================================
 
   // One write-back is held at a time. A correctable word found while it is
-  // busy is left for the scrub to repair, so nothing is lost but time.
+  // busy, or beside a lower lane's in one scrub read, is left for the scrub
+  // to repair, so nothing is lost but time.
   logic                   wb_load;
   logic                   wb_load_slot;
   logic [     LANE_W-1:0] wb_load_lane;
@@ -373,10 +422,10 @@ module sgb_leaf_banks
 
   always_comb begin
     wb_load_slot = side_slot_q;
-    wb_load_lane = side_lane_q;
+    wb_load_lane = side_ce_lane;
     wb_load_word = side_word_q;
-    wb_load_data = side_pair;
-    if (!side_ce && eval_any_ce) begin
+    wb_load_data = side_pair[side_ce_lane];
+    if (!side_any_ce && eval_any_ce) begin
       wb_load_slot = read_slot_q.model_slot;
       wb_load_lane = eval_ce_lane;
       wb_load_word = read_word_q[eval_ce_lane];
@@ -391,7 +440,7 @@ module sgb_leaf_banks
   assign wb_clash      = host_write && (leaf_req_i.slot == wb_slot_q)
                          && (LANE_W'(leaf_req_i.lane) == wb_lane_q)
                          && (WORD_W'(leaf_req_i.addr) == wb_word_q);
-  assign wb_load = (side_ce || eval_any_ce) && !wb_load_clash && (!wb_valid_q || wb_go || wb_clash);
+  assign wb_load = (side_any_ce || eval_any_ce) && !wb_load_clash && (!wb_valid_q || wb_go || wb_clash);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,7 +476,7 @@ module sgb_leaf_banks
   always_comb begin
     ue_new     = '0;
     ue_pkt_new = '0;
-    if (side_ue) begin
+    if (side_any_ue) begin
       ue_new[side_slot_q] = 1'b1;
     end
     if (eval_any_ue) begin
@@ -462,10 +511,10 @@ module sgb_leaf_banks
   logic side_first_ue;
   logic side_first_ce;
 
-  assign side_first_ue = (side_lane_q < eval_ue_lane)
-                         || ((side_lane_q == eval_ue_lane) && (side_slot_q < read_slot_q.model_slot));
-  assign side_first_ce = (side_lane_q < eval_ce_lane)
-                         || ((side_lane_q == eval_ce_lane) && (side_slot_q < read_slot_q.model_slot));
+  assign side_first_ue = (side_ue_lane < eval_ue_lane)
+                         || ((side_ue_lane == eval_ue_lane) && (side_slot_q < read_slot_q.model_slot));
+  assign side_first_ce = (side_ce_lane < eval_ce_lane)
+                         || ((side_ce_lane == eval_ce_lane) && (side_slot_q < read_slot_q.model_slot));
 
   // Fault index in MODEL_ADDR layout, naming the even leaf of the pair
   function automatic logic [15:0] leaf_index(logic slot, logic [LANE_W-1:0] lane,
@@ -478,24 +527,24 @@ module sgb_leaf_banks
   always_comb begin
     fault_d       = '0;
     fault_d.array = 8'(ARR_LEAF);
-    if (eval_any_ue && !(side_ue && side_first_ue)) begin
+    if (eval_any_ue && !(side_any_ue && side_first_ue)) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_UNCORRECTED;
       fault_d.index  = leaf_index(read_slot_q.model_slot, eval_ue_lane, read_word_q[eval_ue_lane]);
       fault_d.pkt_id = read_slot_q.etag.tag.pkt_id;
-    end else if (side_ue) begin
+    end else if (side_any_ue) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_UNCORRECTED;
-      fault_d.index = leaf_index(side_slot_q, side_lane_q, side_word_q);
-    end else if (eval_any_ce && !(side_ce && side_first_ce)) begin
+      fault_d.index = leaf_index(side_slot_q, side_ue_lane, side_word_q);
+    end else if (eval_any_ce && !(side_any_ce && side_first_ce)) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_CORRECTED;
       fault_d.index  = leaf_index(read_slot_q.model_slot, eval_ce_lane, read_word_q[eval_ce_lane]);
       fault_d.pkt_id = read_slot_q.etag.tag.pkt_id;
-    end else if (side_ce) begin
+    end else if (side_any_ce) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
-      fault_d.index = leaf_index(side_slot_q, side_lane_q, side_word_q);
+      fault_d.index = leaf_index(side_slot_q, side_ce_lane, side_word_q);
     end
   end
 
@@ -528,23 +577,23 @@ module sgb_leaf_banks
 
   logic [LANES-1:0] count_ce_q;
   logic [LANES-1:0] count_ue_q;
-  logic             count_side_ce_q;
-  logic             count_side_ue_q;
+  logic [LANES-1:0] count_side_ce_q;
+  logic [LANES-1:0] count_side_ue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_ce_q      <= '0;
       count_ue_q      <= '0;
-      count_side_ce_q <= 1'b0;
-      count_side_ue_q <= 1'b0;
+      count_side_ce_q <= '0;
+      count_side_ue_q <= '0;
       ecc_count_o     <= '0;
     end else begin
       count_ce_q                        <= read_slot_q.valid ? eval_ce : '0;
       count_ue_q                        <= read_slot_q.valid ? eval_ue : '0;
       count_side_ce_q                   <= side_ce;
       count_side_ue_q                   <= side_ue;
-      ecc_count_o[ARR_LEAF].corrected   <= lane_total(count_ce_q) + ECC_COUNT_W'(count_side_ce_q);
-      ecc_count_o[ARR_LEAF].uncorrected <= lane_total(count_ue_q) + ECC_COUNT_W'(count_side_ue_q);
+      ecc_count_o[ARR_LEAF].corrected   <= lane_total(count_ce_q) + lane_total(count_side_ce_q);
+      ecc_count_o[ARR_LEAF].uncorrected <= lane_total(count_ue_q) + lane_total(count_side_ue_q);
     end
   end
 

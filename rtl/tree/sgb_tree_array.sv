@@ -24,6 +24,7 @@ module sgb_tree_array
 
   input  node_bank_req_t       node_req_i,
   output logic                 node_req_ready_o,
+  input  logic                 leaf_wait_i,
   output node_bank_rsp_t       node_rsp_o,
   output logic           [1:0] slot_inflight_o,
   output logic                 ue_event_o,
@@ -138,6 +139,8 @@ module sgb_tree_array
   logic                                                  cur_model_slot_q;
   logic                                                  next_vector_q;
   logic                                                  bubble_due;
+  logic                                                  bubble_taken;
+  logic                                                  want_start;
   logic                                                  launch_token;
   logic                                                  may_start;
   logic                                                  start;
@@ -154,8 +157,9 @@ module sgb_tree_array
   // A token rides with the first issue cycle after the evaluations ahead of
   // it, and an evaluation may start beside it, so it costs no issue slot.
   assign launch_token = queue_token_valid && !cur_active_q && !init_active;
-  assign may_start    = (head_valid || (head_after_token && launch_token))
-                        && !cur_active_q && !init_active && !bubble_due;
+  assign want_start   = (head_valid || (head_after_token && launch_token))
+                        && !cur_active_q && !init_active;
+  assign may_start = want_start && !bubble_due;
   assign unusable = head_ue || !model_state_i.usable[head_model_slot];
   assign start = may_start && !unusable;
   assign suppress = may_start && unusable;
@@ -403,8 +407,10 @@ module sgb_tree_array
     .result_level_o    (result_level),
     .result_addr_o     (result_addr),
     .node_write_o      (node_write),
-    .issue_free_i      (head_valid && !cur_active_q),
+    .issue_free_i      (want_start),
+    .leaf_wait_i       (leaf_wait_i),
     .bubble_due_o      (bubble_due),
+    .bubble_taken_o    (bubble_taken),
     .init_active_o     (init_active),
     .scrub_cfg_i       (scrub_cfg_i),
     .ecc_inject_i      (ecc_inject_i),
@@ -460,6 +466,7 @@ module sgb_tree_array
     .drop_instrument_i (drop_instrument),
     .drop_pkt_id_i     (drop_pkt_id),
     .suppress_i        (suppress),
+    .bubble_i          (bubble_taken),
     .queue_ce_i        (head_pop && head_ce),
     .queue_ue_i        (head_pop && head_ue),
     .queue_entry_i     (head_entry),

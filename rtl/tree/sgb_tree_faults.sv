@@ -19,6 +19,7 @@ module sgb_tree_faults
   input instr_t                                 drop_instrument_i,
   input pkt_id_t                                drop_pkt_id_i,
   input logic                                   suppress_i,
+  input logic                                   bubble_i,
   input logic                                   queue_ce_i,
   input logic                                   queue_ue_i,
   input logic    [$clog2(EVAL_QUEUE_DEPTH)-1:0] queue_entry_i,
@@ -354,6 +355,7 @@ module sgb_tree_faults
       count_inc_o                            <= '0;
       count_inc_o[CNT_EVAL_DROPPED]          <= drop_i;
       count_inc_o[CNT_EVAL_SUPPRESSED_MODEL] <= suppress_i;
+      count_inc_o[CNT_SCRUB_BUBBLES]         <= bubble_i;
     end
   end
 

@@ -60,7 +60,9 @@ module sgb_tree_maint
 
   // Issue side
   input  logic issue_free_i,
+  input  logic leaf_wait_i,
   output logic bubble_due_o,
+  output logic bubble_taken_o,
   output logic init_active_o,
 
   input  scrub_cfg_t  scrub_cfg_i,
@@ -77,10 +79,10 @@ module sgb_tree_maint
   // ===========================================================================
 
   localparam int unsigned LEVELS = DEPTH;
-  localparam int unsigned SCRUB_WORDS = 2 * 32 * TREES_PER_LANE;
-  localparam int unsigned SCRUB_W = $clog2(SCRUB_WORDS);
   localparam int unsigned INIT_WORDS = 16 * TREES_PER_LANE;
-  localparam int unsigned STARVE_CYCLES = 4096;
+  localparam int unsigned SCRUB_WORDS = 2 * INIT_WORDS;
+  localparam int unsigned SCRUB_W = $clog2(SCRUB_WORDS);
+  localparam int unsigned STARVE_CYCLES = 512;
 
   function automatic int unsigned level_depth(int unsigned level);
     return (level == 0) ? TREES_PER_LANE : (TREES_PER_LANE << (level - 1));
@@ -104,7 +106,7 @@ module sgb_tree_maint
   // ===========================================================================
 
   // One access per cycle goes to the maintenance port of every lane:
-  // initialization, then scrub write-back, then host, then scrub read.
+  // initialization, then a scrub step, then write-back, then host.
   logic                          init_active_q;
   logic [$clog2(INIT_WORDS)-1:0] init_addr_q;
   logic                          init_done_q;
@@ -122,6 +124,11 @@ module sgb_tree_maint
   logic                          scrub_idle;
   logic [           SCRUB_W-1:0] scrub_index;
   logic                          scrub_wrap;
+  logic [            LEVELS-1:1] step_run_q;
+  logic                          step_slot_q;
+  logic [           MAINT_W-1:0] step_word_q;
+  logic                          step_busy;
+  logic                          scrub_read;
   logic                          scrub_slot;
   logic [                   2:0] scrub_level;
   logic [           MAINT_W-1:0] scrub_addr;
@@ -152,34 +159,49 @@ module sgb_tree_maint
   logic [             LANES-1:0] eval_writeback_lanes;
   logic                          eval_writeback;
 
-  assign writeback_grant = !init_active_q && writeback_pending_q && !bank_busy(
+  assign step_busy = scrub_req || (step_run_q != '0);
+
+  assign writeback_grant = !init_active_q && !step_busy && writeback_pending_q && !bank_busy(
     read_valid_i, read_slot_i, writeback_slot_q, writeback_level_q
   );
-  assign host_grant = !init_active_q && !writeback_grant && node_req_i.valid && !bank_busy(
+  assign host_grant = !init_active_q && !step_busy && !writeback_grant && node_req_i.valid
+                      && !bank_busy(
     read_valid_i, read_slot_i, node_req_i.slot, node_req_i.level
   );
   assign host_write = host_grant && node_req_i.write;
 
-  // Scrub word index: slot, then level, then pair word
+  // A scrub step reads one pair word of every level of one slot, level k in
+  // its k-th cycle, so it trails the tree issued beside it and meets no
+  // evaluation read. Levels that hold fewer words are skipped.
   always_comb begin
-    logic [SCRUB_W-2:0] word;
-    logic [        4:0] group;
-    word        = scrub_index[SCRUB_W-2:0];
-    group       = 5'(word >> SLOT_W);
-    scrub_slot  = scrub_index[SCRUB_W-1];
-    scrub_level = 3'd0;
-    scrub_addr  = MAINT_W'(word);
-    for (int b = 0; b < 5; b++) begin
-      if (group[b]) begin
-        scrub_level = 3'(b + 1);
-        scrub_addr  = MAINT_W'(word) & ~(MAINT_W'(TREES_PER_LANE) << b);
+    if (scrub_req) begin
+      scrub_slot  = scrub_index[SCRUB_W-1];
+      scrub_addr  = scrub_index[SCRUB_W-2:0];
+      scrub_level = 3'd0;
+    end else begin
+      scrub_slot  = step_slot_q;
+      scrub_addr  = step_word_q;
+      scrub_level = 3'd0;
+      for (int k = 1; k < LEVELS; k++) begin
+        if (step_run_q[k]) begin
+          scrub_level = 3'(k);
+        end
+      end
+    end
+    scrub_read = 1'b0;
+    for (int k = 0; k < LEVELS; k++) begin
+      if ((32'(scrub_level) == k) && (32'(scrub_addr) < level_depth(k))) begin
+        scrub_read = step_busy;
       end
     end
   end
 
-  assign scrub_idle = !init_active_q && !writeback_pending_q && !host_grant
-                      && (scrub_read_q == '0) && (host_read_q == '0) && !bank_busy(
-    read_valid_i, read_slot_i, scrub_slot, scrub_level
+  // A waiting host request or write-back goes first, so that a bubble left
+  // for it in the issue is not taken by the scrub.
+  assign scrub_idle = !init_active_q && !writeback_pending_q && !node_req_i.valid
+                      && (step_run_q == '0) && (scrub_read_q == '0) && (host_read_q == '0)
+                      && !bank_busy(
+    read_valid_i, read_slot_i, scrub_index[SCRUB_W-1], 3'd0
   );
 
   sgb_scrub_walker #(
@@ -194,6 +216,21 @@ module sgb_tree_maint
     .wrap_o(scrub_wrap)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_run_q <= '0;
+    end else begin
+      step_run_q <= (LEVELS - 1)'({step_run_q, scrub_req});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_req) begin
+      step_slot_q <= scrub_index[SCRUB_W-1];
+      step_word_q <= scrub_index[SCRUB_W-2:0];
+    end
+  end
+
   always_comb begin
     maint_req_o       = '0;
     maint_we_o        = 1'b0;
@@ -206,6 +243,11 @@ module sgb_tree_maint
       maint_req_o  = '1;
       maint_init_o = 1'b1;
       maint_addr_o = MAINT_W'(init_addr_q);
+    end else if (scrub_read) begin
+      maint_req_o   = '1;
+      maint_slot_o  = scrub_slot;
+      maint_level_o = scrub_level;
+      maint_addr_o  = scrub_addr;
     end else if (writeback_grant) begin
       maint_req_o       = writeback_mask_q;
       maint_we_o        = 1'b1;
@@ -219,11 +261,6 @@ module sgb_tree_maint
       maint_slot_o  = node_req_i.slot;
       maint_level_o = node_req_i.level;
       maint_addr_o  = MAINT_W'(node_req_i.addr);
-    end else if (scrub_req) begin
-      maint_req_o   = '1;
-      maint_slot_o  = scrub_slot;
-      maint_level_o = scrub_level;
-      maint_addr_o  = scrub_addr;
     end
   end
 
@@ -317,7 +354,7 @@ module sgb_tree_maint
   // ===========================================================================
 
   logic [LANES-1:0] scrub_ce_lanes;
-  logic [LANES-1:0] scrub_write_hit;
+  logic [LANES-1:0] scrub_write_hit   [2];
   logic [LANES-1:0] pending_write_hit;
   logic [LANES-1:0] host_ce_lanes;
   logic [LANES-1:0] writeback_load;
@@ -327,15 +364,16 @@ module sgb_tree_maint
   assign scrub_result = scrub_read_q[1];
   assign host_result  = host_read_q[1];
 
-  // A host write that reaches the scrubbed word cancels that lane's write-back
+  // A host write that reaches a scrubbed word in flight cancels that lane's
+  // write-back. Reads of a step follow each other, so each is tracked alone.
   always_comb begin
-    scrub_write_hit   = '0;
     pending_write_hit = '0;
     for (int i = 0; i < 2; i++) begin
+      scrub_write_hit[i] = '0;
       if (scrub_read_q[i] && (node_req_i.slot == scrub_slot_q[i])
           && (node_req_i.level == scrub_level_q[i])
           && (MAINT_W'(node_req_i.addr) == scrub_addr_q[i])) begin
-        scrub_write_hit = scrub_write_hit | host_write_lanes;
+        scrub_write_hit[i] = host_write_lanes;
       end
     end
     if (writeback_pending_q && (node_req_i.slot == writeback_slot_q)
@@ -345,7 +383,10 @@ module sgb_tree_maint
     end
   end
 
-  assign scrub_ce_lanes = scrub_result ? (lane_ce_i & ~scrub_cancel_q & ~scrub_write_hit) : '0;
+  // The register holds one word. A corrected word that a later read of the
+  // same step finds while it is held is left for the next pass.
+  assign scrub_ce_lanes = (scrub_result && (!writeback_pending_q || writeback_grant))
+                          ? (lane_ce_i & ~scrub_cancel_q & ~scrub_write_hit[1]) : '0;
 
   // A corrected word found by a host read or a verify walk is written back too,
   // unless an earlier write-back still holds the register.
@@ -392,14 +433,9 @@ module sgb_tree_maint
         end
       end
 
-      scrub_read_q <= {scrub_read_q[0], scrub_req && !host_grant};
-      host_read_q  <= {host_read_q[0], host_grant && !node_req_i.write};
-
-      if (scrub_req && !host_grant) begin
-        scrub_cancel_q <= '0;
-      end else begin
-        scrub_cancel_q <= scrub_cancel_q | scrub_write_hit;
-      end
+      scrub_read_q   <= {scrub_read_q[0], scrub_read};
+      host_read_q    <= {host_read_q[0], host_grant && !node_req_i.write};
+      scrub_cancel_q <= scrub_write_hit[0];
 
       if (scrub_ce_lanes != '0) begin
         writeback_pending_q <= 1'b1;
@@ -452,7 +488,7 @@ module sgb_tree_maint
 
   assign init_done_o    = init_done_q;
   assign init_active_o  = init_active_q;
-  assign scrub_wrap_o   = scrub_wrap && !host_grant;
+  assign scrub_wrap_o   = scrub_wrap;
   assign node_write_o   = host_write || writeback_grant;
 
   // Host and scrub results never meet in one cycle
@@ -480,7 +516,8 @@ module sgb_tree_maint
   assign scrub_late = scrub_cfg_i.enable && (scrub_age_q > {1'b0, scrub_cfg_i.interval});
   assign waiting    = (node_req_i.valid && !host_grant)
                       || (writeback_pending_q && !writeback_grant)
-                      || (scrub_late && !scrub_req);
+                      || (scrub_late && !scrub_req)
+                      || leaf_wait_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,15 +525,16 @@ module sgb_tree_maint
       bubble_due_q <= 1'b0;
       scrub_age_q  <= '0;
     end else begin
-      if (scrub_req && !host_grant) begin
+      if (scrub_req) begin
         scrub_age_q <= '0;
       end else if (scrub_age_q != '1) begin
         scrub_age_q <= scrub_age_q + 1'b1;
       end
 
-      // The bubble is spent at the next evaluation start
+      // The bubble is spent at the next evaluation start, or dropped when a
+      // free cycle has served every waiting access first
       if (bubble_due_q) begin
-        if (issue_free_i && !init_active_q) begin
+        if ((issue_free_i || !waiting) && !init_active_q) begin
           bubble_due_q <= 1'b0;
         end
       end else if (!waiting) begin
@@ -510,7 +548,8 @@ module sgb_tree_maint
     end
   end
 
-  assign bubble_due_o = bubble_due_q;
+  assign bubble_due_o   = bubble_due_q;
+  assign bubble_taken_o = bubble_due_q && issue_free_i && !init_active_q;
 
   // ===========================================================================
   // Assertions
@@ -528,7 +567,10 @@ module sgb_tree_maint
               writeback_load != '0 |-> !writeback_pending_q || writeback_grant)
   `SGB_ASSERT(host_writeback_one_lane, $onehot0(host_ce_lanes))
   `SGB_ASSERT(results_apart, !(scrub_result && host_result))
-  `SGB_ASSERT(one_maint_source, $onehot0({init_active_q, writeback_grant, host_grant, scrub_req}))
+  `SGB_ASSERT(one_maint_source, $onehot0({init_active_q, writeback_grant, host_grant, scrub_read}))
+  `SGB_ASSERT(step_alone, scrub_req |-> step_run_q == '0)
+  `SGB_ASSERT(step_bank_free, scrub_read |-> !bank_busy(read_valid_i, read_slot_i, scrub_slot,
+                                                        scrub_level))
   `SGB_ASSERT(results_only_after_reads,
               (lane_ce_i | lane_ue_i) != '0 |-> scrub_result || host_result)
   `SGB_ASSERT_KNOWN(ready_known, node_req_ready_o)

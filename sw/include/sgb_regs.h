@@ -148,7 +148,8 @@
 #define SGB_CNT_HOST_OPS                 36u
 #define SGB_CNT_EVAL_SUPPRESSED_MODEL    37u
 #define SGB_CNT_EVAL_SUPPRESSED_ECC      38u
-#define SGB_CNT_COUNT                    39u
+#define SGB_CNT_SCRUB_BUBBLES            39u
+#define SGB_CNT_COUNT                    40u
 
 /* =============================================================================
  * Filter table

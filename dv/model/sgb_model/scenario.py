@@ -13,6 +13,9 @@ SINK_READY = 0
 SINK_RANDOM = 1
 SINK_STALLED = 2
 
+# Counters that depend on the timing of the tree array's issue, reported only
+TIMED_COUNTERS = ("SCRUB_BUBBLES",)
+
 
 class Scenario:
     """Host program, frames and expectations, kept in step with the reference model."""
@@ -277,11 +280,11 @@ class Scenario:
                                  f"counter table: {counters}")
         self.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
         for index, name in enumerate(regs.COUNTER_NAMES):
-            if name in reported:
+            if name in reported or name in TIMED_COUNTERS:
                 self.report(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
             else:
                 self.read(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
-        self.read(regs.COUNTER_BASE + 4 * 39, f"{label} unused id 39")
+        self.read(regs.COUNTER_BASE + 4 * 40, f"{label} unused id 40")
         self.read(regs.COUNTER_BASE + 4 * 63, f"{label} unused id 63")
 
     def check_sequence(self, partitions):

@@ -30,6 +30,7 @@ module tb_reduce_lanes
   leaf_bank_req_t                   leaf_req;
   logic                             leaf_req_ready;
   leaf_bank_rsp_t                   leaf_rsp;
+  logic                             leaf_wait;
   logic                             ue_event;
   logic                             ue_slot;
   logic                             busy;
@@ -55,6 +56,7 @@ module tb_reduce_lanes
     .leaf_req_i       (leaf_req),
     .leaf_req_ready_o (leaf_req_ready),
     .leaf_rsp_o       (leaf_rsp),
+    .leaf_wait_o      (leaf_wait),
     .ue_event_o       (ue_event),
     .ue_slot_o        (ue_slot),
     .busy_o           (busy),
@@ -75,6 +77,7 @@ module tb_reduce_lanes
   logic [FP_W-1:0] image [2][TREES][LEAVES_PER_TREE];
   int              ce_site [3];
   int              ue_site [3];
+  int              first_ue_site [3];
 
   task automatic load_files();
     int fd;
@@ -405,6 +408,7 @@ module tb_reduce_lanes
     ecc_inject     = '0;
     scrub_cfg      = '0;
     load_files();
+    first_ue_site = ue_site;
     load_expected();
     repeat (5) @(posedge clk_i);
     rst_n <= 1'b1;
@@ -530,6 +534,84 @@ module tb_reduce_lanes
                  ue_faults - ue_faults_before);
         errors_o++;
       end
+    end
+
+    // One scrub read of slot 0 takes word 5 of every lane: lanes 0 and 2
+    // corrected and lane 1 uncorrectable, counted in one cycle. Lane 0 is
+    // written back at once and lane 2 by the next pass.
+    begin
+      int ce_before;
+      int ue_faults_before;
+      int waited;
+      host_write(first_ue_site[0], first_ue_site[1], first_ue_site[2]);
+      leaf_req <= '0;
+      inject_write('{0, 0, 5}, 1'b0);
+      inject_write('{0, 1, 5}, 1'b1);
+      inject_write('{0, 2, 5}, 1'b0);
+      ue_faults_before = ue_faults;
+      multi_cycles     = 0;
+      waited           = 0;
+      scrub_cfg <= '{enable: 1'b1, interval: 16'd1};
+      while (multi_cycles == 0 && waited < 2 * 2 * int'(SLOTS * PAIRS) + 64) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      repeat (2 * 2 * SLOTS * PAIRS + 64) @(posedge clk_i);
+      scrub_cfg <= '0;
+      repeat (8) @(posedge clk_i);
+      if (multi_cycles != 1) begin
+        $display("ERROR: ", "LANES=%0d scrub read found the three words together %0d times",
+                 LANES, multi_cycles);
+        errors_o++;
+      end
+      if (ue_faults - ue_faults_before < 2) begin
+        $display("ERROR: ", "LANES=%0d %0d scrub uncorrectable entries", LANES,
+                 ue_faults - ue_faults_before);
+        errors_o++;
+      end
+      host_write(0, 1, 5);
+      leaf_req <= '0;
+      ce_before = leaf_ce_count;
+      for (int t = 0; t < 3; t++) host_read_check(0, t, 5);
+      repeat (4) @(posedge clk_i);
+      if (leaf_ce_count != ce_before) begin
+        $display("ERROR: ", "LANES=%0d scrubbed words not written back", LANES);
+        errors_o++;
+      end
+    end
+
+    // A host read of a slot that evaluation holds raises the bubble request
+    // until the first free cycle serves it
+    begin
+      leaf_slot_t slot_value;
+      logic [LANES-1:0][LEAF_IDX_W-1:0] index;
+      int         raised;
+      raised = 0;
+      index  = '0;
+      fork
+        begin
+          for (int c = 0; c < 24; c++) begin
+            slot_value           = '0;
+            slot_value.valid     = 1'b1;
+            slot_value.slot_idx  = ISSUE_SLOT_W'(c % int'(SLOTS));
+            slot_value.last_slot = ((c % int'(SLOTS)) == int'(SLOTS) - 1);
+            drive_cycle(1'b1, slot_value, index, 1'b0);
+            if (c >= 4 && leaf_wait) raised++;
+          end
+          leaf_slot <= '0;
+        end
+        begin
+          @(posedge clk_i);
+          host_read_check(0, 3, 9);
+        end
+      join
+      repeat (3) @(posedge clk_i);
+      if (raised != 20 || leaf_wait) begin
+        $display("ERROR: ", "LANES=%0d bubble request held %0d of 20 cycles, %0d after", LANES,
+                 raised, leaf_wait);
+        errors_o++;
+      end
+      repeat (LATENCY + 4) @(posedge clk_i);
     end
 
     $display("LANES=%0d: %0d scores, %0d tokens, latency %0d, %0d CE and %0d UE faults",

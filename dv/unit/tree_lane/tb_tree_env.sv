@@ -32,6 +32,7 @@ module tb_tree_env #(
   logic                                        token_valid;
   node_bank_req_t                              node_req;
   logic                                        node_req_ready;
+  logic                                        leaf_wait;
   node_bank_rsp_t                              node_rsp;
   logic           [       1:0]                 slot_inflight;
   logic                                        ue_event;
@@ -62,6 +63,7 @@ module tb_tree_env #(
     .token_valid_o   (token_valid),
     .node_req_i      (node_req),
     .node_req_ready_o(node_req_ready),
+    .leaf_wait_i     (leaf_wait),
     .node_rsp_o      (node_rsp),
     .slot_inflight_o (slot_inflight),
     .ue_event_o      (ue_event),
@@ -292,6 +294,7 @@ module tb_tree_env #(
   int queue_ue_faults;
   int injections;
   int scrub_passes;
+  int bubbles;
   int drop_faults;
   int last_id;
   bit expect_node_ue;
@@ -359,6 +362,7 @@ module tb_tree_env #(
       end
       if (ue_event) ue_events++;
       if (scrub_wrap[ARR_NODE]) scrub_passes++;
+      if (count_inc[CNT_SCRUB_BUBBLES]) bubbles++;
       if (count_inc[CNT_EVAL_DROPPED]) drops++;
       if (count_inc[CNT_EVAL_SUPPRESSED_MODEL]) suppressed++;
       if (fault.valid && fault.code == FAULT_ECC_CORRECTED) ce_faults++;
@@ -434,6 +438,8 @@ module tb_tree_env #(
     injections      = 0;
     zero_model      = 1'b0;
     scrub_passes    = 0;
+    bubbles         = 0;
+    leaf_wait       = 1'b0;
     drop_faults     = 0;
     last_id         = -1;
     expect_node_ue  = 1'b0;
@@ -669,10 +675,14 @@ module tb_tree_env #(
       scrub_cfg = '{enable: 1'b1, interval: 16'd16};
     end
 
-    // Host read of the busy bank under back-to-back evaluations
+    // Host read of the busy bank under back-to-back evaluations: one bubble
+    // after 512 cycles of waiting, spent at the next evaluation start
     begin
       logic [NODE_PAIR_W-1:0] deep;
+      int                     bubbles_before;
+      scrub_cfg = '{enable: 1'b0, interval: 16'd16};
       host_access(1'b0, 1'b0, 1, 5, 3, '0);
+      bubbles_before = bubbles;
       deep = read_data;
       fork
         begin
@@ -709,8 +719,111 @@ module tb_tree_env #(
         end
       join
       wait_idle();
-      if (waited < 4000 || waited > 4200) fail($sformatf("host waited %0d cycles", waited));
+      if (waited < 512 || waited > 512 + TPL + 16) fail($sformatf("host waited %0d cycles", waited));
+      if (bubbles - bubbles_before != 1) fail($sformatf("%0d bubbles", bubbles - bubbles_before));
       $display("[%0d lanes] host read of a busy bank waited %0d cycles", LANES, waited);
+      scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+    end
+
+    // Scrub of the active slot under back-to-back evaluations. The walker is
+    // stopped at the start of slot 0 after a pass, and a corrected word is
+    // placed in step 1 at level 5, where the evaluations never read. Steps 0
+    // and 1 and the write-back take a bubble each unless the issue leaves a gap.
+    begin
+      int                     e;
+      int                     lane;
+      int                     ce_before;
+      int                     bubbles_before;
+      int                     wraps_before;
+      int                     found_at;
+      int                     limit;
+      logic [NODE_PAIR_W-1:0] word;
+      e = 0;
+      while (eval_slot[e]) e++;
+      lane = 0;
+      while (int'(expect_leaf[e][lane]) / 4 == 1) lane++;
+      wraps_before = scrub_passes;
+      scrub_cfg    = '{enable: 1'b1, interval: 16'd2};
+      while (scrub_passes == wraps_before) @(posedge clk_i);
+      #1;
+      scrub_cfg = '{enable: 1'b0, interval: 16'd16};
+      repeat (12) @(posedge clk_i);
+      #1;
+      inject_node(1'b0, lane, 5, 1, 21, -1, word);
+      ce_before      = ce_faults;
+      bubbles_before = bubbles;
+      last_ce_fault  = '0;
+      found_at       = -1;
+      limit          = 2 * (16 + TPL + 530) + 16;
+      fork
+        begin
+          for (int n = 0; n < (limit + 1200) / TPL; n++) begin
+            push_eval(e, id);
+            id++;
+            repeat (TPL - 1) @(posedge clk_i);
+            #1;
+          end
+        end
+        begin
+          repeat (8) @(posedge clk_i);
+          #1;
+          scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+          for (int c = 0; c < limit && found_at < 0; c++) begin
+            @(posedge clk_i);
+            if (last_ce_fault.valid) found_at = c;
+          end
+        end
+      join
+      wait_idle();
+      scrub_cfg = '{enable: 1'b0, interval: 16'd16};
+      if (found_at < 0) fail($sformatf("active slot word not scrubbed within %0d cycles", limit));
+      if (last_ce_fault.index != 16'((lane << 6) | 33) || last_ce_fault.pkt_id != '0) begin
+        fail($sformatf("scrub entry %h packet %0d", last_ce_fault.index, last_ce_fault.pkt_id));
+      end
+      if (ce_faults - ce_before != 1) fail($sformatf("%0d corrected faults", ce_faults - ce_before));
+      if (bubbles - bubbles_before < 2 || bubbles - bubbles_before > 4) begin
+        fail($sformatf("%0d bubbles under load", bubbles - bubbles_before));
+      end
+      host_access(1'b0, 1'b0, lane, 5, 1, '0);
+      repeat (4) @(posedge clk_i);
+      #1;
+      if (read_data !== word || ce_faults - ce_before != 1) fail("scrub write-back under load");
+      $display("[%0d lanes] active slot scrub step found its word after %0d cycles, %0d bubbles",
+               LANES, found_at, bubbles - bubbles_before);
+    end
+
+    // A leaf access waiting for its bank gets a bubble after 512 cycles
+    begin
+      int bubbles_before;
+      int waited_bubble;
+      bubbles_before = bubbles;
+      waited_bubble  = -1;
+      fork
+        begin
+          for (int n = 0; n < 1200 / TPL; n++) begin
+            push_eval(0, id);
+            id++;
+            repeat (TPL - 1) @(posedge clk_i);
+            #1;
+          end
+        end
+        begin
+          repeat (40) @(posedge clk_i);
+          #1;
+          leaf_wait = 1'b1;
+          for (int c = 0; c < 600 && waited_bubble < 0; c++) begin
+            @(posedge clk_i);
+            if (count_inc[CNT_SCRUB_BUBBLES]) waited_bubble = c;
+          end
+          #1;
+          leaf_wait = 1'b0;
+        end
+      join
+      wait_idle();
+      if (waited_bubble < 510 || waited_bubble > 512 + TPL + 4) begin
+        fail($sformatf("bubble for a leaf access after %0d cycles", waited_bubble));
+      end
+      if (bubbles - bubbles_before != 1) fail($sformatf("%0d bubbles", bubbles - bubbles_before));
     end
 
     // Queue word errors: an armed injection stores the first of three
