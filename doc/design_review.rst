@@ -303,16 +303,17 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | host accesses and the scrub |                                      |
 |    |                       |          | wait for that cycle.        |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
-| D9 | The scrub and host    | missed   | A bubble is left after 512  | test_scrub_line_rate,                |
-|    | accesses of the       | target   | cycles of waiting, and one  | test_scrub_issue_load,               |
-|    | active slot's banks   |          | bubble scrubs one word of   | test_throughput_20000 (SCRUB_BUBBLES |
-|    | get a bubble after    |          | every node bank in every    | reported), tree array unit test      |
-|    | waiting 4,096 cycles, |          | lane and level as it passes | (scrub of the active slot under      |
-|    | and a bubble scrubs   |          | down, then the same word of | load, bubble for a waiting host or   |
-|    | one word of one bank. |          | every leaf bank. A pass     | leaf access)                         |
-|    | With the reduced tree |          | under full load takes as    |                                      |
-|    | array saturated, the  |          | many bubbles as a leaf bank |                                      |
-|    | node and leaf arrays  |          | has words, so it is bounded |                                      |
-|    | completed no pass in  |          | at both sizes.              |                                      |
-|    | 6.4 ms.               |          |                             |                                      |
+| D9 | The scrub and host    | missed   | A bubble is left after 512  | test_scrub_line_rate (passes),       |
+|    | accesses of the       | target   | cycles of waiting. One      | test_scrub_issue_load (passes),      |
+|    | active slot's banks   |          | bubble serves a node step,  | test_throughput_20000 (passes), tree |
+|    | get a bubble after    |          | which reads one word of     | array unit test (scrub of the active |
+|    | waiting 4,096 cycles, |          | every node bank in every    | slot under load, bubble for a        |
+|    | and a bubble scrubs   |          | lane and level as it passes | waiting host or leaf access,         |
+|    | one word of one bank. |          | down, and a leaf step,      | passes), reduction unit test         |
+|    | With the reduced tree |          | which reads one word of     | (passes)                             |
+|    | array saturated, the  |          | every leaf bank. A pass     |                                      |
+|    | node and leaf arrays  |          | under full load takes as    |                                      |
+|    | completed no pass in  |          | many bubbles as a leaf bank |                                      |
+|    | 6.4 ms.               |          | has words, so it is bounded |                                      |
+|    |                       |          | at both sizes.              |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+

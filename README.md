@@ -107,7 +107,7 @@ before placement, so they contain no wire delay.
 | Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 80 cycles worst, 77 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
 | Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
 | Scrub of every array word, SCRUB_INTERVAL 64, tree array as busy as at full-size line rate (reduced size, 11 of 80 messages per full frame evaluating, scaled) | 10 ms | 3.29 ms (1,053,924 cycles, the symbol table pass) | make test, test_scrub_issue_load |
-| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | 3.28 ms (1,050,942 cycles, the symbol table pass), the node and leaf arrays in 344,088 and 688,770 cycles (2.15 ms) with the tree array saturated | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
 | Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
@@ -120,13 +120,16 @@ testbench times the cycles between two increments of SCRUB_PASSES_ARRAY for ever
 array. Each array's pass is scaled to full size by its number of words: STATE, THRESHOLD and
 MAP hold four times as many words at full size, and every other array holds the same number
 (the node and leaf arrays hold 128 trees at both sizes). The longest scaled pass is converted
-at 320 MHz and compared with 10 ms. In test_scrub_issue_load the passes were 1,053,912 cycles
-for SYMBOL, 679,518 for LEAF, 169,800 for NODE, 16,812 for STATE (67,248 scaled), 16,440 for
-MAP (65,760 scaled), 16,362 for THRESHOLD (65,448 scaled) and at most 32,898 for the tables.
+at 320 MHz and compared with 10 ms. In test_scrub_issue_load the passes were 1,053,924 cycles
+for SYMBOL, 169,812 for LEAF, 84,870 for NODE, 16,782 for STATE (67,128 scaled), 16,446 for
+MAP (65,784 scaled), 16,422 for THRESHOLD (65,688 scaled) and at most 32,904 for the tables.
 The reduced tree array issues one evaluation every 32 cycles, so 32-byte evaluating messages
-at line rate overload it four times (172,207 of 236,153 evaluations were dropped in
-test_scrub_line_rate), and its node and leaf banks are then free only in the gaps that a
-4,096-cycle wait forces.
+at line rate overload it four times (172,168 of 235,978 evaluations were dropped in
+test_scrub_line_rate). The active slot's node and leaf banks are then free only in the empty
+issue cycles that the tree array leaves after a scrub step has waited 512 cycles
+(Sutherlin-GBDT Interface Specification, section 14.2), and their passes took 344,088 and
+688,770 cycles, within the bound of 706,560 cycles that the specification gives for this
+size.
 
 `make test` runs 15 unit tests and 63 top-level tests (60 tests, three of them in both
 configurations), and `make elab` and `make lint` check both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
