@@ -330,3 +330,17 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | (16 words of 16 bits) stays |                                      |
 |    |                       |          | in flops.                   |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D9 | The scrub and host    | missed   | A bubble is left after 512  | test_scrub_line_rate (passes),       |
+|    | accesses of the       | target   | cycles of waiting. One      | test_scrub_issue_load (passes),      |
+|    | active slot's banks   |          | bubble serves a node step,  | test_throughput_20000 (passes), tree |
+|    | get a bubble after    |          | which reads one word of     | array unit test (scrub of the active |
+|    | waiting 4,096 cycles, |          | every node bank in every    | slot under load, bubble for a        |
+|    | and a bubble scrubs   |          | lane and level as it passes | waiting host or leaf access,         |
+|    | one word of one bank. |          | down, and a leaf step,      | passes), reduction unit test         |
+|    | With the reduced tree |          | which reads one word of     | (passes)                             |
+|    | array saturated, the  |          | every leaf bank. A pass     |                                      |
+|    | node and leaf arrays  |          | under full load takes as    |                                      |
+|    | completed no pass in  |          | many bubbles as a leaf bank |                                      |
+|    | 6.4 ms.               |          | has words, so it is bounded |                                      |
+|    |                       |          | at both sizes.              |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+
