@@ -303,3 +303,32 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | host accesses and the scrub |                                      |
 |    |                       |          | wait for that cycle.        |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D12| A MODEL_CMD WRITE of  | data     | The sibling is stored as    | model store unit test                |
+|    | one node or leaf into | error    | its empty value with valid  | (test_write_into_uncorrectable,      |
+|    | a pair word that      |          | check bits, and the read is | passes)                              |
+|    | holds an              |          | counted and enters          |                                      |
+|    | uncorrectable error   |          | ECC_UNCORRECTED as a READ's |                                      |
+|    | wrote the sibling     |          | does (specification,        |                                      |
+|    | back as read, so      |          | section 13.3).              |                                      |
+|    | unreadable data was   |          |                             |                                      |
+|    | stored as a good      |          |                             |                                      |
+|    | word.                 |          |                             |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D13| Whether a HOST_CLEAR  | open     | The write is held without a | register file unit test              |
+|    | or HOST_READ written  | rule     | response until INIT_DONE is | (test_command_before_init, passes)   |
+|    | before                |          | 1, then BUSY is set, the    |                                      |
+|    | STATUS.INIT_DONE is   |          | response follows and the    |                                      |
+|    | held or answered at   |          | operation is performed      |                                      |
+|    | once with BUSY set    |          | (sections 2.5 and 15.3).    |                                      |
+|    | was not settled.      |          |                             |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D14| Unused addresses of   | open     | They are answered at once,  | register file unit test              |
+|    | the filter and type   | rule     | within 4 cycles, before     | (test_at_once_before_init, passes)   |
+|    | windows and refusals  |          | INIT_DONE as after it. The  |                                      |
+|    | that need no array    |          | register file answers the   |                                      |
+|    | (slot or instrument   |          | unused addresses itself and |                                      |
+|    | out of range, unknown |          | is told by the model store  |                                      |
+|    | or refused model      |          | which commands would reach  |                                      |
+|    | commands) waited for  |          | a bank.                     |                                      |
+|    | initialization.       |          |                             |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+

@@ -253,12 +253,30 @@ The responses follow the rules in the following table, checked in the order give
 | Any other access                                                          | OKAY     | performed           |
 +---------------------------------------------------------------------------+----------+---------------------+
 
-An access that reaches an array (the filter, type, field, update program and feature program
-tables, the symbol table, the thresholds, the model slots, and the state through the
-HOST_CLEAR and HOST_READ commands) is held until STATUS.INIT_DONE is 1 and then performed.
-A model READ of the active slot can also wait for free bank cycles (section 13.3). Other
-registers answer at once. Reserved bits of a register read as 0 and are ignored on a
-write. The protection inputs awprot and arprot are ignored.
+An access that reaches an array is held without a response until STATUS.INIT_DONE is 1, and
+it is then performed and answered. These accesses are the reads and writes of the used
+addresses of the filter, type, field, update program and feature program windows, of
+SYMBOL_ENTRY and of THR_INSTR, the MODEL_CMD commands WRITE, READ and VERIFY, and the COMMAND
+codes HOST_CLEAR and HOST_READ. A model READ of the active slot can also wait for free bank
+cycles (section 13.3).
+
+Every other access is answered at once, before INIT_DONE as after it, with the response of the
+table above. This includes the unused addresses of every window (0x0280 to 0x02FF of the
+filter window and 0x0440 to 0x04FF of the type window among them), MODEL_CMD ACTIVATE and
+REVERT, and every write that a rule of the table refuses, because none of these needs an
+array. A refused write to an array register is therefore answered at once as well, for
+example SYMBOL_ENTRY with VALID = 1 and a SLOT of INSTRUMENTS or more, THR_INSTR with an
+INSTRUMENT of INSTRUMENTS or more, a MODEL_CMD WRITE to the active slot or a WRITE or READ of
+node index 63, and an unknown MODEL_CMD code.
+
+An access that is answered at once presents its response (s_axil_bvalid_o or s_axil_rvalid_o)
+at most 4 cycles after the clock edge at which it was taken, which for a write is the later
+of its AW and W handshakes. The register file performs one access at a time and alternates
+the two directions when both wait, so the 4 cycles start only once an access of the other
+direction that is being performed has been answered. A read of FAULT_LO or FAULT_HI also
+waits while the oldest fault entry is still being written into the fault queue. Reserved bits
+of a register read as 0 and are ignored on a write. The protection inputs awprot and arprot
+are ignored.
 
 2.6 Interrupt
 -------------
@@ -1070,6 +1088,16 @@ matches MODEL_CRC. A walk that finds an uncorrectable word, or that a write to t
 ends at once with VERIFY_DONE = 1, VERIFY_PASS = 0 and MODEL_CRC_RESULT = 0. A failed verify
 queues the fault VERIFY_FAILED.
 
+A node or leaf shares its stored word with its sibling (nodes 2i + 1 and 2i + 2, leaves 2i and
+2i + 1), so a WRITE other than of the root node reads the word and writes it back with the new
+node or leaf. When that read finds the word uncorrectable, the sibling is stored as its empty
+value (a node as threshold +0 with control word 0, a leaf as +0), and the word is written with
+valid check bits. The read is counted in ECC_UNCORRECTABLE of its array and queues
+ECC_UNCORRECTED with ARRAY NODE or LEAF, the INDEX of the first node or leaf of the word in
+MODEL_ADDR layout and PACKET_ID 0, as a READ that finds an uncorrectable word does. The WRITE
+is answered with OKAY, clears VERIFIED as every write does, and leaves READ_UE unchanged. A
+correctable sibling is stored corrected.
+
 13.4 Activation
 ---------------
 
@@ -1089,8 +1117,8 @@ that no longer gets SLVERR. Packets already in flight keep the slot they started
 13.5 Retire
 -----------
 
-An uncorrectable node or leaf word, found by an evaluation, the scrubber, a READ or a verify
-walk, affects its slot as follows:
+An uncorrectable node or leaf word, found by an evaluation, the scrubber, a READ, the read of
+a WRITE or a verify walk, affects its slot as follows:
 
 * In the active slot, the slot is retired: VERIFIED is cleared, RETIRED is set, the fault
   SLOT_RETIRED is queued and IRQ_STATUS.RETIRED is set. The evaluation that found it is
@@ -1219,8 +1247,8 @@ fault queue. The table gives the action for each.
 | Uncorrectable    | the evaluation is suppressed, packet-end tokens are kept           | ECC_UNCORRECTED    |
 | EVAL_QUEUE entry |                                                                    |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
-| Uncorrectable    | section 13.5                                                       | ECC_UNCORRECTED,   |
-| NODE or LEAF     |                                                                    | and SLOT_RETIRED   |
+| Uncorrectable    | section 13.5. A MODEL_CMD WRITE into the word stores its sibling   | ECC_UNCORRECTED,   |
+| NODE or LEAF     | empty (section 13.3).                                              | and SLOT_RETIRED   |
 | word             |                                                                    | for the active     |
 |                  |                                                                    | slot               |
 +------------------+--------------------------------------------------------------------+--------------------+
@@ -1524,6 +1552,9 @@ COMMAND performs the following operations:
   section 8.5, and BUSY falls when it is done (for HOST_READ, when the result registers hold the
   result). A HOST_CLEAR or HOST_READ written while BUSY is 1 gets SLVERR and is not performed.
   COMMAND_ARG may be changed while BUSY is 1.
+* A HOST_CLEAR or HOST_READ written before STATUS.INIT_DONE is 1 gets no write response and
+  has no effect until INIT_DONE is 1 (section 2.5). It is then performed as above: BUSY is set,
+  the write response follows at once, and the operation is performed.
 * Any other code gets SLVERR.
 
 15.4 Counters

@@ -62,23 +62,6 @@ failure, so it does not fail the run.
 |        | for test_basic on the netlist or for the reset from unknown  | stopped. The runs need a machine with more     |
 |        | state.                                                       | memory or a smaller netlist.                   |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K27    | A MODEL_CMD write of one node into a pair word that holds an | The specification does not say what such a     |
-|        | uncorrectable error counts the ECC event and writes the pair | write does. A rule is needed first (for        |
-|        | back with the other node as it was read, so that node is     | example, refuse the write or retire the slot,  |
-|        | corrupt with no fault of its own until the next read or      | as a read does). test_model_read avoids the    |
-|        | scrub of the word finds it.                                  | case.                                          |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K28    | Sections 2.5 and 15.3 do not settle whether a HOST_READ or   | Found while writing the host port tests. Not   |
-|        | HOST_CLEAR command written before STATUS.INIT_DONE is held   | settled in the specification yet.              |
-|        | at the write or answered at once with BUSY set. The RTL      |                                                |
-|        | holds the write, and no test checks either.                  |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K29    | Accesses to the unused addresses of the filter window        | The register file holds an access by window    |
-|        | (0x0280 to 0x02FF) and refusals that a client decides (a     | and offset. These cases were left as they were |
-|        | SYMBOL_ENTRY slot or THR_INSTR instrument out of range, an   | when the hold was narrowed to the array        |
-|        | unknown MODEL_CMD code) wait for initialization, although    | registers.                                     |
-|        | section 2.5 can be read to have them answer at once.         |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K30    | sgb_feature_unit synthesized alone (make synth-unit          | The SDC gives a unit's inputs 30% of the       |
 |        | UNIT=sgb_feature_unit) misses 320 MHz by 70 ps on the cone   | period. In the full instance fld_i leaves a    |
 |        | from the message type in fld_i through the table read and    | register of the extractor, and the same cone   |

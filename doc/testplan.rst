@@ -785,6 +785,11 @@ free.
 | tests with the scrub running             | IRQ_STATUS bits with a fixed outcome, check that no   |
 |                                          | uncorrectable word was found, and report the rest     |
 +------------------------------------------+-------------------------------------------------------+
+| The number of cycles to a response that  | no top-level test counts them. The 4-cycle bound is   |
+| the Interface Specification, section     | checked in the register file unit test with client    |
+| 2.5, gives at once                       | models that answer in one cycle, and the axil proof   |
+|                                          | bounds every response only from INIT_DONE (8 cycles)  |
++------------------------------------------+-------------------------------------------------------+
 
 5. Formal Properties
 ====================

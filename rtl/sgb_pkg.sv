@@ -576,6 +576,13 @@ package sgb_pkg;
     logic [1:0] usable;       // slot may be evaluated (verified and not retired)
   } model_state_t;
 
+  // Model commands that would reach the banks if written now
+  typedef struct packed {
+    logic write;
+    logic read;
+    logic verify;
+  } model_open_t;
+
   // ===========================================================================
   // Output records
   // ===========================================================================

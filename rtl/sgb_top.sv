@@ -199,6 +199,7 @@ module sgb_top
   score_t                                             score;
 
   model_state_t                                       model_state;
+  model_open_t                                        model_cmd_open;
   node_bank_req_t                                     node_req;
   logic                                               node_req_ready;
   node_bank_rsp_t                                     node_rsp;
@@ -217,7 +218,9 @@ module sgb_top
   // Host periphery
   // ===========================================================================
 
-  sgb_regfile u_regfile (
+  sgb_regfile #(
+    .INSTRUMENTS(INSTRUMENTS)
+  ) u_regfile (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .active_i        (active),
@@ -242,6 +245,7 @@ module sgb_top
     .s_axil_rready_i (s_axil_rready_i),
     .reg_req_o       (reg_req),
     .reg_rsp_i       (reg_rsp),
+    .model_cmd_open_i(model_cmd_open),
     .count_inc_i     (count_all),
     .init_done_i     (init_done),
     .pipeline_busy_i (pipeline_busy),
@@ -284,6 +288,7 @@ module sgb_top
     .rst_ni          (rst_n),
     .reg_req_i       (reg_req[REG_CLIENT_MODEL]),
     .reg_rsp_o       (reg_rsp[REG_CLIENT_MODEL]),
+    .cmd_open_o      (model_cmd_open),
     .frame_start_i   (frame_start),
     .frame_slot_o    (frame_slot),
     .model_state_o   (model_state),

@@ -49,6 +49,7 @@ module tb_axil_props;
   logic                             host_op_ready;
   logic                             host_op_done;
   logic                             irq;
+  model_open_t                      model_open;
 
   sgb_regfile u_dut (
     .clk_i           (clk),
@@ -75,6 +76,7 @@ module tb_axil_props;
     .s_axil_rready_i (rready),
     .reg_req_o       (reg_req),
     .reg_rsp_i       (reg_rsp),
+    .model_cmd_open_i(model_open),
     .count_inc_i     (count_inc),
     .init_done_i     (init_done),
     .pipeline_busy_i (pipeline_busy),
@@ -188,6 +190,7 @@ module tb_axil_props;
       count_inc     <= '0;
       pipeline_busy <= 1'b0;
       host_op_ready <= 1'b0;
+      model_open    <= '0;
     end else begin
       reg_rsp <= '0;
       for (int unsigned c = 0; c < REG_CLIENTS; c++) begin
@@ -213,6 +216,7 @@ module tb_axil_props;
       end
 
       host_op_ready <= $urandom_range(0, 1);
+      model_open    <= 3'($urandom);
       host_op_done  <= host_op_valid && host_op_ready;
       count_inc     <= count_inc_t'({$urandom, $urandom});
       pipeline_busy <= $urandom_range(0, 1);

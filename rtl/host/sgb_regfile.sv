@@ -5,7 +5,9 @@
 module sgb_regfile
   import sgb_pkg::*;
   import sgb_host_pkg::*;
-(
+#(
+  parameter int unsigned INSTRUMENTS = 1024
+) (
   input logic clk_i,
   input logic rst_ni,
   input logic active_i,
@@ -30,8 +32,9 @@ module sgb_regfile
   output logic                  s_axil_rvalid_o,
   input  logic                  s_axil_rready_i,
 
-  output reg_req_t [REG_CLIENTS-1:0] reg_req_o,
-  input  reg_rsp_t [REG_CLIENTS-1:0] reg_rsp_i,
+  output reg_req_t    [REG_CLIENTS-1:0] reg_req_o,
+  input  reg_rsp_t    [REG_CLIENTS-1:0] reg_rsp_i,
+  input  model_open_t                   model_cmd_open_i,
 
   input  count_inc_t count_inc_i,
   input  logic       init_done_i,
@@ -78,9 +81,21 @@ module sgb_regfile
   localparam logic [7:0] OFF_MODEL_CMD = 8'h0C;
   localparam logic [7:0] OFF_THR_INSTR = 8'h08;
 
+  // Used part of the filter and type windows
+  localparam logic [7:0] PAGE_FILTER = 8'h02;
+  localparam logic [7:0] PAGE_TYPE = 8'h04;
+  localparam logic [7:0] FILTER_USED = 8'h80;
+  localparam logic [7:0] TYPE_USED = 8'h40;
+
+  localparam int unsigned SYMBOL_VALID_BIT = 31;
+
   localparam logic [7:0] CMD_STATS_SNAPSHOT = 8'd1;
   localparam logic [7:0] CMD_HOST_CLEAR = 8'd2;
   localparam logic [7:0] CMD_HOST_READ = 8'd3;
+
+  localparam logic [7:0] MODEL_CMD_WRITE = 8'd1;
+  localparam logic [7:0] MODEL_CMD_READ = 8'd2;
+  localparam logic [7:0] MODEL_CMD_VERIFY = 8'd3;
 
   localparam int unsigned IRQ_BITS = 6;
   localparam int unsigned IRQ_FAULT = 0;
@@ -119,17 +134,45 @@ module sgb_regfile
     return result;
   endfunction
 
+  // Unused addresses of the filter and type windows are answered here, so
+  // that they never wait for the table's initialization.
+  function automatic logic unused_address(logic [7:0] page, logic [7:0] offset);
+    return ((page == PAGE_FILTER) && (offset >= FILTER_USED))
+        || ((page == PAGE_TYPE) && (offset >= TYPE_USED));
+  endfunction
+
   // Array registers of each window. The sequence state and error windows hold
   // none, and the context, model and decision windows keep plain registers
   // beside one array register each.
-  function automatic logic reaches_array(logic [CLIENT_W-1:0] client, logic [7:0] offset,
-                                         logic write);
+  function automatic logic read_reaches_array(logic [CLIENT_W-1:0] client, logic [7:0] offset);
     logic result;
     unique case (client)
-      CLIENT_W'(REG_CLIENT_FRAMER), CLIENT_W'(REG_CLIENT_ERROR): result = 1'b0;
+      CLIENT_W'(REG_CLIENT_FRAMER), CLIENT_W'(REG_CLIENT_ERROR), CLIENT_W'(REG_CLIENT_MODEL):
+      result = 1'b0;
       CLIENT_W'(REG_CLIENT_CONTEXT): result = (offset == OFF_SYMBOL_ENTRY);
-      CLIENT_W'(REG_CLIENT_MODEL): result = write && (offset == OFF_MODEL_CMD);
       CLIENT_W'(REG_CLIENT_DECISION): result = (offset == OFF_THR_INSTR);
+      default: result = 1'b1;
+    endcase
+    return result;
+  endfunction
+
+  // A write that its client refuses from the written value alone reaches no
+  // array. The model store tells which of its commands it would perform.
+  function automatic logic write_reaches_array(logic [CLIENT_W-1:0] client, logic [7:0] offset,
+                                               logic [REG_DATA_W-1:0] data,
+                                               model_open_t model_open);
+    logic instr_refused;
+    logic result;
+    instr_refused = 32'(data[INSTR_W-1:0]) >= INSTRUMENTS;
+    unique case (client)
+      CLIENT_W'(REG_CLIENT_FRAMER), CLIENT_W'(REG_CLIENT_ERROR): result = 1'b0;
+      CLIENT_W'(REG_CLIENT_CONTEXT):
+      result = (offset == OFF_SYMBOL_ENTRY) && !(data[SYMBOL_VALID_BIT] && instr_refused);
+      CLIENT_W'(REG_CLIENT_MODEL):
+      result = (offset == OFF_MODEL_CMD) && (((data[7:0] == MODEL_CMD_WRITE) && model_open.write)
+          || ((data[7:0] == MODEL_CMD_READ) && model_open.read)
+          || ((data[7:0] == MODEL_CMD_VERIFY) && model_open.verify));
+      CLIENT_W'(REG_CLIENT_DECISION): result = (offset == OFF_THR_INSTR) && !instr_refused;
       default: result = 1'b1;
     endcase
     return result;
@@ -249,6 +292,8 @@ module sgb_regfile
   logic     [           7:0] write_offset;
   logic     [           7:0] read_offset;
   logic                      write_refused;
+  logic                      write_unused;
+  logic                      read_unused;
   logic                      write_local_error;
   logic     [REG_DATA_W-1:0] read_local_data;
   logic                      write_global;
@@ -286,16 +331,24 @@ module sgb_regfile
     aw_addr_q[15:8]
   ) && !idle);
 
+  assign write_unused = (write_decode.target == TARGET_CLIENT) && unused_address(
+    aw_addr_q[15:8], write_offset
+  );
+  assign read_unused = (read_decode.target == TARGET_CLIENT) && unused_address(
+    ar_addr_q[15:8], read_offset
+  );
+
   // Accesses that reach an array, and the host state commands, wait for the
   // arrays to be initialized. Refused accesses are answered at once.
   assign write_waits = !init_done_i && (write_decode.target != TARGET_NONE) && !write_refused
-                    && (((write_decode.target == TARGET_CLIENT) && reaches_array(
-    write_decode.client, write_offset, 1'b1
+                    && (((write_decode.target == TARGET_CLIENT) && !write_unused
+                         && write_reaches_array(
+    write_decode.client, write_offset, w_data_q, model_cmd_open_i
   )) || ((write_decode.target == TARGET_GLOBAL) && (write_offset == OFF_COMMAND) &&
          ((w_data_q[7:0] == CMD_HOST_CLEAR) || (w_data_q[7:0] == CMD_HOST_READ))));
-  assign read_waits  = !init_done_i && (read_decode.target == TARGET_CLIENT)
-                    && (ar_addr_q[1:0] == 2'b00) && reaches_array(
-    read_decode.client, read_offset, 1'b0
+  assign read_waits  = !init_done_i && (read_decode.target == TARGET_CLIENT) && !read_unused
+                    && (ar_addr_q[1:0] == 2'b00) && read_reaches_array(
+    read_decode.client, read_offset
   );
 
   // ===========================================================================
@@ -344,7 +397,7 @@ module sgb_regfile
       if (read_offset[7:2] <= 6'(CNT_EVAL_SUPPRESSED_ECC)) begin
         read_local_data = shadow_q[COUNTER_IDX_W'(read_offset[7:2])];
       end
-    end else begin
+    end else if (read_decode.target == TARGET_GLOBAL) begin
       unique case (read_offset)
         OFF_ID: read_local_data = ID_VALUE;
         OFF_VERSION: read_local_data = VERSION_VALUE;
@@ -415,7 +468,7 @@ module sgb_regfile
         if (write_decode.target == TARGET_NONE) begin
           b_valid_q <= 1'b1;
           b_resp_q  <= RESP_DECERR;
-        end else if (write_refused || (write_decode.target == TARGET_COUNTER)) begin
+        end else if (write_refused || write_unused || (write_decode.target == TARGET_COUNTER)) begin
           b_valid_q <= 1'b1;
           b_resp_q  <= RESP_SLVERR;
         end else if (write_decode.target == TARGET_GLOBAL) begin
@@ -443,7 +496,7 @@ module sgb_regfile
           r_valid_q <= 1'b1;
           r_resp_q  <= RESP_SLVERR;
           r_data_q  <= '0;
-        end else if (read_decode.target != TARGET_CLIENT) begin
+        end else if ((read_decode.target != TARGET_CLIENT) || read_unused) begin
           r_valid_q <= 1'b1;
           r_resp_q  <= RESP_OKAY;
           r_data_q  <= read_local_data;

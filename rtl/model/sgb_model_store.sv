@@ -10,8 +10,9 @@ module sgb_model_store
   input logic clk_i,
   input logic rst_ni,
 
-  input  reg_req_t reg_req_i,
-  output reg_rsp_t reg_rsp_o,
+  input  reg_req_t    reg_req_i,
+  output reg_rsp_t    reg_rsp_o,
+  output model_open_t cmd_open_o,
 
   input  logic         frame_start_i,
   output logic         frame_slot_o,
@@ -233,6 +234,11 @@ module sgb_model_store
     leaf_req_o.wdata = eng_wdata_q[LEAF_PAIR_W-1:0];
   end
 
+  // The register file holds these commands until initialization is done
+  assign cmd_open_o.write  = cmd_write_ok;
+  assign cmd_open_o.read   = !bad_index;
+  assign cmd_open_o.verify = !walk_active_q && !pending_q;
+
   // Walk step: 0 the root, 1..31 the node pairs in heap order, 32..63 the
   // leaf pairs, then the next tree.
   logic [    TREE_W-1:0] walk_tree;
@@ -452,7 +458,7 @@ module sgb_model_store
           end
           CMD_VERIFY: begin
             rsp_q.ready <= 1'b1;
-            if (walk_active_q || pending_q) begin
+            if (!cmd_open_o.verify) begin
               rsp_q.error <= 1'b1;
             end else begin
               walk_active_q        <= 1'b1;
@@ -514,8 +520,10 @@ module sgb_model_store
           if (rsp_valid) begin
             engine_q <= ENG_IDLE;
             if (host_op_q && eng_write_q) begin
+              // An uncorrectable sibling is stored empty, so that the write
+              // never re-encodes unreadable data as a good word.
               engine_q    <= ENG_WRITE;
-              eng_wdata_q <= rsp_data;
+              eng_wdata_q <= rsp_ue ? '0 : rsp_data;
               if (eng_leaf_q) begin
                 if (eng_half_q) eng_wdata_q[LEAF_PAIR_W-1:FP_W] <= data0_q;
                 else eng_wdata_q[FP_W-1:0] <= data0_q;

@@ -54,6 +54,7 @@ module tb_model_store;
 
   reg_req_t       reg_req = '0;
   reg_rsp_t       reg_rsp;
+  model_open_t    cmd_open;
   logic           frame_start = 1'b0;
   logic           frame_slot;
   model_state_t   model_state;
@@ -91,6 +92,7 @@ module tb_model_store;
     .rst_ni          (rst_n),
     .reg_req_i       (reg_req),
     .reg_rsp_o       (reg_rsp),
+    .cmd_open_o      (cmd_open),
     .frame_start_i   (frame_start),
     .frame_slot_o    (frame_slot),
     .model_state_o   (model_state),
@@ -512,6 +514,22 @@ module tb_model_store;
     read_expect(MODEL_DATA1, 32'h1234_5678, "MODEL_DATA1 reads back");
   endtask
 
+  // The commands that would reach the banks, as the register file sees them
+  task automatic test_command_open();
+    reg_write(MODEL_ADDR, address_of(1'b0, 1'b0, 3, 4), 1'b0, "address in the active slot");
+    check(!cmd_open.write && cmd_open.read && cmd_open.verify, "WRITE closed for the active slot");
+    reg_write(MODEL_ADDR, address_of(1'b1, 1'b0, 3, 63), 1'b0, "node index 63");
+    check(!cmd_open.write && !cmd_open.read && cmd_open.verify, "WRITE and READ closed for node 63");
+    reg_write(MODEL_ADDR, address_of(1'b1, 1'b1, 3, 63), 1'b0, "leaf index 63");
+    check(cmd_open.write && cmd_open.read, "WRITE and READ open for leaf 63");
+    slot_inflight = 2'b10;
+    @(negedge clk);
+    check(!cmd_open.write && cmd_open.read, "WRITE closed while the slot is in flight");
+    slot_inflight = 2'b00;
+    @(negedge clk);
+    check(cmd_open.write, "WRITE open again");
+  endtask
+
   task automatic test_write_refusals();
     int unsigned writes_before;
     writes_before = node_writes + leaf_writes;
@@ -530,6 +548,7 @@ module tb_model_store;
     preload(1'b1);
     start_verify(crcs[CRC_IMAGE], 1'b0, "verify the preloaded image");
     status_expect(ST_BUSY, 1'b1, "BUSY during the walk");
+    check(!cmd_open.verify, "VERIFY closed during the walk");
     start_verify(crcs[CRC_IMAGE], 1'b1, "VERIFY while a walk runs");
 
     // A read of the other slot meanwhile leaves the walk intact
@@ -632,6 +651,7 @@ module tb_model_store;
     status(value);
     check(value[ST_PENDING] && !value[ST_REFUSED] && !value[ST_ACTIVE], "activation pending");
     check(frame_slot == 1'b1, "the next frame takes slot 1");
+    check(!cmd_open.verify, "VERIFY closed while an activation is pending");
     start_verify(crcs[CRC_ZERO], 1'b1, "VERIFY while an activation is pending");
     reg_write(MODEL_CMD, CMD_REVERT, 1'b0, "REVERT while pending changes nothing");
     status_expect(ST_PENDING, 1'b1, "still pending");
@@ -743,6 +763,48 @@ module tb_model_store;
     expect_no_fault("one entry for both words");
   endtask
 
+  // A WRITE into an uncorrectable pair word stores the new node or leaf and
+  // its sibling empty, never the unreadable sibling
+  task automatic test_write_into_uncorrectable();
+    place_t      place;
+    logic [31:0] value;
+    int unsigned ue_before;
+    check(model_state.active_slot == 1'b1, "slot 0 is the inactive slot");
+    status_expect(ST_READ_UE, 1'b0, "READ_UE clear before the writes");
+
+    // Node 5 of a pair whose sibling node 6 holds data
+    put_node(1'b0, 33, 5, node_word(32'h4120_0000, 32'h0000_0107));
+    put_node(1'b0, 33, 6, node_word(32'hC2C8_0000, 32'h0000_0015));
+    place = node_place(1'b0, 33, 5);
+    node_bad[place.key] = 1'b1;
+    model_write(1'b0, 1'b0, 33, 5, 32'h3F80_0000, 32'h0000_0122, 1'b0,
+                "node WRITE into an uncorrectable word answers OKAY");
+    check(stored_node(1'b0, 33, 5) == node_word(32'h3F80_0000, 32'h0000_0122),
+          "node WRITE stores the new node");
+    check(stored_node(1'b0, 33, 6) == '0, "node WRITE stores the sibling empty");
+    check(!node_bad.exists(place.key), "node word rewritten with valid check bits");
+
+    // Odd leaf 21 whose sibling leaf 20 holds data
+    put_leaf(1'b0, 40, 20, 32'hBF00_0000);
+    put_leaf(1'b0, 40, 21, 32'h4000_0000);
+    place = leaf_place(1'b0, 40, 21);
+    leaf_bad[place.key] = 1'b1;
+    model_write(1'b0, 1'b1, 40, 21, 32'h4040_0000, 32'h0, 1'b0,
+                "leaf WRITE into an uncorrectable word answers OKAY");
+    check(stored_leaf(1'b0, 40, 21) == 32'h4040_0000, "leaf WRITE stores the new leaf");
+    check(stored_leaf(1'b0, 40, 20) == 32'h0, "leaf WRITE stores the sibling empty");
+    check(!leaf_bad.exists(place.key), "leaf word rewritten with valid check bits");
+
+    // A readable sibling is kept
+    model_write(1'b0, 1'b0, 33, 6, 32'h4110_0000, 32'h0000_0003, 1'b0, "node WRITE beside it");
+    check(stored_node(1'b0, 33, 5) == node_word(32'h3F80_0000, 32'h0000_0122),
+          "readable sibling kept");
+
+    status(value);
+    check(!value[ST_READ_UE] && !value[ST_VERIFIED0], "WRITE leaves READ_UE and VERIFIED0 clear");
+    expect_no_fault("writes into uncorrectable words");
+  endtask
+
   task automatic test_reset_mid_walk();
     logic [31:0] value;
     model_write(1'b0, 1'b0, 77, 11, 32'h0, 32'h0, 1'b0, "rewrite the bad word");
@@ -787,12 +849,14 @@ module tb_model_store;
     @(negedge clk);
 
     test_reset_state();
+    test_command_open();
     test_write_refusals();
     test_verify_image();
     test_write_during_verify();
     test_activate();
     test_write_during_activation();
     test_retire();
+    test_write_into_uncorrectable();
     test_reset_mid_walk();
 
     repeat (5) @(negedge clk);

@@ -14,6 +14,12 @@ module tb_regfile;
   localparam logic [1:0] DECERR = 2'd3;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned INSTRUMENTS = 256;
+
+  // Cycles from the handshake edge to the response of an access that is
+  // answered at once, with a client that answers in one cycle
+  localparam int unsigned AT_ONCE_CYCLES = 4;
+  localparam int unsigned HELD_CYCLES = 40;
 
   // Orders of the write channels
   localparam int unsigned ORDER_TOGETHER = 0;
@@ -63,8 +69,11 @@ module tb_regfile;
   logic                        retired_event = 1'b0;
   logic                        verify_done = 1'b0;
   logic                        irq;
+  model_open_t                 model_open = '1;
 
-  sgb_regfile u_dut (
+  sgb_regfile #(
+    .INSTRUMENTS(INSTRUMENTS)
+  ) u_dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
     .active_i          (rst_n),
@@ -89,6 +98,7 @@ module tb_regfile;
     .s_axil_rready_i   (rready),
     .reg_req_o         (reg_req),
     .reg_rsp_i         (reg_rsp),
+    .model_cmd_open_i  (model_open),
     .count_inc_i       (count_inc),
     .init_done_i       (init_done),
     .pipeline_busy_i   (pipeline_busy),
@@ -127,11 +137,29 @@ module tb_regfile;
   // ===========================================================================
 
   // Each client holds a sparse word store. Offset 0xFC of a window answers
-  // with an error, and client_delay sets how long a client takes.
+  // with an error, as do the refusals of the context, model and decision
+  // windows, and client_delay sets how long a client takes.
   logic [REG_DATA_W-1:0] client_mem [int unsigned];
   int unsigned           client_requests [REG_CLIENTS];
   int unsigned           client_delay = 2;
   logic [REG_ADDR_W-1:0] last_client_addr [REG_CLIENTS];
+
+  function automatic bit client_refuses(reg_req_t request);
+    logic [7:0] code;
+    bit         beyond;
+    code   = request.wdata[7:0];
+    beyond = request.wdata[9:0] >= INSTRUMENTS;
+    if (request.addr[7:0] == 8'hFC) return 1'b1;
+    if (!request.write) return 1'b0;
+    unique case (request.addr)
+      16'h0C04: return request.wdata[31] && beyond;
+      16'h2108: return beyond;
+      16'h200C:
+      return !((code == 8'd1 && model_open.write) || (code == 8'd2 && model_open.read)
+          || (code == 8'd3 && model_open.verify) || code == 8'd4 || code == 8'd5);
+      default: return 1'b0;
+    endcase
+  endfunction
 
   for (genvar c = 1; c < REG_CLIENTS; c++) begin : g_client
     int unsigned wait_count;
@@ -151,9 +179,9 @@ module tb_regfile;
             client_requests[c]     += 1;
             last_client_addr[c]    <= reg_req[c].addr;
             reg_rsp[c].ready       <= 1'b1;
-            reg_rsp[c].error       <= reg_req[c].addr[7:0] == 8'hFC;
+            reg_rsp[c].error       <= client_refuses(reg_req[c]);
             if (reg_req[c].write) begin
-              client_mem[32'(reg_req[c].addr)] = reg_req[c].wdata;
+              if (!client_refuses(reg_req[c])) client_mem[32'(reg_req[c].addr)] = reg_req[c].wdata;
             end else if (client_mem.exists(32'(reg_req[c].addr))) begin
               reg_rsp[c].rdata <= client_mem[32'(reg_req[c].addr)];
             end else begin
@@ -368,6 +396,230 @@ module tb_regfile;
     read_expect(16'h0C04, 32'h600D_0001, OKAY, "held write landed");
   endtask
 
+  // ===========================================================================
+  // Accesses before initialization
+  // ===========================================================================
+
+  // A reset that leaves the arrays uninitialized, also used to abandon an
+  // access that the register file holds
+  task automatic restart_uninitialized();
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    rst_n   = 1'b0;
+    init_done = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // One access with AW and W together. The latency counts the cycles from
+  // the edge that completes the request to the edge that presents the
+  // response, and -1 means no response within HELD_CYCLES.
+  task automatic timed_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                              input logic [REG_DATA_W-1:0] data, output int latency,
+                              output logic [1:0] resp, output logic [REG_DATA_W-1:0] value);
+    bit taken_aw;
+    bit taken_w;
+    bit responded;
+    latency = -1;
+    resp    = OKAY;
+    value   = '0;
+    if (write) begin
+      awaddr  = addr;
+      awvalid = 1'b1;
+      wdata   = data;
+      wstrb   = 4'hF;
+      wvalid  = 1'b1;
+      bready  = 1'b1;
+      taken_aw = 1'b0;
+      taken_w  = 1'b0;
+      while (!(taken_aw && taken_w)) begin
+        if (awvalid && awready) taken_aw = 1'b1;
+        if (wvalid && wready) taken_w = 1'b1;
+        @(negedge clk);
+        if (taken_aw) awvalid = 1'b0;
+        if (taken_w) wvalid = 1'b0;
+      end
+    end else begin
+      araddr  = addr;
+      arvalid = 1'b1;
+      rready  = 1'b1;
+      while (!arready) @(negedge clk);
+      @(negedge clk);
+      arvalid = 1'b0;
+    end
+    responded = 1'b0;
+    for (int k = 0; k <= HELD_CYCLES && !responded; k++) begin
+      if (write ? bvalid : rvalid) begin
+        responded = 1'b1;
+        latency   = k;
+        resp      = write ? bresp : rresp;
+        value     = rdata;
+      end
+      @(negedge clk);
+    end
+    bready = 1'b0;
+    rready = 1'b0;
+  endtask
+
+  task automatic expect_at_once(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                                input logic [REG_DATA_W-1:0] data, input logic [1:0] expected,
+                                input int unsigned client, input string what);
+    int                    latency;
+    int unsigned           requests_before;
+    logic [1:0]            resp;
+    logic [REG_DATA_W-1:0] value;
+    requests_before = total_requests();
+    timed_access(write, addr, data, latency, resp, value);
+    check(latency >= 0 && latency <= AT_ONCE_CYCLES,
+          $sformatf("%s: answered in %0d cycles before init", what, latency));
+    check(resp == expected, $sformatf("%s: resp %0d, expected %0d", what, resp, expected));
+    check(write || client != REG_CLIENT_GLOBAL || value == '0,
+          $sformatf("%s: read 0x%08h", what, value));
+    check(!init_done, $sformatf("%s: still before init", what));
+    if (client == REG_CLIENT_GLOBAL) begin
+      check(total_requests() == requests_before, $sformatf("%s: reaches no client", what));
+    end else begin
+      check(total_requests() == requests_before + 1 && last_client_addr[client] == addr,
+            $sformatf("%s: reaches its client", what));
+    end
+    if (latency < 0) restart_uninitialized();
+  endtask
+
+  task automatic expect_held(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                             input logic [REG_DATA_W-1:0] data, input string what);
+    int                    latency;
+    int unsigned           requests_before;
+    logic [1:0]            resp;
+    logic [REG_DATA_W-1:0] value;
+    requests_before = total_requests();
+    timed_access(write, addr, data, latency, resp, value);
+    check(latency < 0, $sformatf("%s: answered before init", what));
+    check(total_requests() == requests_before, $sformatf("%s: held from its client", what));
+    restart_uninitialized();
+  endtask
+
+  // Unused window addresses and refusals need no array, so they are answered
+  // at once while initialization runs
+  task automatic test_at_once_before_init();
+    restart_uninitialized();
+    client_delay = 0;
+    model_open   = '1;
+
+    // Unused addresses of the filter and type windows
+    expect_at_once(1'b1, 16'h0280, 32'h1, SLVERR, REG_CLIENT_GLOBAL, "write 0x0280");
+    expect_at_once(1'b0, 16'h0280, 32'h0, OKAY, REG_CLIENT_GLOBAL, "read 0x0280");
+    expect_at_once(1'b1, 16'h02FC, 32'h1, SLVERR, REG_CLIENT_GLOBAL, "write 0x02FC");
+    expect_at_once(1'b0, 16'h02C4, 32'h0, OKAY, REG_CLIENT_GLOBAL, "read 0x02C4");
+    expect_at_once(1'b1, 16'h0440, 32'h1, SLVERR, REG_CLIENT_GLOBAL, "write 0x0440");
+    expect_at_once(1'b0, 16'h04FC, 32'h0, OKAY, REG_CLIENT_GLOBAL, "read 0x04FC");
+    expect_held(1'b1, 16'h027C, 32'h1, "write of FILTER_PORT[15]");
+    expect_held(1'b0, 16'h043C, 32'h0, "read of TYPE[15]");
+
+    // Refusals decided from the written value
+    expect_at_once(1'b1, 16'h0C04, 32'h8000_0000 | INSTRUMENTS, SLVERR, REG_CLIENT_CONTEXT,
+                   "SYMBOL_ENTRY with a slot out of range");
+    expect_at_once(1'b1, 16'h0C04, 32'h8000_03FF, SLVERR, REG_CLIENT_CONTEXT,
+                   "SYMBOL_ENTRY with slot 1023");
+    expect_held(1'b1, 16'h0C04, 32'h8000_0000 | (INSTRUMENTS - 1), "SYMBOL_ENTRY in range");
+    expect_held(1'b1, 16'h0C04, 32'h0000_03FF, "invalid SYMBOL_ENTRY with a large slot");
+    expect_at_once(1'b1, 16'h2108, 32'(INSTRUMENTS), SLVERR, REG_CLIENT_DECISION,
+                   "THR_INSTR out of range");
+    expect_at_once(1'b1, 16'h2108, 32'h8000_0000 | 32'(INSTRUMENTS + 44), SLVERR,
+                   REG_CLIENT_DECISION, "THR_INSTR read select out of range");
+    expect_held(1'b1, 16'h2108, 32'(INSTRUMENTS - 1), "THR_INSTR in range");
+    expect_held(1'b1, 16'h2108, 32'h8000_0005, "THR_INSTR read select in range");
+
+    // Model commands: unknown codes, ACTIVATE and REVERT, and the refusals
+    // that the model store reports
+    expect_at_once(1'b1, 16'h200C, 32'h0, SLVERR, REG_CLIENT_MODEL, "MODEL_CMD code 0");
+    expect_at_once(1'b1, 16'h200C, 32'h6, SLVERR, REG_CLIENT_MODEL, "MODEL_CMD code 6");
+    expect_at_once(1'b1, 16'h200C, 32'h0000_01FF, SLVERR, REG_CLIENT_MODEL, "MODEL_CMD code 255");
+    expect_at_once(1'b1, 16'h200C, 32'h4, OKAY, REG_CLIENT_MODEL, "ACTIVATE");
+    expect_at_once(1'b1, 16'h200C, 32'h5, OKAY, REG_CLIENT_MODEL, "REVERT");
+    expect_held(1'b1, 16'h200C, 32'h1, "WRITE that the model store would perform");
+    expect_held(1'b1, 16'h200C, 32'h2, "READ that the model store would perform");
+    expect_held(1'b1, 16'h200C, 32'h3, "VERIFY that the model store would perform");
+    model_open = '0;
+    expect_at_once(1'b1, 16'h200C, 32'h1, SLVERR, REG_CLIENT_MODEL, "refused WRITE");
+    expect_at_once(1'b1, 16'h200C, 32'h2, SLVERR, REG_CLIENT_MODEL, "refused READ");
+    expect_at_once(1'b1, 16'h200C, 32'h3, SLVERR, REG_CLIENT_MODEL, "refused VERIFY");
+    model_open = '1;
+    expect_at_once(1'b0, 16'h200C, 32'h0, OKAY, REG_CLIENT_MODEL, "MODEL_CMD read");
+
+    // The same registers answer at once after initialization too
+    init_done = 1'b1;
+    @(negedge clk);
+    begin
+      int                    latency;
+      logic [1:0]            resp;
+      logic [REG_DATA_W-1:0] value;
+      timed_access(1'b1, 16'h02FC, 32'h1, latency, resp, value);
+      check(latency >= 0 && latency <= AT_ONCE_CYCLES && resp == SLVERR,
+            "unused filter address after init");
+      timed_access(1'b0, 16'h0440, 32'h0, latency, resp, value);
+      check(latency >= 0 && latency <= AT_ONCE_CYCLES && resp == OKAY && value == '0,
+            "unused type address after init");
+      timed_access(1'b1, 16'h0C04, 32'h8000_0000 | INSTRUMENTS, latency, resp, value);
+      check(latency >= 0 && latency <= AT_ONCE_CYCLES && resp == SLVERR,
+            "refused SYMBOL_ENTRY after init");
+    end
+    client_delay = 2;
+  endtask
+
+  // HOST_CLEAR and HOST_READ written before initialization wait without a
+  // response, then set BUSY and answer
+  task automatic test_command_before_init();
+    logic [1:0] codes [2] = '{2'd2, 2'd3};
+    foreach (codes[i]) begin
+      logic [1:0]  wresp;
+      bit          write_done;
+      int unsigned seen;
+      int unsigned released_at;
+      int unsigned answered_at;
+      restart_uninitialized();
+      seen = host_ops_seen;
+      write_expect(16'h001C, 32'h0000_0500 + i, OKAY, "COMMAND_ARG before init");
+      write_done = 1'b0;
+      fork
+        begin
+          axi_write(16'h0018, 32'(codes[i]), 4'hF, ORDER_TOGETHER, wresp);
+          answered_at = cycle;
+          write_done = 1'b1;
+        end
+        begin
+          repeat (HELD_CYCLES) @(negedge clk);
+          check(!write_done, "state command held before init");
+          check(!host_op_valid && host_ops_seen == seen, "no host operation before init");
+          read_expect(16'h0020, 32'h0, OKAY, "BUSY still 0 while the command is held");
+          read_expect(16'h000C, 32'h2, OKAY, "STATUS while the command is held");
+          check(!write_done, "state command still held");
+          init_done   = 1'b1;
+          released_at = cycle;
+        end
+      join
+      check(wresp == OKAY, "held state command answered with OKAY");
+      check(answered_at > released_at && answered_at <= released_at + AT_ONCE_CYCLES + 4,
+            $sformatf("held state command answered %0d cycles after init",
+                      answered_at - released_at));
+      read_expect(16'h0020, 32'h1, OKAY, "BUSY after the held command");
+      while (host_ops_seen == seen) @(negedge clk);
+      check(last_host_op.op == ((codes[i] == 2'd2) ? HOST_OP_CLEAR : HOST_OP_READ),
+            "held command performs its operation");
+      check(last_host_op.symbol == 32'h0000_0500 + i, "held command carries its argument");
+      repeat (host_done_delay + 4) @(negedge clk);
+      read_expect(16'h0020, 32'h0, OKAY, "BUSY falls after the held command");
+    end
+
+    // Leave the counters as the later tests expect them
+    restart_uninitialized();
+    init_done = 1'b1;
+    @(negedge clk);
+  endtask
+
   task automatic test_write_orders();
     logic [1:0] resp;
     axi_write(16'h001C, 32'h1111_0001, 4'hF, ORDER_TOGETHER, resp);
@@ -432,7 +684,7 @@ module tb_regfile;
 
     // Client errors
     write_expect(16'h22FC, 32'h1, SLVERR, "client write error");
-    read_expect(16'h02FC, {16'hC0DE, 16'h02FC}, SLVERR, "client read error");
+    read_expect(16'h03FC, {16'hC0DE, 16'h03FC}, SLVERR, "client read error");
   endtask
 
   task automatic test_clients();
@@ -707,6 +959,8 @@ module tb_regfile;
 
     test_identity();
     test_init_hold();
+    test_at_once_before_init();
+    test_command_before_init();
     test_write_orders();
     test_errors();
     test_clients();
