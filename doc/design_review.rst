@@ -323,9 +323,9 @@ The design departs from the plan in the ways listed in the following table.
 |    | was not settled.      |          |                             |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D14| Unused addresses of   | open     | They are answered at once,  | register file unit test              |
-|    | the filter and type   | rule     | within 4 cycles, before     | (test_at_once_before_init, passes)   |
-|    | windows and refusals  |          | INIT_DONE as after it. The  |                                      |
-|    | that need no array    |          | register file answers the   |                                      |
+|    | the filter and type   | rule     | within 4 cycles, before     | (test_at_once_before_init, passes),  |
+|    | windows and refusals  |          | INIT_DONE as after it. The  | axil proof (write_once_bound and     |
+|    | that need no array    |          | register file answers the   | read_once_bound, passes)             |
 |    | (slot or instrument   |          | unused addresses itself and |                                      |
 |    | out of range, unknown |          | is told by the model store  |                                      |
 |    | or refused model      |          | which commands would reach  |                                      |

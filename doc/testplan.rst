@@ -788,7 +788,7 @@ free.
 | The number of cycles to a response that  | no top-level test counts them. The 4-cycle bound is   |
 | the Interface Specification, section     | checked in the register file unit test with client    |
 | 2.5, gives at once                       | models that answer in one cycle, and the axil proof   |
-|                                          | bounds every response only from INIT_DONE (8 cycles)  |
+|                                          | bounds responses by 8 cycles (section 5.2)            |
 +------------------------------------------+-------------------------------------------------------+
 
 5. Formal Properties
@@ -897,6 +897,13 @@ states, and every one but the three that exist only in the proof passed its Veri
 |             |                            | CLIENT_BOUND + 2 cycles (8) without its response, because it can     |
 |             |                            | wait for one client access of the other direction. The read bound    |
 |             |                            | fails with one cycle less.                                           |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | write_once_bound,          | the same bound also before INIT_DONE for an access that reaches no   |
+|             | read_once_bound            | array: an unmapped, unaligned or partial-strobe access, an unused    |
+|             |                            | filter or type address, the global, counter, sequence and error      |
+|             |                            | windows but HOST_CLEAR and HOST_READ, the plain registers of the     |
+|             |                            | context, model and decision windows, and a MODEL_CMD code that the   |
+|             |                            | model store reports as refused or that is not WRITE, READ or VERIFY  |
 |             +----------------------------+----------------------------------------------------------------------+
 |             | write_decerr, read_decerr  | the response is DECERR exactly for an address outside every window   |
 |             |                            | of section 15.1 of the specification                                 |
@@ -1017,7 +1024,8 @@ The assumptions of each harness are given in the following table.
 +-------------+----------------------------------------------------------------------------------------+
 | axil        | awvalid, wvalid and arvalid stay asserted with their payload until the handshake, a    |
 |             | client raises ready only for its own open request and within CLIENT_BOUND = 3 cycles   |
-|             | of it, and init_done_i stays 1 once set                                                |
+|             | of it, init_done_i stays 1 once set, and before INIT_DONE the model store's report of  |
+|             | the commands it would perform stays unchanged while a write is open                    |
 +-------------+----------------------------------------------------------------------------------------+
 | fault_queue | a register request stays valid and unchanged up to its ready cycle and lies in the     |
 |             | error window, and ECC_INJECT is never written. In the proof every fault but the        |
@@ -1072,7 +1080,10 @@ IDs of drain faults.
 
 The axil harness checks the handshakes, ownership, response bound and address decode, not
 the register contents or the behaviour behind the client windows. Its response bound counts
-from INIT_DONE, because accesses that reach an array wait for initialization.
+from INIT_DONE, because accesses that reach an array wait for initialization. Before
+INIT_DONE it bounds only the accesses listed with write_once_bound. The refusals of
+SYMBOL_ENTRY, THR_INSTR and table writes while STATUS.IDLE is 0 are left to the register file
+unit test, because the harness instance has 1,024 instruments and no view of IDLE.
 
 The RTL's own assertions use implication, so the proofs define SYNTHESIS and leave them out.
 They run in every Verilator simulation.

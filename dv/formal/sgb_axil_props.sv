@@ -30,8 +30,9 @@ module sgb_axil_props
   input logic                  s_axil_rvalid_o,
   input logic                  s_axil_rready_i,
 
-  input reg_req_t [REG_CLIENTS-1:0] reg_req_o,
-  input reg_rsp_t [REG_CLIENTS-1:0] reg_rsp_i,
+  input reg_req_t    [REG_CLIENTS-1:0] reg_req_o,
+  input reg_rsp_t    [REG_CLIENTS-1:0] reg_rsp_i,
+  input model_open_t                   model_cmd_open_i,
 
   input logic init_done_i
 );
@@ -50,6 +51,37 @@ module sgb_axil_props
     return (page <= 8'h04) || (page[7:2] == 6'b0000_10) || (page == 8'h0C)
         || (page[7:3] == 5'b0001_0) || (page == 8'h18) || (page == 8'h20) || (page == 8'h21)
         || (page == 8'h22);
+  endfunction
+
+  // Accesses that reach no array and are answered at once, also before
+  // initialization. The refusals of SYMBOL_ENTRY and THR_INSTR and of table
+  // writes while not idle are left out, because this instance has 1,024
+  // instruments and no view of STATUS.IDLE.
+  function automatic logic unused_address(logic [REG_ADDR_W-1:0] addr);
+    return ((addr[15:8] == 8'h02) && (addr[7:0] >= 8'h80))
+        || ((addr[15:8] == 8'h04) && (addr[7:0] >= 8'h40));
+  endfunction
+
+  function automatic logic read_at_once(logic [REG_ADDR_W-1:0] addr);
+    logic [7:0] page;
+    page = addr[15:8];
+    return !mapped(addr) || (addr[1:0] != 2'b00) || unused_address(addr) || (page == 8'h00)
+        || (page == 8'h01) || (page == 8'h03) || (page == 8'h22) || (page == 8'h20)
+        || ((page == 8'h0C) && (addr[7:0] != 8'h04)) || ((page == 8'h21) && (addr[7:0] != 8'h08));
+  endfunction
+
+  function automatic logic write_at_once(logic [REG_ADDR_W-1:0] addr, logic [REG_DATA_W-1:0] data,
+                                         logic [3:0] strb, model_open_t open);
+    logic [7:0] page;
+    logic [7:0] code;
+    page = addr[15:8];
+    code = data[7:0];
+    return !mapped(addr) || (addr[1:0] != 2'b00) || (strb != 4'hF) || unused_address(addr)
+        || (page == 8'h01) || (page == 8'h03) || (page == 8'h22)
+        || ((page == 8'h00) && !((addr[7:0] == 8'h18) && ((code == 8'd2) || (code == 8'd3))))
+        || ((page == 8'h0C) && (addr[7:0] != 8'h04)) || ((page == 8'h21) && (addr[7:0] != 8'h08))
+        || ((page == 8'h20) && !((addr[7:0] == 8'h0C) && (((code == 8'd1) && open.write)
+        || ((code == 8'd2) && open.read) || ((code == 8'd3) && open.verify))));
   endfunction
 
   // ===========================================================================
@@ -154,6 +186,8 @@ module sgb_axil_props
 
   logic                  aw_open_q;
   logic                  w_open_q;
+  logic [REG_DATA_W-1:0] w_open_data_q;
+  logic [           3:0] w_open_strb_q;
   logic                  ar_open_q;
   logic [REG_ADDR_W-1:0] aw_open_addr_q;
   logic [REG_ADDR_W-1:0] ar_open_addr_q;
@@ -172,6 +206,8 @@ module sgb_axil_props
       ar_open_q      <= 1'b0;
       aw_open_addr_q <= '0;
       ar_open_addr_q <= '0;
+      w_open_data_q  <= '0;
+      w_open_strb_q  <= '0;
       write_wait_q   <= '0;
       read_wait_q    <= '0;
     end else begin
@@ -182,7 +218,9 @@ module sgb_axil_props
         aw_open_q <= 1'b0;
       end
       if (s_axil_wvalid_i && s_axil_wready_o) begin
-        w_open_q <= 1'b1;
+        w_open_q      <= 1'b1;
+        w_open_data_q <= s_axil_wdata_i;
+        w_open_strb_q <= s_axil_wstrb_i;
       end else if (b_done) begin
         w_open_q <= 1'b0;
       end
@@ -208,6 +246,43 @@ module sgb_axil_props
     end
   end
 
+  // Waits of the accesses answered at once, counted also before
+  // initialization
+  logic [WAIT_W-1:0] write_once_wait_q;
+  logic [WAIT_W-1:0] read_once_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_once_wait_q <= '0;
+      read_once_wait_q  <= '0;
+    end else begin
+      if (aw_open_q && w_open_q && !s_axil_bvalid_o && write_at_once(
+              aw_open_addr_q, w_open_data_q, w_open_strb_q, model_cmd_open_i
+          )) begin
+        write_once_wait_q <= write_once_wait_q + 1'b1;
+      end else begin
+        write_once_wait_q <= '0;
+      end
+      if (ar_open_q && !s_axil_rvalid_o && read_at_once(ar_open_addr_q)) begin
+        read_once_wait_q <= read_once_wait_q + 1'b1;
+      end else begin
+        read_once_wait_q <= '0;
+      end
+    end
+  end
+
+  // The model store's state stays put while a write waits before
+  // initialization, because no frame is accepted and the host issues nothing
+  // else in the meantime
+  model_open_t model_open_q;
+
+  always_ff @(posedge clk_i) begin
+    model_open_q <= model_cmd_open_i;
+  end
+
+  `SGB_ENV(env_model_open_held, init_done_i || in_reset_q || !(aw_open_q && w_open_q)
+           || (model_cmd_open_i == model_open_q))
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -229,6 +304,10 @@ module sgb_axil_props
   // other direction before its own, and the proof finds the bound tight.
   `SGB_PROVE(write_bound, 32'(write_wait_q) <= RESPONSE_BOUND)
   `SGB_PROVE(read_bound, 32'(read_wait_q) <= RESPONSE_BOUND)
+
+  // The same bound before initialization for accesses that reach no array
+  `SGB_PROVE(write_once_bound, 32'(write_once_wait_q) <= RESPONSE_BOUND)
+  `SGB_PROVE(read_once_bound, 32'(read_once_wait_q) <= RESPONSE_BOUND)
 
   // Unmapped addresses
   `SGB_PROVE(write_decerr, !s_axil_bvalid_o || ((s_axil_bresp_o == RESP_DECERR) == !mapped(

@@ -190,7 +190,7 @@ module tb_axil_props;
       count_inc     <= '0;
       pipeline_busy <= 1'b0;
       host_op_ready <= 1'b0;
-      model_open    <= '0;
+      model_open    <= 3'($urandom);
     end else begin
       reg_rsp <= '0;
       for (int unsigned c = 0; c < REG_CLIENTS; c++) begin
@@ -216,7 +216,9 @@ module tb_axil_props;
       end
 
       host_op_ready <= $urandom_range(0, 1);
-      model_open    <= 3'($urandom);
+      if (init_done) begin
+        model_open <= 3'($urandom);
+      end
       host_op_done  <= host_op_valid && host_op_ready;
       count_inc     <= count_inc_t'({$urandom, $urandom});
       pipeline_busy <= $urandom_range(0, 1);
