@@ -68,7 +68,7 @@ done
 # Proofs and simulations
 # -----------------------------------------------------------------------------
 
-# The fault queue runs its bmc task, the other harnesses all of theirs
+# The fault queue runs its prove task, the other harnesses all of theirs
 prove() {
   local harness=$1 task=$2 start=$SECONDS
   # shellcheck disable=SC2086
@@ -99,10 +99,25 @@ simulate() {
   fi
 }
 
-# The bounded fault queue proof takes most of the time, so it runs beside the
-# rest
+# The fault queue proof takes most of the time, so it runs beside the rest. Its
+# pass must come from k-induction, because a bounded result proves nothing past
+# its depth.
+prove_queue() {
+  local line
+  line="$(prove fault_queue prove)" || {
+    echo "$line"
+    return 1
+  }
+  if grep -q "successful proof by k-induction" "$build/fault_queue.log"; then
+    echo "${line/PASS/PASS, unbounded}"
+  else
+    echo "proof fault_queue prove: FAIL (not proved unbounded, $build/fault_queue.log)"
+    return 1
+  fi
+}
+
 start=$SECONDS
-prove fault_queue bmc > "$build/fault_queue.status" &
+prove_queue > "$build/fault_queue.status" &
 queue_job=$!
 
 status=0
