@@ -248,6 +248,7 @@ module sgb_fault_queue_props
   end
 
   `SGB_PROVE(occupancy_matches, held == count_q)
+  `SGB_PROVE(occupancy_before, 32'(held_before_q) <= 32'(count_q) + 32'(removed))
   `SGB_PROVE(count_bounded, count_q <= DEPTH)
   `SGB_PROVE(stages_sum,
              32'(count_q) == 32'(stage_count_q) + 32'(stored_q) + 32'(fetch_q) + 32'(head_valid_q))
@@ -279,11 +280,12 @@ module sgb_fault_queue_props
   logic               in_fetch;
   logic               in_banks;
   logic               in_stage;
+  logic               staged_here;
 
   // The watched codeword is taken from the unit's own encoder, and this
   // decoder ties it to the watched entry. An encoder here instead would leave
-  // the solver to show that encoding and source selection commute, which it
-  // does not manage in reasonable time.
+  // the solver to show that encoding and source selection commute, which kept
+  // the proof open for more than 10 minutes.
   sgb_secded_dec #(
     .DATA_W(ENTRY_W)
   ) u_watched_decode (
@@ -293,17 +295,21 @@ module sgb_fault_queue_props
     .ue_o  (watched_ue)
   );
 
-  assign rank         = ahead_q - OCC_W'(removed);
+  assign rank = ahead_q - OCC_W'(removed);
   assign before_banks = OCC_W'(head_valid_q) + OCC_W'(fetch_q);
   assign before_stage = before_banks + stored_q;
-  assign present      = watching_q && !watched_leaves;
-  assign in_head      = present && head_valid_q && (rank == '0);
-  assign in_fetch     = present && fetch_q && (rank == '0);
-  assign in_banks     = present && (rank >= before_banks) && (rank < before_stage);
-  assign in_stage     = present && (rank >= before_stage);
+  assign present = watching_q && !watched_leaves;
+  assign in_head = present && head_valid_q && (rank == '0);
+  assign in_fetch = present && fetch_q && (rank == '0);
+  assign in_banks = present && (rank >= before_banks) && (rank < before_stage);
+  assign in_stage = present && (rank >= before_stage);
   assign watched_slot = read_ptr_q + PTR_W'(rank - before_banks);
   assign watched_bank = watched_slot[BANK_W-1:0];
-  assign watched_row  = watched_slot[PTR_W-1:BANK_W];
+  assign watched_row = watched_slot[PTR_W-1:BANK_W];
+
+  assign staged_here = stage_valid_q[watched_source_q]
+                    && (stage_slot_q[watched_source_q] == stage_base + PTR_W'(rank - before_stage))
+                    && (stage_code_q[watched_source_q] == watched_code_q);
 
   // The bank abstraction keeps the word written while its track bit is set
   always_comb begin
@@ -315,14 +321,14 @@ module sgb_fault_queue_props
   `SGB_PROVE(watched_code_exact,
              !watching_q || ((watched_decoded == watched_q) && !watched_ce && !watched_ue))
   `SGB_PROVE(watched_staged_present, !watched_staged_q || present)
+  `SGB_PROVE(watched_source_known, !watching_q || (32'(watched_source_q) < FAULT_SOURCES))
+  `SGB_PROVE(watched_before_exact, !watching_q || watched_staged_q || watched_before_q)
   `SGB_PROVE(watched_rank_held, !present || (rank < count_q))
   `SGB_PROVE(watched_somewhere, !present || in_head || in_fetch || in_banks || in_stage)
   `SGB_PROVE(watched_head, !in_head || (head_q == watched_q))
   `SGB_PROVE(watched_fetch, !in_fetch || (bank_read_code[fetch_bank_q] == watched_code_q))
   `SGB_PROVE(watched_stage_once, !present || (in_stage == watched_staged_q))
-  `SGB_PROVE(
-    watched_stage,
-    !in_stage || (stage_valid_q[watched_source_q] && (stage_slot_q[watched_source_q] == stage_base + PTR_W'(rank - before_stage)) && (stage_code_q[watched_source_q] == watched_code_q)))
+  `SGB_PROVE(watched_stage, !in_stage || staged_here)
   `SGB_PROVE(watched_not_flipped, !watched_staged_q || !inject_armed)
 
   // ===========================================================================
