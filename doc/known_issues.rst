@@ -34,13 +34,10 @@ failure, so it does not fail the run.
 |        |                                                              | on a shared machine, so the larger units did   |
 |        |                                                              | not fit in the run.                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K3     | make formal proves the fault queue of the error manager only | An unbounded proof of the fault queue's        |
-|        | to a depth of 12 cycles from reset, which does not reach the | counting properties ran for more than 8        |
-|        | wrap of its read pointer. The context manager is proved only | minutes without closing, and a 200,000-cycle   |
-|        | in its ring: at most one speculative version of an           | simulation of the same property module covers  |
-|        | instrument is checked by an assertion in simulation, and the | the wrap (Test Plan, section 5.4). A proof of  |
-|        | instrument map has no proof.                                 | the whole context manager has not been         |
-|        |                                                              | attempted.                                     |
+| K3     | The context manager is proved only in its ring: at most one  | A proof of the whole context manager has not   |
+|        | speculative version of an instrument is checked by an        | been attempted.                                |
+|        | assertion in simulation, and the instrument map has no       |                                                |
+|        | proof.                                                       |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K12    | The scrub target is not met as measured with 32-byte         | The reduced tree array issues one evaluation   |
 |        | evaluating messages at line rate in the reduced              | every 32 cycles, so this traffic overloads it  |

@@ -821,9 +821,22 @@ The k-induction proofs close because the property modules also state the invaria
 pointers and stages that the induction needs, and these are proved like every other
 property.
 
-The harnesses are listed in the following table with the run times of the last make formal
-run. The whole run took 202 s on two jobs, the time of the other proofs and the seven
-simulations, because the fault queue proof runs beside them.
+The fault queue harness replaces each of the 16 queue banks by the one-word model in the same
+way. Its script, before prep, sets the track bit of the bank that the watched entry is written
+into and hands the 16 kept words back to the property module. The watched codeword is taken
+from the error manager's own encoder output and tied to the watched entry by a decoder in the
+property module, because a second encoder would leave the solver to show that encoding and
+source selection commute, which kept the proof open for more than 10 minutes. The fault queue
+property module is also in the top-level testbench's file list, so every top-level test checks
+it on the error manager of sgb_top. A gate-level build leaves it unbound, because the netlist
+names each module after its instance.
+
+The harnesses are listed in the following table with the run times of the last make formal run.
+That run took 202 s on two jobs, while the fault queue proof was still bounded and ran beside
+the other proofs and the seven simulations. The unbounded fault queue proof was timed alone
+afterwards: 296 s of processor time, and 15 minutes of wall-clock time on a shared machine with
+a load average of about 40 on eight cores. It still runs beside the rest and is now the longest
+step of make formal, which has not been run whole since.
 
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | Harness     | Module           | Size                             | Engine          | Kind                   | Run time |
@@ -834,8 +847,9 @@ simulations, because the fault queue proof runs beside them.
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | axil        | sgb_regfile      | as built                         | abc pdr         | unbounded              | 8 s      |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| fault_queue | sgb_error_mgr    | as built (64 entries)            | smtbmc bitwuzla | bounded, 12 cycles     | 72 s     |
-|             |                  |                                  |                 | from reset             |          |
+| fault_queue | sgb_error_mgr    | as built (64 entries), each of   | smtbmc bitwuzla | unbounded, k-induction | 296 s    |
+|             |                  | the 16 banks replaced by the     |                 | at depth 2             |          |
+|             |                  | one-word model                   |                 |                        |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | output_fifo | sgb_output_fifo  | as built (32 records), record    | smtbmc yices    | unbounded, k-induction | 12 s     |
 |             |                  | RAM replaced by the one-word     |                 | at depth 2             |          |
@@ -853,7 +867,7 @@ simulations, because the fault queue proof runs beside them.
 --------------
 
 The properties are given in the following table. Every one was proved as the table above
-states, and every one but the three that exist only in the proof passed its Verilator run.
+states, and every one but the two that exist only in the proof passed its Verilator run.
 
 +-------------+----------------------------+----------------------------------------------------------------------+
 | Harness     | Property                   | Statement                                                            |
@@ -911,12 +925,40 @@ states, and every one but the three that exist only in the proof passed its Veri
 |             +----------------------------+----------------------------------------------------------------------+
 |             | count_exact                | FAULT_COUNT reads the number of entries held                         |
 |             +----------------------------+----------------------------------------------------------------------+
-|             | watched_inside,            | the watched fault is read through FAULT_LO and FAULT_HI when every   |
-|             | watched_low_in_order,      | entry ahead of it has been removed, counting the faults of earlier   |
-|             | watched_high_in_order      | cycles and those of lower sources in its own cycle                   |
+|             | watched_inside,            | the watched fault is read through FAULT_LO and FAULT_HI, with its    |
+|             | watched_low_in_order,      | own data, when every entry ahead of it has been removed, counting    |
+|             | watched_high_in_order      | the faults of earlier cycles and those of lower sources in its own   |
+|             |                            | cycle. The watched data is free, so every removal returns the entry  |
+|             |                            | taken at its place in that order                                     |
 |             +----------------------------+----------------------------------------------------------------------+
-|             | other_low_zero,            | in the proof, every other read of FAULT_LO and FAULT_HI returns a    |
-|             | other_high_zero            | zero entry, so no entry is duplicated or mixed with another          |
+|             | empty_reads_zero           | FAULT_LO and FAULT_HI read 0 while no entry is held                  |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | occupancy_matches,         | the occupancy of the model equals count_q, which never exceeds 64    |
+|             | occupancy_before,          | and is the sum of the write stage, the banks, the fetch and the head |
+|             | count_bounded,             | register, and the occupancy a cycle earlier is at most one above it  |
+|             | stages_sum,                | in the cycle of a removal and never above it otherwise               |
+|             | stage_count_exact          |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | pointers_follow_count,     | the pointers differ by the entries in the banks and the write stage, |
+|             | stage_slots_in_order,      | the staged faults hold consecutive slots in source order from the    |
+|             | stage_first_exact,         | write pointer, and a fetch lands in an empty head register from the  |
+|             | fetch_bank_exact,          | bank below the read pointer                                          |
+|             | fetch_into_empty_head      |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_code_exact,        | the watched codeword decodes to the watched entry, and the watched   |
+|             | watched_staged_present,    | entry sits, as that codeword, in the stage that its count of entries |
+|             | watched_source_known,      | ahead names: the write stage in the cycle after it is taken (at its  |
+|             | watched_before_exact,      | slot and with no injection armed), then a bank, the fetch and the    |
+|             | watched_rank_held,         | head register. Its source is one of the ten, and it was watched in   |
+|             | watched_somewhere,         | the cycle before unless it was taken then                            |
+|             | watched_stage_once,        |                                                                      |
+|             | watched_stage,             |                                                                      |
+|             | watched_not_flipped,       |                                                                      |
+|             | watched_fetch,             |                                                                      |
+|             | watched_head               |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | watched_bank_word          | in the proof, a watched entry in a bank is the word that its         |
+|             |                            | one-word model keeps, at the row that its slot names                 |
 +-------------+----------------------------+----------------------------------------------------------------------+
 | output_fifo | occupancy_exact,           | occupancy_o equals the records taken less the records whose second   |
 |             | occupancy_bounded          | beat has left, and never exceeds 32                                  |
@@ -992,10 +1034,11 @@ states, and every one but the three that exist only in the proof passed its Veri
 +-------------+----------------------------+----------------------------------------------------------------------+
 
 The fault queue harness also carries four cover properties, which the cover task of its
-.sby file reached within the same 12 cycles: a drop (step 9), a removal from a full queue
+.sby file reached within 12 cycles of reset: a drop (step 9), a removal from a full queue
 (step 10), the write pointer wrap (step 9) and a watched fault read after entries that were
-ahead of it (step 9). The cover task took 15 minutes in its last run, on a shared machine,
-so make formal leaves it out.
+ahead of it (step 9). That run was made with the banks as built and took 15 minutes on a
+shared machine. The cover task has not been run again since the banks were replaced by the
+one-word model, and make formal leaves it out.
 
 5.3 Environment
 ---------------
@@ -1015,11 +1058,10 @@ The assumptions of each harness are given in the following table.
 |             | of it, and init_done_i stays 1 once set                                                |
 +-------------+----------------------------------------------------------------------------------------+
 | fault_queue | a register request stays valid and unchanged up to its ready cycle and lies in the     |
-|             | error window, and ECC_INJECT is never written. In the proof every fault but the        |
-|             | watched one carries a zero entry and the watched one a fixed pattern, because the      |
-|             | queue control never looks at an entry and a free entry would make the solver prove the |
-|             | SECDED code as well. The ECC counts and scrub wraps, which feed only the counters, are |
-|             | tied to 0 in the .sby script.                                                          |
+|             | error window. Fault entries and ECC_INJECT writes are free, but a fault that meets an  |
+|             | injection armed for the queue, or an ECC_INJECT write in its own cycle, is not chosen  |
+|             | as the watched fault, because the injection corrupts its entry on purpose. The ECC     |
+|             | counts and scrub wraps, which feed only the counters, are tied to 0 in the .sby script |
 +-------------+----------------------------------------------------------------------------------------+
 | output_fifo | a record is offered only while occupancy_o is below 32, which the decision harness     |
 |             | proves, and an ECC injection flips one bit, because a double flip corrupts the record  |
@@ -1041,13 +1083,15 @@ The assumptions of each harness are given in the following table.
 5.4 Left out
 ------------
 
-The fault queue proof is bounded at 12 cycles from reset. It does not reach the read
-pointer wrap (64 removals) or any long run, and the random simulation of 200,000 cycles is
-all that checks those. An unbounded PDR run of its counting properties alone did not finish
-within 8 minutes. The property fixes the order of a FAULT_HI read and a fault that arrives
-at a full queue in the same cycle, which the specification leaves free, to the one the RTL
-has: the removal makes room from the cycle after the read is accepted. ECC injection into
-the queue and the SECDED code are left to the error manager's unit test.
+The fault queue is proved at its one size of 64 entries, because the depth is a package
+constant (FAULT_QUEUE_DEPTH) and not a parameter of the error manager. The property fixes the
+order of a FAULT_HI read and a fault that arrives at a full queue in the same cycle, which
+the specification leaves free, to the one the RTL has: the removal makes room from the cycle
+after the read is accepted. A fault written while an injection into the queue is armed is
+never the watched one, so the correction of a flipped entry and the return of an
+uncorrectable entry as read are left to the error manager's unit test and
+test_err_fault_queue. The ECC counters and the scrub counters of the error manager carry no
+property.
 
 The output FIFO and decision harnesses prove the record path with the record RAM replaced,
 and the watched record's data only under single-bit injections. ECC reporting from the record

@@ -15,7 +15,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 2
 cover: mode cover
 cover: depth 12
 
