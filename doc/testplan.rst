@@ -831,12 +831,12 @@ property module is also in the top-level testbench's file list, so every top-lev
 it on the error manager of sgb_top. A gate-level build leaves it unbound, because the netlist
 names each module after its instance.
 
-The harnesses are listed in the following table with the run times of the last make formal run.
-That run took 202 s on two jobs, while the fault queue proof was still bounded and ran beside
-the other proofs and the seven simulations. The unbounded fault queue proof was timed alone
-afterwards: 296 s of processor time, and 15 minutes of wall-clock time on a shared machine with
-a load average of about 40 on eight cores. It still runs beside the rest and is now the longest
-step of make formal, which has not been run whole since.
+The harnesses are listed in the following table with their run times. Those of the other
+harnesses come from an earlier make formal run, in which the fault queue proof was still
+bounded, and which took 202 s on two jobs. The last make formal run passed in 652 s on two
+jobs, on a shared machine with a load average of about 20. The unbounded fault queue proof took
+513 s of it (282 s of processor time), beside the other proofs and the seven simulations, and
+was the longest step.
 
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | Harness     | Module           | Size                             | Engine          | Kind                   | Run time |
@@ -847,7 +847,7 @@ step of make formal, which has not been run whole since.
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | axil        | sgb_regfile      | as built                         | abc pdr         | unbounded              | 8 s      |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| fault_queue | sgb_error_mgr    | as built (64 entries), each of   | smtbmc bitwuzla | unbounded, k-induction | 296 s    |
+| fault_queue | sgb_error_mgr    | as built (64 entries), each of   | smtbmc bitwuzla | unbounded, k-induction | 513 s    |
 |             |                  | the 16 banks replaced by the     |                 | at depth 2             |          |
 |             |                  | one-word model                   |                 |                        |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
