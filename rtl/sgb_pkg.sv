@@ -461,6 +461,7 @@ package sgb_pkg;
     logic [SCB_IDX_W-1:0]    ctx_id;
     instr_t                  instrument;
     logic [SYMBOL_IDX_W-1:0] symbol;
+    logic [TYPE_W-1:0]       msg_type;
     logic [EPOCH_W-1:0]      epoch_eff;      // epoch a snapshot or clear stores
     context_t                ctx;
   } ctx_rsp_t;

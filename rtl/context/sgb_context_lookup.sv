@@ -436,6 +436,7 @@ module sgb_context_lookup
     rsp_next.ctx_id     = look_ctx_id_q;
     rsp_next.instrument = look_slot_q;
     rsp_next.symbol     = look_req_q.symbol[SYMBOL_IDX_W-1:0];
+    rsp_next.msg_type   = look_req_q.msg_type;
     rsp_next.epoch_eff  = look_eff_q;
     if (!look_skip_q) begin
       if (look_same_q) begin
@@ -514,7 +515,7 @@ module sgb_context_lookup
   end
 
   logic unused_fields;
-  assign unused_fields = ^{look_req_q.tag.msg_idx, look_req_q.tag.model_slot, look_req_q.msg_type,
+  assign unused_fields = ^{look_req_q.tag.msg_idx, look_req_q.tag.model_slot,
                            look_req_q.token_seq, wb_i.instrument, wb_i.modified};
 
   assign busy_o = a_valid_q || b_valid_q || (look_phase_q != LOOK_IDLE) || rsp_valid_q

@@ -72,17 +72,19 @@ module sgb_feature_unit
   logic              spacing_ok;
   logic              take_token;
   logic              take_item;
+  logic              row_ready;
 
-  assign token_in    = fld_i.kind == FLD_TOKEN;
-  assign token_held  = token_valid_q || (eval_valid_q && eval_token_q);
-  assign pipe_empty  = !(|stage_q) && !eval_valid_q && !wb_valid_q;
+  assign token_in = fld_i.kind == FLD_TOKEN;
+  assign token_held = token_valid_q || (eval_valid_q && eval_token_q);
+  assign pipe_empty = !(|stage_q) && !eval_valid_q && !wb_valid_q;
 
   // One item every four cycles keeps the lanes and the FMA free of overlap
-  assign spacing_ok  = !stage_q[1] && !stage_q[2] && !stage_q[3];
+  assign spacing_ok = !stage_q[1] && !stage_q[2] && !stage_q[3];
 
   // A token waits until every earlier write-back and evaluation has left
-  assign take_token  = fld_valid_i && token_in && pipe_empty && !token_held;
-  assign take_item   = fld_valid_i && !token_in && rsp_valid_i && spacing_ok && !token_held;
+  assign take_token = fld_valid_i && token_in && pipe_empty && !token_held;
+  assign take_item   = fld_valid_i && !token_in && rsp_valid_i && row_ready && spacing_ok
+                    && !token_held;
 
   assign fld_ready_o = take_token || take_item;
   assign rsp_ready_o = take_item;
@@ -107,13 +109,18 @@ module sgb_feature_unit
 
   assign use_tables = take_item && (fld_i.kind == FLD_MSG) && !rsp_i.skip;
 
+  // The program row of a response is read as soon as the response is
+  // presented, because it belongs to the next item taken
   sgb_feature_tables u_tables (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .reg_req_i    (reg_req_i),
     .reg_rsp_o    (reg_rsp_o),
+    .row_request_i(rsp_valid_i),
+    .row_type_i   (rsp_i.msg_type),
+    .row_ready_o  (row_ready),
+    .take_i       (take_item),
     .use_i        (use_tables),
-    .use_type_i   (fld_i.msg_type),
     .use_pkt_id_i (fld_i.tag.pkt_id),
     .update_ctrl_o(update_ctrl),
     .update_coef_o(update_coef),
@@ -125,6 +132,7 @@ module sgb_feature_unit
     .scrub_cfg_i  (scrub_cfg_i),
     .ecc_inject_i (ecc_inject_i),
     .inject_done_o(inject_done_o),
+    .init_done_o  (init_done_o),
     .scrub_wrap_o (scrub_wrap_o)
   );
 
@@ -513,7 +521,6 @@ module sgb_feature_unit
   logic       [FEATURES-1:0]           eval_missing_q;
   logic       [FEATURES-1:0][FP_W-1:0] eval_feature_q;
   count_inc_t                          count_q;
-  logic                                init_done_q;
   token_t                              token_in_value;
 
   assign token_in_value.pkt_id    = fld_i.tag.pkt_id;
@@ -528,10 +535,8 @@ module sgb_feature_unit
       eval_token_q  <= 1'b0;
       token_valid_q <= 1'b0;
       count_q       <= '0;
-      init_done_q   <= 1'b0;
     end else begin
-      init_done_q <= 1'b1;
-      count_q     <= '0;
+      count_q <= '0;
 
       if (eval_valid_q && eval_ready_i) begin
         eval_valid_q <= 1'b0;
@@ -599,7 +604,6 @@ module sgb_feature_unit
   assign token_valid_o   = token_valid_q;
 
   assign count_inc_o     = count_q;
-  assign init_done_o     = init_done_q;
   assign busy_o          = (|stage_q) || token_valid_q || eval_valid_q || wb_valid_q;
 
   // ===========================================================================
@@ -607,6 +611,8 @@ module sgb_feature_unit
   // ===========================================================================
 
   `SGB_ASSERT(response_with_item, rsp_ready_o |-> fld_ready_o && rsp_valid_i)
+  `SGB_ASSERT(response_of_message,
+              take_item && (fld_i.kind == FLD_MSG) |-> rsp_i.msg_type == fld_i.msg_type)
   `SGB_ASSERT(items_spaced, $onehot0(stage_q[4:1]))
   `SGB_ASSERT(products_aligned, product_valid == {STATE_WORDS{stage_q[STAGE_FMA]}})
   `SGB_ASSERT(blend_aligned, blend_valid == {STATE_WORDS{stage_q[STAGE_AFTER]}})
@@ -625,6 +631,6 @@ module sgb_feature_unit
   `SGB_ASSERT_KNOWN(wb_valid_known, wb_valid_o)
 
   logic unused_flags;
-  assign unused_flags = ^{product_flags, blend_flags};
+  assign unused_flags = ^{product_flags, blend_flags, fld_i.msg_type};
 
 endmodule

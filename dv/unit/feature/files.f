@@ -4,6 +4,9 @@ rtl/common/sgb_secded_enc.sv
 rtl/common/sgb_secded_dec.sv
 rtl/common/sgb_ecc_inject.sv
 rtl/common/sgb_scrub_walker.sv
+rtl/common/sgb_ram_1rw.sv
+rtl/common/sgb_ram_1rw_macro.sv
+rtl/common/sgb_ram_1rw_tile.sv
 rtl/fp/sgb_fp_lzc.sv
 rtl/fp/sgb_fp_round.sv
 rtl/fp/sgb_fp_add.sv
