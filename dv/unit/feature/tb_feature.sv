@@ -775,6 +775,148 @@ module tb_feature;
     check(wb_seen == wb_expect.size(), "write-back of the message beside the host write");
   endtask
 
+  // Items back to back, each response presented with its item in the cycle
+  // after the previous take, as the lookup does in a burst
+  task automatic send_run(input fld_item_t item, input ctx_rsp_t response, input int unsigned count,
+                          output int unsigned max_gap);
+    int unsigned last_take;
+    last_take = 0;
+    max_gap   = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      fld            = item;
+      fld.tag.pkt_id = item.tag.pkt_id + PKT_ID_W'(i);
+      fld_valid      = 1'b1;
+      rsp            = response;
+      rsp_valid      = 1'b1;
+      #1;
+      while (!fld_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      if (i != 0 && cycle - last_take > max_gap) begin
+        max_gap = cycle - last_take;
+      end
+      last_take = cycle;
+      @(negedge clk);
+    end
+    fld_valid = 1'b0;
+    rsp_valid = 1'b0;
+  endtask
+
+  // The next message of a type reads its row after the previous message's
+  // write-back, so it finds only the flip that the write-back itself took
+  task automatic test_same_type_back_to_back();
+    fld_item_t                    message;
+    ctx_rsp_t                     response;
+    int unsigned                  update_ce;
+    int unsigned                  gap;
+    logic        [REG_DATA_W-1:0] coefficient;
+    logic        [REG_DATA_W-1:0] control;
+    logic        [REG_DATA_W-1:0] rdata;
+    logic                         error;
+
+    scrub_cfg.enable = 1'b0;
+    repeat (10) @(negedge clk);
+    faults.delete();
+    reg_access(1'b0, 16'h1000 + 16'(128 * 3 + 8 * 4 + 4), '0, coefficient, error);
+    reg_access(1'b0, 16'h1000 + 16'(128 * 3 + 8 * 9), '0, control, error);
+    write_flipped(16'h1000 + 16'(128 * 3 + 8 * 4 + 4), ARR_UPDATE, 8'd20, 1'b0);
+    write_flipped(16'h1000 + 16'(128 * 3 + 8 * 9), ARR_UPDATE, 8'd3, 1'b0);
+    check(faults.size() == 0, "no fault from the flipped writes");
+    update_ce = ecc_corrected[ARR_UPDATE];
+
+    message             = '0;
+    message.kind        = FLD_MSG;
+    message.msg_type    = 4'd3;
+    message.tag.pkt_id  = 32'h0B2B_0001;
+    response            = '0;
+    response.msg_type   = 4'd3;
+    response.stale      = 1'b1;
+    response.ctx_id     = 7'd30;
+    response.instrument = 10'd9;
+    response.ctx.epoch  = 32'd4;
+    for (int unsigned i = 0; i < 3; i++) begin
+      wb_expect.push_back('{ctx_id: 7'd30, instrument: 10'd9, modified: 1'b0,
+                            ctx: response.ctx});
+    end
+
+    // The first write-back takes a flip in its lowest corrected word
+    arm_injection(ARR_UPDATE, 8'd5, 8'd0, 1'b0);
+    send_run(message, response, 3, gap);
+    check(gap == ITEM_INTERVAL, $sformatf("items %0d cycles apart beside write-backs", gap));
+    wait_fault(FAULT_ECC_CORRECTED, ARR_UPDATE, 16'(3 * 16 + 4), 32'h0B2B_0001,
+               "first message of the run");
+    wait_fault(FAULT_ECC_CORRECTED, ARR_UPDATE, 16'(3 * 16 + 4), 32'h0B2B_0002,
+               "flip of the write-back found by the second message");
+    repeat (20) @(negedge clk);
+    check(!ecc_inject.arm, "flip applied to the write-back");
+    check(faults.size() == 0, "third message finds the row clean");
+    check(ecc_corrected[ARR_UPDATE] == update_ce + 3, $sformatf(
+          "corrected events of the run %0d, expected 3", ecc_corrected[ARR_UPDATE] - update_ce));
+    check(wb_seen == wb_expect.size(), "write-backs of the run");
+    reg_access(1'b0, 16'h1000 + 16'(128 * 3 + 8 * 4 + 4), '0, rdata, error);
+    check(rdata == coefficient, "coefficient restored by the write-backs");
+    reg_access(1'b0, 16'h1000 + 16'(128 * 3 + 8 * 9), '0, rdata, error);
+    check(rdata == control, "control word restored by the write-back");
+    check(faults.size() == 0 && ecc_corrected[ARR_UPDATE] == update_ce + 3,
+          "no event from the read-back");
+  endtask
+
+  // Host reads and the scrub of the update RAM get their turn between items
+  // of a steady run of one type, without moving the items apart
+  int unsigned update_wraps = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && scrub_wrap[ARR_UPDATE]) begin
+      update_wraps++;
+    end
+  end
+
+  task automatic test_port_under_traffic();
+    fld_item_t                                       message;
+    ctx_rsp_t                                        response;
+    int unsigned                                     gap;
+    int unsigned                                     wraps;
+    int unsigned                                     update_ce;
+    logic        [2*STATE_WORDS-1:0][REG_DATA_W-1:0] program_words;
+    logic        [   REG_DATA_W-1:0]                 rdata;
+    logic                                            error;
+
+    scrub_cfg.enable = 1'b0;
+    repeat (10) @(negedge clk);
+    faults.delete();
+    for (int unsigned w = 0; w < 2 * STATE_WORDS; w++) begin
+      reg_access(1'b0, 16'h1000 + 16'(128 * 7 + 4 * w), '0, program_words[w], error);
+    end
+    update_ce = ecc_corrected[ARR_UPDATE] + ecc_uncorrected[ARR_UPDATE];
+
+    message           = '0;
+    message.kind      = FLD_MSG;
+    message.msg_type  = 4'd7;
+    response          = '0;
+    response.msg_type = 4'd7;
+    response.skip     = 1'b1;
+    scrub_cfg         = '{enable: 1'b1, interval: 16'd1};
+    wraps             = update_wraps;
+    fork
+      send_run(message, response, 700, gap);
+      begin
+        repeat (40) @(negedge clk);
+        for (int unsigned w = 0; w < 2 * STATE_WORDS; w++) begin
+          reg_access(1'b0, 16'h1000 + 16'(128 * 7 + 4 * w), '0, rdata, error);
+          check(rdata == program_words[w], $sformatf("update word %0d read under traffic", w));
+        end
+      end
+    join
+    scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+    check(gap == ITEM_INTERVAL, $sformatf("items %0d cycles apart beside host and scrub", gap));
+    check(update_wraps > wraps, "update scrub pass completed under traffic");
+    repeat (20) @(negedge clk);
+    check(faults.size() == 0, "no fault under traffic");
+    check(ecc_corrected[ARR_UPDATE] + ecc_uncorrected[ARR_UPDATE] == update_ce,
+          "no update event under traffic");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -813,6 +955,8 @@ module tb_feature;
     test_double_bit();
     test_same_message();
     test_host_meets_write_back();
+    test_same_type_back_to_back();
+    test_port_under_traffic();
 
     $display("%0d items, %0d write-backs, %0d evaluations, %0d cycles", items.size(), wb_seen,
              eval_seen, cycle);
