@@ -40,6 +40,7 @@ rtl/context/sgb_context_map.sv
 rtl/context/sgb_context_ring.sv
 rtl/context/sgb_context_lookup.sv
 rtl/context/sgb_context_mgr.sv
+rtl/feature/sgb_feature_update_ram.sv
 rtl/feature/sgb_feature_tables.sv
 rtl/feature/sgb_feature_scale.sv
 rtl/feature/sgb_feature_lane.sv

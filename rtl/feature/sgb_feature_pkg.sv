@@ -34,6 +34,22 @@ package sgb_feature_pkg;
   localparam int unsigned UPDATE_COEF_W = $bits(update_coef_t);
   localparam int unsigned UPDATE_ENTRIES = TYPES * STATE_WORDS;
   localparam int unsigned UPDATE_WORDS = 2 * UPDATE_ENTRIES;
+  localparam int unsigned ENTRY_IDX_W = $clog2(UPDATE_ENTRIES);
+  localparam int unsigned WORD_IDX_W = $clog2(STATE_WORDS);
+
+  localparam int unsigned CTRL_CODE_W = UPDATE_CTRL_W + secded_check_w(UPDATE_CTRL_W);
+  localparam int unsigned COEF_CODE_W = UPDATE_COEF_W + secded_check_w(UPDATE_COEF_W);
+
+  typedef logic [CTRL_CODE_W-1:0] ctrl_code_t;
+  typedef logic [COEF_CODE_W-1:0] coef_code_t;
+
+  // One RAM row per type, its 16 entries side by side, each word its own codeword
+  typedef struct packed {
+    coef_code_t coef;
+    ctrl_code_t ctrl;
+  } entry_code_t;
+
+  typedef entry_code_t [STATE_WORDS-1:0] update_row_t;
 
   // ===========================================================================
   // Feature program

@@ -35,184 +35,96 @@ module sgb_feature_tables
 
   `include "sgb_assert.svh"
 
-  // ===========================================================================
-  // Sizes
-  // ===========================================================================
-
-  localparam int unsigned CTRL_CODE_W = UPDATE_CTRL_W + secded_check_w(UPDATE_CTRL_W);
-  localparam int unsigned COEF_CODE_W = UPDATE_COEF_W + secded_check_w(UPDATE_COEF_W);
   localparam int unsigned FEAT_CODE_W = FEATURE_CTRL_W + secded_check_w(FEATURE_CTRL_W);
-  localparam int unsigned ENTRY_IDX_W = $clog2(UPDATE_ENTRIES);
-  localparam int unsigned UPD_ADDR_W = $clog2(UPDATE_WORDS);
-  localparam int unsigned WORD_IDX_W = $clog2(STATE_WORDS);
 
-  // The RAM wrapper keeps arrays shallower than its smallest macro in flops, so
-  // the update RAM is declared with 32 rows and rows TYPES and up are never used.
-  localparam int unsigned UPDATE_RAM_ROWS = 32;
-  localparam int unsigned UPDATE_RAM_ADDR_W = $clog2(UPDATE_RAM_ROWS);
-
-  typedef logic [CTRL_CODE_W-1:0] ctrl_code_t;
-  typedef logic [COEF_CODE_W-1:0] coef_code_t;
   typedef logic [FEAT_CODE_W-1:0] feat_code_t;
-
-  // One row per type, its 16 entries side by side, each word its own codeword
-  typedef struct packed {
-    coef_code_t coef;
-    ctrl_code_t ctrl;
-  } entry_code_t;
-
-  typedef entry_code_t [STATE_WORDS-1:0] update_row_t;
-
-  localparam int unsigned UPDATE_ROW_W = $bits(update_row_t);
 
   // ===========================================================================
   // Storage
   // ===========================================================================
 
-  // The feature program (64 words of 20 bits) stays in flops. The all-zero
-  // codeword is valid, so reset leaves every feature word initialized.
-  feat_code_t  [         FEATURES-1:0] feat_q;
-  logic        [   UPDATE_ENTRIES-1:0] ctrl_bad_q;
-  logic        [   UPDATE_ENTRIES-1:0] coef_bad_q;
-  logic        [         FEATURES-1:0] feat_bad_q;
-
-  logic                                ram_req;
-  logic                                ram_we;
-  logic        [UPDATE_RAM_ADDR_W-1:0] ram_addr;
-  update_row_t                         ram_wdata;
-  update_row_t                         ram_rdata;
-
-  sgb_ram_1rw #(
-    .WIDTH(UPDATE_ROW_W),
-    .DEPTH(UPDATE_RAM_ROWS)
-  ) u_update_ram (
-    .clk_i  (clk_i),
-    .req_i  (ram_req),
-    .we_i   (ram_we),
-    .addr_i (ram_addr),
-    .wdata_i(ram_wdata),
-    .rdata_o(ram_rdata)
-  );
+  // The update program sits in RAM below. The feature program (64 words of 20
+  // bits) stays in flops, and since the all-zero codeword is valid, reset
+  // leaves every feature word initialized.
+  feat_code_t [      FEATURES-1:0] feat_q;
+  logic       [UPDATE_ENTRIES-1:0] ctrl_bad_q;
+  logic       [UPDATE_ENTRIES-1:0] coef_bad_q;
+  logic       [      FEATURES-1:0] feat_bad_q;
 
   assign bad_o = |{ctrl_bad_q, coef_bad_q, feat_bad_q};
 
   // ===========================================================================
-  // Initialization
+  // Update program RAM
   // ===========================================================================
 
-  logic              init_done_q;
-  logic [TYPE_W-1:0] init_row_q;
-  logic              init_write;
+  logic                           wb_pending_q;
+  logic         [     TYPE_W-1:0] wb_type_q;
+  pick_e                          wb_pick_q;
+  logic         [    FIELD_W-1:0] wb_word_q;
+  logic         [STATE_WORDS-1:0] wb_ctrl_ce_q;
+  logic         [STATE_WORDS-1:0] wb_coef_ce_q;
+  ctrl_code_t   [STATE_WORDS-1:0] wb_ctrl_code_q;
+  coef_code_t   [STATE_WORDS-1:0] wb_coef_code_q;
 
-  assign init_write  = !init_done_q;
-  assign init_done_o = init_done_q;
+  reg_rsp_t                       rsp_q;
+  logic                           host_request;
+  logic                           host_update;
+  logic         [     TYPE_W-1:0] row_type;
+  update_row_t                    use_row;
+  logic                           upd_scrub_wrap;
+  logic                           check;
+  logic                           check_host;
+  logic                           check_write;
+  logic                           check_coef;
+  logic         [ENTRY_IDX_W-1:0] check_entry;
+  update_ctrl_t                   ctrl_port_data;
+  update_coef_t                   coef_port_data;
+  logic                           ctrl_port_ce;
+  logic                           ctrl_port_ue;
+  logic                           coef_port_ce;
+  logic                           coef_port_ue;
+  logic                           update_inject_done;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_row_q  <= '0;
-    end else if (init_write) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == TYPE_W'(TYPES - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Port schedule
-  // ===========================================================================
-
-  // The row of the response waiting at the feature unit is read ahead of its
-  // item and held until the item is taken. A host access or scrub of the
-  // update RAM reads a row and writes it back in the next cycle, and runs only
-  // while no row is held, so a held row always matches the RAM. After a take
-  // it goes ahead of the next row read, which the item spacing hides.
-  logic                       wb_pending_q;
-  logic                       rmw_check_q;
-  logic                       row_loaded_q;
-  logic                       row_capture_q;
-  logic     [     TYPE_W-1:0] row_type_q;
-  logic                       after_take_q;
-  logic                       port_free;
-  logic                       rmw_first;
-  logic                       rmw_start;
-  logic                       row_read;
-
-  reg_rsp_t                   rsp_q;
-  logic                       host_request;
-  logic                       host_update;
-  logic                       host_update_start;
-  logic                       upd_scrub_req;
-  logic     [ UPD_ADDR_W-1:0] upd_scrub_addr;
-  logic                       upd_scrub_wrap;
-  logic     [ENTRY_IDX_W-1:0] rmw_entry;
-  logic                       rmw_coef;
-
-  assign reg_rsp_o = rsp_q;
+  assign reg_rsp_o    = rsp_q;
   assign host_request = reg_req_i.valid && !rsp_q.ready;
-  assign host_update = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
+  assign host_update  = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
 
-  assign port_free = init_done_q && !row_loaded_q && !wb_pending_q && !rmw_check_q;
-  assign rmw_first = after_take_q || !row_request_i;
-  assign host_update_start = host_request && host_update && port_free && rmw_first;
-  assign rmw_start = host_update_start || upd_scrub_req;
-  assign row_read = row_request_i && port_free && !rmw_start;
-
-  assign rmw_entry = host_update_start ? reg_req_i.addr[UPD_ADDR_W+1:3]
-                                       : upd_scrub_addr[UPD_ADDR_W-1:1];
-  assign rmw_coef = host_update_start ? reg_req_i.addr[2] : upd_scrub_addr[0];
-
-  sgb_scrub_walker #(
-    .DEPTH(UPDATE_WORDS)
-  ) u_update_scrub (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .cfg_i (scrub_cfg_i),
-    .idle_i(port_free && rmw_first && !(host_request && host_update)),
-    .req_o (upd_scrub_req),
-    .addr_o(upd_scrub_addr),
-    .wrap_o(upd_scrub_wrap)
+  sgb_feature_update_ram u_update_ram (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .row_request_i (row_request_i),
+    .row_type_i    (row_type_i),
+    .row_ready_o   (row_ready_o),
+    .row_type_o    (row_type),
+    .row_o         (use_row),
+    .take_i        (take_i),
+    .wb_pending_i  (wb_pending_q),
+    .wb_type_i     (wb_type_q),
+    .wb_pick_i     (wb_pick_q),
+    .wb_word_i     (wb_word_q),
+    .wb_ctrl_ce_i  (wb_ctrl_ce_q),
+    .wb_coef_ce_i  (wb_coef_ce_q),
+    .wb_ctrl_code_i(wb_ctrl_code_q),
+    .wb_coef_code_i(wb_coef_code_q),
+    .host_request_i(host_request && host_update),
+    .reg_req_i     (reg_req_i),
+    .scrub_cfg_i   (scrub_cfg_i),
+    .scrub_wrap_o  (upd_scrub_wrap),
+    .check_o       (check),
+    .check_host_o  (check_host),
+    .check_write_o (check_write),
+    .check_coef_o  (check_coef),
+    .check_entry_o (check_entry),
+    .ctrl_data_o   (ctrl_port_data),
+    .ctrl_ce_o     (ctrl_port_ce),
+    .ctrl_ue_o     (ctrl_port_ue),
+    .coef_data_o   (coef_port_data),
+    .coef_ce_o     (coef_port_ce),
+    .coef_ue_o     (coef_port_ue),
+    .ecc_inject_i  (ecc_inject_i),
+    .inject_done_o (update_inject_done),
+    .init_done_o   (init_done_o)
   );
-
-  // ===========================================================================
-  // Row of the next message
-  // ===========================================================================
-
-  update_row_t row_q;
-  update_row_t use_row;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_loaded_q  <= 1'b0;
-      row_capture_q <= 1'b0;
-      row_type_q    <= '0;
-      after_take_q  <= 1'b0;
-    end else begin
-      row_capture_q <= row_read;
-      if (row_read) begin
-        row_loaded_q <= 1'b1;
-        row_type_q   <= row_type_i;
-      end else if (take_i) begin
-        row_loaded_q <= 1'b0;
-      end
-      if (take_i) begin
-        after_take_q <= 1'b1;
-      end else if (row_read || rmw_start) begin
-        after_take_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (row_capture_q) begin
-      row_q <= ram_rdata;
-    end
-  end
-
-  // The row can be used straight from the RAM in the cycle after its read
-  assign use_row     = row_capture_q ? ram_rdata : row_q;
-  assign row_ready_o = row_loaded_q;
 
   // ===========================================================================
   // Decode at use
@@ -227,7 +139,7 @@ module sgb_feature_tables
   logic [   FEATURES-1:0]                  feat_use_ue;
 
   for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update_use
-    assign use_entry[w] = {row_type_q, WORD_IDX_W'(w)};
+    assign use_entry[w] = {row_type, WORD_IDX_W'(w)};
 
     sgb_secded_dec #(
       .DATA_W(UPDATE_CTRL_W)
@@ -361,21 +273,11 @@ module sgb_feature_tables
   // corrected and written with the rest of their row as it was read, and
   // feature words are decoded again then. Nothing else writes the tables in
   // either cycle, so the words still hold the data that was read.
-  logic                          wb_update;
-  logic        [     TYPE_W-1:0] wb_type_q;
-  pick_e                         wb_pick_q;
-  logic        [    FIELD_W-1:0] wb_word_q;
-  logic                          wb_feature_found_q;
-  logic        [  FEATURE_W-1:0] wb_feature_q;
-  logic        [STATE_WORDS-1:0] wb_ctrl_ce_q;
-  logic        [STATE_WORDS-1:0] wb_coef_ce_q;
-  ctrl_code_t  [STATE_WORDS-1:0] wb_ctrl_code_q;
-  coef_code_t  [STATE_WORDS-1:0] wb_coef_code_q;
-  update_row_t                   wb_row;
-  logic                          use_ce;
+  logic                 wb_feature_found_q;
+  logic [FEATURE_W-1:0] wb_feature_q;
+  logic                 use_ce;
 
-  assign use_ce    = use_i && |{ctrl_use_ce, coef_use_ce, feat_use_ce};
-  assign wb_update = wb_pending_q && (wb_pick_q != PICK_NONE);
+  assign use_ce = use_i && |{ctrl_use_ce, coef_use_ce, feat_use_ce};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,7 +292,7 @@ module sgb_feature_tables
     end else begin
       wb_pending_q <= use_ce;
       if (use_ce) begin
-        wb_type_q          <= row_type_q;
+        wb_type_q          <= row_type;
         wb_pick_q          <= ce_pick;
         wb_word_q          <= ce_word;
         wb_feature_found_q <= ce_feature_found;
@@ -408,77 +310,6 @@ module sgb_feature_tables
     end
   end
 
-  // The row register still holds the used row, because no row is read before
-  // the write-back
-  always_comb begin
-    for (int unsigned w = 0; w < STATE_WORDS; w++) begin
-      wb_row[w].ctrl = wb_ctrl_ce_q[w] ? wb_ctrl_code_q[w] : row_q[w].ctrl;
-      wb_row[w].coef = wb_coef_ce_q[w] ? wb_coef_code_q[w] : row_q[w].coef;
-    end
-  end
-
-  // ===========================================================================
-  // Update RAM read-modify-write
-  // ===========================================================================
-
-  logic                   rmw_host_q;
-  logic                   rmw_write_q;
-  logic                   rmw_coef_q;
-  logic [ENTRY_IDX_W-1:0] rmw_entry_q;
-  logic [ REG_DATA_W-1:0] rmw_wdata_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rmw_check_q <= 1'b0;
-      rmw_host_q  <= 1'b0;
-      rmw_write_q <= 1'b0;
-      rmw_coef_q  <= 1'b0;
-      rmw_entry_q <= '0;
-    end else begin
-      rmw_check_q <= rmw_start;
-      if (rmw_start) begin
-        rmw_host_q  <= host_update_start;
-        rmw_write_q <= host_update_start && reg_req_i.write;
-        rmw_coef_q  <= rmw_coef;
-        rmw_entry_q <= rmw_entry;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rmw_start) begin
-      rmw_wdata_q <= reg_req_i.wdata;
-    end
-  end
-
-  entry_code_t  rmw_code;
-  update_ctrl_t ctrl_port_data;
-  update_coef_t coef_port_data;
-  logic         ctrl_port_ce;
-  logic         ctrl_port_ue;
-  logic         coef_port_ce;
-  logic         coef_port_ue;
-
-  assign rmw_code = ram_rdata[rmw_entry_q[WORD_IDX_W-1:0]];
-
-  sgb_secded_dec #(
-    .DATA_W(UPDATE_CTRL_W)
-  ) u_ctrl_port_dec (
-    .code_i(rmw_code.ctrl),
-    .data_o(ctrl_port_data),
-    .ce_o  (ctrl_port_ce),
-    .ue_o  (ctrl_port_ue)
-  );
-
-  sgb_secded_dec #(
-    .DATA_W(UPDATE_COEF_W)
-  ) u_coef_port_dec (
-    .code_i(rmw_code.coef),
-    .data_o(coef_port_data),
-    .ce_o  (coef_port_ce),
-    .ue_o  (coef_port_ue)
-  );
-
   // ===========================================================================
   // Feature port
   // ===========================================================================
@@ -494,11 +325,9 @@ module sgb_feature_tables
   feature_ctrl_t                 feat_port_data;
   logic                          feat_port_ce;
   logic                          feat_port_ue;
-  feat_code_t                    feat_port_fix;
 
-  assign host_feature = host_request && !host_update && !use_i && !wb_pending_q && !rmw_check_q;
-  assign feat_idle    = init_done_q && !use_i && !wb_pending_q && !rmw_check_q && !host_request
-                     && !upd_scrub_req;
+  assign host_feature = host_request && !host_update && !use_i && !wb_pending_q && !check;
+  assign feat_idle    = init_done_o && !use_i && !wb_pending_q && !check && !host_request;
 
   sgb_scrub_walker #(
     .DEPTH(FEATURES)
@@ -541,36 +370,30 @@ module sgb_feature_tables
   // Port checks
   // ===========================================================================
 
-  logic ctrl_checked;
-  logic coef_checked;
+  // Words read through a port without a use: a host read or the scrub. The
+  // update RAM checks its word in the cycle after the read.
+  logic ctrl_read;
+  logic coef_read;
+  logic feat_read;
+  logic update_fixed;
   logic feat_checked;
-  logic ctrl_fix;
-  logic coef_fix;
   logic feat_fix;
   logic ctrl_ue_new;
   logic coef_ue_new;
   logic feat_ue_new;
 
-  logic ctrl_read;
-  logic coef_read;
-  logic feat_read;
-
-  // Words read through a port without a use: a host read or the scrub
-  assign ctrl_read    = rmw_check_q && !rmw_write_q && !rmw_coef_q;
-  assign coef_read    = rmw_check_q && !rmw_write_q && rmw_coef_q;
+  assign ctrl_read    = check && !check_write && !check_coef;
+  assign coef_read    = check && !check_write && check_coef;
   assign feat_read    = host_feature ? !reg_req_i.write : feat_scrub_req;
 
-  // The feature words picked at the use being written back, or the port read
-  assign ctrl_checked = ctrl_read;
-  assign coef_checked = coef_read;
-  assign feat_checked = wb_pending_q ? wb_feature_found_q : feat_read;
+  assign update_fixed = (ctrl_read && ctrl_port_ce) || (coef_read && coef_port_ce);
 
-  assign ctrl_fix     = ctrl_checked && ctrl_port_ce;
-  assign coef_fix     = coef_checked && coef_port_ce;
+  // The feature words picked at the use being written back, or the port read
+  assign feat_checked = wb_pending_q ? wb_feature_found_q : feat_read;
   assign feat_fix     = feat_checked && feat_port_ce;
 
-  assign ctrl_ue_new  = ctrl_read && ctrl_port_ue && !ctrl_bad_q[rmw_entry_q];
-  assign coef_ue_new  = coef_read && coef_port_ue && !coef_bad_q[rmw_entry_q];
+  assign ctrl_ue_new  = ctrl_read && ctrl_port_ue && !ctrl_bad_q[check_entry];
+  assign coef_ue_new  = coef_read && coef_port_ue && !coef_bad_q[check_entry];
   assign feat_ue_new  = feat_read && feat_port_ue && !feat_bad_q[feat_port_addr];
 
   // ===========================================================================
@@ -618,143 +441,35 @@ module sgb_feature_tables
   assign ecc_count_o = ecc_count_q;
 
   // ===========================================================================
-  // Port writes
+  // Feature port writes
   // ===========================================================================
 
-  update_ctrl_t  ctrl_port_wdata;
-  update_coef_t  coef_port_wdata;
   feature_ctrl_t feat_port_wdata;
-  ctrl_code_t    ctrl_port_code;
-  coef_code_t    coef_port_code;
   feat_code_t    feat_port_code;
+  feat_code_t    feat_port_fix;
   logic          ctrl_host_write;
   logic          coef_host_write;
   logic          feat_host_write;
-  logic          ctrl_write;
-  logic          coef_write;
   logic          feat_write;
+  logic          feat_inject_done;
 
-  assign ctrl_host_write = rmw_check_q && rmw_write_q && !rmw_coef_q;
-  assign coef_host_write = rmw_check_q && rmw_write_q && rmw_coef_q;
+  assign ctrl_host_write = check && check_write && !check_coef;
+  assign coef_host_write = check && check_write && check_coef;
   assign feat_host_write = host_feature && reg_req_i.write;
-
-  assign ctrl_write      = ctrl_host_write || ctrl_fix;
-  assign coef_write      = coef_host_write || coef_fix;
   assign feat_write      = feat_host_write || feat_fix;
 
   always_comb begin
-    ctrl_port_wdata = ctrl_port_data;
-    coef_port_wdata = coef_port_data;
     feat_port_wdata = feat_port_data;
-    if (rmw_write_q) begin
-      ctrl_port_wdata.src = rmw_wdata_q[7:4];
-      ctrl_port_wdata.op  = rmw_wdata_q[2:0];
-      coef_port_wdata     = rmw_wdata_q;
-    end
     if (!wb_pending_q && host_request && reg_req_i.write) begin
       feat_port_wdata = reg_req_i.wdata[FEATURE_CTRL_W-1:0];
     end
   end
 
   sgb_secded_enc #(
-    .DATA_W(UPDATE_CTRL_W)
-  ) u_ctrl_port_enc (
-    .data_i(ctrl_port_wdata),
-    .code_o(ctrl_port_code)
-  );
-
-  sgb_secded_enc #(
-    .DATA_W(UPDATE_COEF_W)
-  ) u_coef_port_enc (
-    .data_i(coef_port_wdata),
-    .code_o(coef_port_code)
-  );
-
-  sgb_secded_enc #(
     .DATA_W(FEATURE_CTRL_W)
   ) u_feat_port_enc (
     .data_i(feat_port_wdata),
     .code_o(feat_port_code)
-  );
-
-  // One codeword of every update row write passes the injection: the word
-  // written by the host or fixed by the scrub, the lowest corrected word of a
-  // write-back, or the first control word of an initialization row.
-  logic                        ctrl_insert;
-  logic                        coef_insert;
-  logic       [WORD_IDX_W-1:0] insert_word;
-  ctrl_code_t                  ctrl_insert_code;
-  coef_code_t                  coef_insert_code;
-  ctrl_code_t                  ctrl_inject_code;
-  coef_code_t                  coef_inject_code;
-
-  assign ctrl_insert = init_write || (wb_update && (wb_pick_q == PICK_CTRL)) || ctrl_write;
-  assign coef_insert = (wb_update && (wb_pick_q == PICK_COEF)) || coef_write;
-
-  always_comb begin
-    if (init_write) begin
-      insert_word      = '0;
-      ctrl_insert_code = '0;
-      coef_insert_code = '0;
-    end else if (wb_pending_q) begin
-      insert_word      = wb_word_q;
-      ctrl_insert_code = wb_ctrl_code_q[wb_word_q];
-      coef_insert_code = wb_coef_code_q[wb_word_q];
-    end else begin
-      insert_word      = rmw_entry_q[WORD_IDX_W-1:0];
-      ctrl_insert_code = ctrl_port_code;
-      coef_insert_code = coef_port_code;
-    end
-  end
-
-  // Error injection applies to host writes and write-backs alike. The two
-  // update formats share one arming, so the first flip masks the other.
-  logic        ctrl_inject_done;
-  logic        coef_inject_done;
-  logic        feat_inject_done;
-  logic        update_inject_used_q;
-  ecc_inject_t update_inject;
-
-  always_comb begin
-    update_inject = ecc_inject_i;
-    update_inject.arm = ecc_inject_i.arm && !update_inject_used_q && !ctrl_inject_done
-                     && !coef_inject_done;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_inject_used_q <= 1'b0;
-    end else if (!ecc_inject_i.arm) begin
-      update_inject_used_q <= 1'b0;
-    end else if (ctrl_inject_done || coef_inject_done) begin
-      update_inject_used_q <= 1'b1;
-    end
-  end
-
-  sgb_ecc_inject #(
-    .CODE_W(CTRL_CODE_W),
-    .ARRAY (ARR_UPDATE)
-  ) u_ctrl_inject (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .inject_i(update_inject),
-    .write_i (ctrl_insert),
-    .code_i  (ctrl_insert_code),
-    .code_o  (ctrl_inject_code),
-    .done_o  (ctrl_inject_done)
-  );
-
-  sgb_ecc_inject #(
-    .CODE_W(COEF_CODE_W),
-    .ARRAY (ARR_UPDATE)
-  ) u_coef_inject (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .inject_i(update_inject),
-    .write_i (coef_insert),
-    .code_i  (coef_insert_code),
-    .code_o  (coef_inject_code),
-    .done_o  (coef_inject_done)
   );
 
   sgb_ecc_inject #(
@@ -770,51 +485,7 @@ module sgb_feature_tables
     .done_o  (feat_inject_done)
   );
 
-  assign inject_done_o = ctrl_inject_done || coef_inject_done || feat_inject_done;
-
-  // ===========================================================================
-  // Update RAM port
-  // ===========================================================================
-
-  update_row_t row_base;
-
-  always_comb begin
-    ram_req  = 1'b0;
-    ram_we   = 1'b0;
-    ram_addr = '0;
-    row_base = ram_rdata;
-    if (init_write) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = UPDATE_RAM_ADDR_W'(init_row_q);
-      row_base = '0;
-    end else if (wb_update) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = UPDATE_RAM_ADDR_W'(wb_type_q);
-      row_base = wb_row;
-    end else if (rmw_check_q) begin
-      ram_req  = ctrl_write || coef_write;
-      ram_we   = 1'b1;
-      ram_addr = UPDATE_RAM_ADDR_W'(rmw_entry_q[ENTRY_IDX_W-1:WORD_IDX_W]);
-    end else if (rmw_start) begin
-      ram_req  = 1'b1;
-      ram_addr = UPDATE_RAM_ADDR_W'(rmw_entry[ENTRY_IDX_W-1:WORD_IDX_W]);
-    end else if (row_read) begin
-      ram_req  = 1'b1;
-      ram_addr = UPDATE_RAM_ADDR_W'(row_type_i);
-    end
-  end
-
-  always_comb begin
-    ram_wdata = row_base;
-    if (ctrl_insert) begin
-      ram_wdata[insert_word].ctrl = ctrl_inject_code;
-    end
-    if (coef_insert) begin
-      ram_wdata[insert_word].coef = coef_inject_code;
-    end
-  end
+  assign inject_done_o = update_inject_done || feat_inject_done;
 
   // ===========================================================================
   // Fault report
@@ -834,12 +505,12 @@ module sgb_feature_tables
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = (ue_pick == PICK_FEAT) ? 8'(ARR_FEATURE) : 8'(ARR_UPDATE);
-      fault_d.index = (ue_pick == PICK_FEAT) ? 16'(ue_feature) : 16'({row_type_q, ue_word});
+      fault_d.index = (ue_pick == PICK_FEAT) ? 16'(ue_feature) : 16'({row_type, ue_word});
     end else if (ce_pick != PICK_NONE) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
       fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'({row_type_q, ce_word});
+      fault_d.index = 16'({row_type, ce_word});
     end else if (ce_feature_found) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
@@ -849,17 +520,17 @@ module sgb_feature_tables
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'(rmw_entry_q);
+      fault_d.index = 16'(check_entry);
     end else if (feat_ue_new) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = 8'(ARR_FEATURE);
       fault_d.index = 16'(feat_port_addr);
-    end else if (ctrl_fix || coef_fix) begin
+    end else if (update_fixed) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
       fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'(rmw_entry_q);
+      fault_d.index = 16'(check_entry);
     end else if (feat_fix && !wb_pending_q) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
@@ -905,10 +576,10 @@ module sgb_feature_tables
 
       // Uncorrectable words found by a host read or the scrub
       if (ctrl_ue_new) begin
-        ctrl_bad_q[rmw_entry_q] <= 1'b1;
+        ctrl_bad_q[check_entry] <= 1'b1;
       end
       if (coef_ue_new) begin
-        coef_bad_q[rmw_entry_q] <= 1'b1;
+        coef_bad_q[check_entry] <= 1'b1;
       end
       if (feat_ue_new) begin
         feat_bad_q[feat_port_addr] <= 1'b1;
@@ -929,10 +600,10 @@ module sgb_feature_tables
         feat_q[feat_port_addr] <= feat_port_fix;
       end
       if (ctrl_host_write) begin
-        ctrl_bad_q[rmw_entry_q] <= 1'b0;
+        ctrl_bad_q[check_entry] <= 1'b0;
       end
       if (coef_host_write) begin
-        coef_bad_q[rmw_entry_q] <= 1'b0;
+        coef_bad_q[check_entry] <= 1'b0;
       end
       if (feat_host_write) begin
         feat_bad_q[feat_port_addr] <= 1'b0;
@@ -944,10 +615,10 @@ module sgb_feature_tables
           rsp_q.rdata <= 32'(feat_port_data);
         end
       end
-      if (rmw_check_q && rmw_host_q) begin
+      if (check && check_host) begin
         rsp_q.ready <= 1'b1;
-        if (!rmw_write_q) begin
-          if (rmw_coef_q) begin
+        if (!check_write) begin
+          if (check_coef) begin
             rsp_q.rdata <= coef_port_data;
           end else begin
             rsp_q.rdata <= {24'd0, ctrl_port_data.src, 1'b0, ctrl_port_data.op};
@@ -961,27 +632,18 @@ module sgb_feature_tables
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(one_port_user, $onehot0({init_write, wb_update, rmw_check_q, rmw_start, row_read}))
-  `SGB_ASSERT(take_needs_row, take_i |-> row_loaded_q && (row_type_q == row_type_i))
-  `SGB_ASSERT(no_write_under_row, ram_req && ram_we |-> !row_loaded_q)
-  `SGB_ASSERT(row_read_when_free, row_read |-> !row_loaded_q && !take_i)
-  `SGB_ASSERT(update_scrub_when_free, upd_scrub_req |-> port_free && !use_i)
   `SGB_ASSERT(feature_scrub_when_free,
-              feat_scrub_req |-> !use_i && !wb_pending_q && !rmw_check_q && !host_feature)
+              feat_scrub_req |-> !use_i && !wb_pending_q && !check && !host_feature)
   `SGB_ASSERT(no_use_at_write_back, wb_pending_q |-> !use_i)
-  `SGB_ASSERT(no_use_at_check, rmw_check_q |-> !use_i)
+  `SGB_ASSERT(no_use_at_check, check |-> !use_i)
   `SGB_ASSERT(write_back_feature, wb_pending_q && wb_feature_found_q |-> feat_fix)
-  `SGB_ASSERT(one_scrub_at_a_time, !(upd_scrub_req && feat_scrub_req))
   `SGB_ASSERT(ready_is_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT(request_window,
               reg_req_i.valid |-> host_update || (reg_req_i.addr[15:8] == REG_BASE_FEATURE[15:8]))
   `SGB_ASSERT(no_host_during_use, !(use_i && host_feature))
-  `SGB_ASSERT(one_update_port_write, $onehot0({ctrl_write, coef_write}))
   `SGB_ASSERT(one_host_write, $onehot0({ctrl_host_write, coef_host_write, feat_host_write}))
-  `SGB_ASSERT(one_update_insert, !(ctrl_insert && coef_insert))
+  `SGB_ASSERT(one_port_event, !(check && (feat_read || host_feature)))
   `SGB_ASSERT_KNOWN(use_known, use_i)
-  `SGB_ASSERT_KNOWN(take_known, take_i)
   `SGB_ASSERT_KNOWN(request_known, reg_req_i.valid)
-  `SGB_ASSERT_KNOWN(row_request_known, row_request_i)
 
 endmodule

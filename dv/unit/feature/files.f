@@ -15,6 +15,7 @@ rtl/fp/sgb_fp_fma_bf16.sv
 rtl/fp/sgb_fp_lt_total.sv
 rtl/feature/sgb_feature_scale.sv
 rtl/feature/sgb_feature_lane.sv
+rtl/feature/sgb_feature_update_ram.sv
 rtl/feature/sgb_feature_tables.sv
 rtl/feature/sgb_feature_unit.sv
 dv/unit/feature/tb_feature.sv
