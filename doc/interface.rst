@@ -1401,7 +1401,9 @@ count from bit 0 of the stored codeword, which is data bit 0, and the check bits
 data. Where one entry is stored as several codewords, the positions refer to the codeword that
 holds data bit 0 of the entry. A position at or beyond the codeword's width flips nothing.
 A message that finds several correctable UPDATE or FEATURE words writes them all back in that
-cycle, and an armed flip lands in the lowest of them in its array (OP before COEF).
+cycle, and an armed flip lands in the lowest of them in its array (OP before COEF). The UPDATE
+array is initialized one type at a time after reset, and a flip armed before STATUS.INIT_DONE
+lands in UPDATE_OP[0][0].
 An initialization write stores its word into many banks in one cycle, and the flip lands in
 one of them: in the NODE array the level 5 bank of slot 0 in lane 0, and in the LEAF array the
 bank of slot 0 in lane 0, each at the address initialized in that cycle. A NODE write-back to

@@ -14,8 +14,8 @@ failure, so it does not fail the run.
 | ID     | Item                                                         | Reason                                         |
 +========+==============================================================+================================================+
 | K1     | Evaluating messages shorter than 32 bytes at line rate       | The tree array issues one evaluation every 8   |
-|        | exceed the 56-cycle latency target. The worst latency is 60  | cycles, which 8 trees per lane fix, so shorter |
-|        | cycles for 16-byte messages in ten frames of four and 57     | evaluating messages queue, and a full queue    |
+|        | exceed the 56-cycle latency target. The worst latency is 62  | cycles, which 8 trees per lane fix, so shorter |
+|        | cycles for 16-byte messages in ten frames of four and 58     | evaluating messages queue, and a full queue    |
 |        | cycles for 24-byte messages in ten frames of six             | drops the evaluation. The specification states |
 |        | (test_latency_32b), 59 cycles for A, B, A in frames of six   | this limit and the target is unchanged.        |
 |        | 16-byte messages, three of them evaluating                   |                                                |
