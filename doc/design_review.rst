@@ -303,24 +303,25 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | host accesses and the scrub |                                      |
 |    |                       |          | wait for that cycle.        |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
-| D7 | The update program    | area     | The update program is one   | feature unit test                    |
-|    | (256 entries of an OP |          | RAM row per message type,   | (test_same_type_back_to_back,        |
-|    | and a COEF word,      |          | its 16 entries side by side | test_port_under_traffic),            |
+| D7 | The update program    | area,    | The update program is one   | feature unit test with               |
+|    | (256 entries of an OP | timing   | RAM row per message type,   | test_same_type_back_to_back and      |
+|    | and a COEF word,      |          | its 16 entries side by side | test_port_under_traffic (passes),    |
 |    | 13,056 bits) is a     |          | with SECDED per word,       | test_err_program_tables,             |
 |    | flop array outside    |          | behind the single-port      | test_err_corrected_writeback,        |
-|    | the RAM wrappers,     |          | wrapper (18 fakeram_32x46   | test_latency_32b, make synth-unit    |
-|    | with a decoder and an |          | macros, 16 of the 32 rows   | UNIT=sgb_feature_unit                |
-|    | encoder beside every  |          | used). The row is read when |                                      |
-|    | word a message reads. |          | the lookup response names   |                                      |
-|    | The unit came to      |          | the type, ahead of the      |                                      |
-|    | about 134,000 cells,  |          | item. Host accesses and the |                                      |
-|    | more than make pnr    |          | scrub read and write back a |                                      |
-|    | routes as one module. |          | row only while no row is    |                                      |
-|    | A message that read   |          | held, and the next          |                                      |
-|    | its row before the    |          | message's row is read after |                                      |
-|    | previous message's    |          | the write-back has landed.  |                                      |
-|    | write-back landed     |          | The feature program (1,280  |                                      |
-|    | would count the       |          | bits) stays in flops.       |                                      |
-|    | corrected words       |          |                             |                                      |
+|    | the RAM wrappers,     |          | wrapper (18 fakeram_32x46   | test_err_same_cycle (pass),          |
+|    | with a decoder and an |          | macros, 16 of the 32 rows   | test_latency_32b (passes, 52 cycles  |
+|    | encoder beside every  |          | used). The row is read when | worst), make synth-unit              |
+|    | word a message reads, |          | the lookup response names   | UNIT=sgb_feature_unit (330.7 ps      |
+|    | and its read from the |          | the type and is used from   | slack)                               |
+|    | message type in fld_i |          | the RAM output or a         |                                      |
+|    | into the first        |          | register when the item is   |                                      |
+|    | multiplier missed 320 |          | taken. Host accesses and    |                                      |
+|    | MHz by 70 ps in make  |          | the scrub read and write    |                                      |
+|    | synth-unit. A message |          | back a row only while no    |                                      |
+|    | that read its row     |          | row is held, and the next   |                                      |
+|    | before the previous   |          | message's row is read after |                                      |
+|    | message's write-back  |          | the write-back has landed.  |                                      |
+|    | landed would count    |          | The feature program (1,280  |                                      |
+|    | the corrected words   |          | bits) stays in flops.       |                                      |
 |    | again.                |          |                             |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+

@@ -17,9 +17,9 @@ failure, so it does not fail the run.
 |        | exceed the 56-cycle latency target. The worst latency is 62  | cycles, which 8 trees per lane fix, so shorter |
 |        | cycles for 16-byte messages in ten frames of four and 58     | evaluating messages queue, and a full queue    |
 |        | cycles for 24-byte messages in ten frames of six             | drops the evaluation. The specification states |
-|        | (test_latency_32b), 59 cycles for A, B, A in frames of six   | this limit and the target is unchanged.        |
+|        | (test_latency_32b), 61 cycles for A, B, A in frames of six   | this limit and the target is unchanged.        |
 |        | 16-byte messages, three of them evaluating                   |                                                |
-|        | (test_aba_min_spacing), and 80 cycles for six full           |                                                |
+|        | (test_aba_min_spacing), and 83 cycles for six full           |                                                |
 |        | 1,500-byte frames of 91 16-byte evaluating messages back to  |                                                |
 |        | back, where 249 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
@@ -78,11 +78,4 @@ failure, so it does not fail the run.
 |        | SYMBOL_ENTRY slot or THR_INSTR instrument out of range, an   | when the hold was narrowed to the array        |
 |        | unknown MODEL_CMD code) wait for initialization, although    | registers.                                     |
 |        | section 2.5 can be read to have them answer at once.         |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K30    | sgb_feature_unit synthesized alone (make synth-unit          | The SDC gives a unit's inputs 30% of the       |
-|        | UNIT=sgb_feature_unit) misses 320 MHz by 70 ps on the cone   | period. In the full instance fld_i leaves a    |
-|        | from the message type in fld_i through the table read and    | register of the extractor, and the same cone   |
-|        | the update-program decode into the first multiplier stage.   | is the worst path of make synth with 378.8 ps  |
-|        | make pnr will see the same path for this unit.               | of slack. Registering fld_i would add a cycle  |
-|        |                                                              | of latency.                                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
