@@ -104,7 +104,7 @@ before placement, so they contain no wire delay.
 | Latency, 32-byte evaluating messages at line rate with mixed marker positions (six full frames of 45), and twelve isolated messages, no backpressure | 56 cycles | 52 cycles worst, 48 mean (282 signals) | make test, test_latency_32b |
 | Latency, 16-byte evaluating messages at line rate in ten frames of four | 56 cycles, exceeded by queueing (stated limit) | 62 cycles worst | make test, test_latency_32b |
 | Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 58 cycles worst | make test, test_latency_32b |
-| Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 80 cycles worst, 77 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
+| Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 83 cycles worst, 78 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
 | Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
 | Scrub of every array word, SCRUB_INTERVAL 64, tree array as busy as at full-size line rate (reduced size, 11 of 80 messages per full frame evaluating, scaled) | 10 ms | 3.29 ms (1,053,924 cycles, the symbol table pass) | make test, test_scrub_issue_load |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
