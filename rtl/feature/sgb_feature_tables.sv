@@ -12,8 +12,11 @@ module sgb_feature_tables
   input  reg_req_t reg_req_i,
   output reg_rsp_t reg_rsp_o,
 
+  input  logic                            row_request_i,
+  input  logic          [     TYPE_W-1:0] row_type_i,
+  output logic                            row_ready_o,
+  input  logic                            take_i,
   input  logic                            use_i,
-  input  logic          [     TYPE_W-1:0] use_type_i,
   input  pkt_id_t                         use_pkt_id_i,
   output update_ctrl_t  [STATE_WORDS-1:0] update_ctrl_o,
   output update_coef_t  [STATE_WORDS-1:0] update_coef_o,
@@ -26,38 +29,102 @@ module sgb_feature_tables
   input  scrub_cfg_t               scrub_cfg_i,
   input  ecc_inject_t              ecc_inject_i,
   output logic                     inject_done_o,
+  output logic                     init_done_o,
   output logic        [ARRAYS-1:0] scrub_wrap_o
 );
 
   `include "sgb_assert.svh"
 
-  // ===========================================================================
-  // Sizes
-  // ===========================================================================
-
-  localparam int unsigned CTRL_CODE_W = UPDATE_CTRL_W + secded_check_w(UPDATE_CTRL_W);
-  localparam int unsigned COEF_CODE_W = UPDATE_COEF_W + secded_check_w(UPDATE_COEF_W);
   localparam int unsigned FEAT_CODE_W = FEATURE_CTRL_W + secded_check_w(FEATURE_CTRL_W);
-  localparam int unsigned ENTRY_IDX_W = $clog2(UPDATE_ENTRIES);
-  localparam int unsigned UPD_ADDR_W = $clog2(UPDATE_WORDS);
 
-  typedef logic [CTRL_CODE_W-1:0] ctrl_code_t;
-  typedef logic [COEF_CODE_W-1:0] coef_code_t;
   typedef logic [FEAT_CODE_W-1:0] feat_code_t;
 
   // ===========================================================================
   // Storage
   // ===========================================================================
 
-  // The all-zero codeword is valid, so reset leaves every word initialized.
-  ctrl_code_t [UPDATE_ENTRIES-1:0] ctrl_q;
-  coef_code_t [UPDATE_ENTRIES-1:0] coef_q;
+  // The update program sits in RAM below. The feature program (64 words of 20
+  // bits) stays in flops, and since the all-zero codeword is valid, reset
+  // leaves every feature word initialized.
   feat_code_t [      FEATURES-1:0] feat_q;
   logic       [UPDATE_ENTRIES-1:0] ctrl_bad_q;
   logic       [UPDATE_ENTRIES-1:0] coef_bad_q;
   logic       [      FEATURES-1:0] feat_bad_q;
 
   assign bad_o = |{ctrl_bad_q, coef_bad_q, feat_bad_q};
+
+  // ===========================================================================
+  // Update program RAM
+  // ===========================================================================
+
+  logic                           wb_pending_q;
+  logic         [     TYPE_W-1:0] wb_type_q;
+  pick_e                          wb_pick_q;
+  logic         [    FIELD_W-1:0] wb_word_q;
+  logic         [STATE_WORDS-1:0] wb_ctrl_ce_q;
+  logic         [STATE_WORDS-1:0] wb_coef_ce_q;
+  ctrl_code_t   [STATE_WORDS-1:0] wb_ctrl_code_q;
+  coef_code_t   [STATE_WORDS-1:0] wb_coef_code_q;
+
+  reg_rsp_t                       rsp_q;
+  logic                           host_request;
+  logic                           host_update;
+  logic         [     TYPE_W-1:0] row_type;
+  update_row_t                    use_row;
+  logic                           upd_scrub_wrap;
+  logic                           check;
+  logic                           check_host;
+  logic                           check_write;
+  logic                           check_coef;
+  logic         [ENTRY_IDX_W-1:0] check_entry;
+  update_ctrl_t                   ctrl_port_data;
+  update_coef_t                   coef_port_data;
+  logic                           ctrl_port_ce;
+  logic                           ctrl_port_ue;
+  logic                           coef_port_ce;
+  logic                           coef_port_ue;
+  logic                           update_inject_done;
+
+  assign reg_rsp_o    = rsp_q;
+  assign host_request = reg_req_i.valid && !rsp_q.ready;
+  assign host_update  = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
+
+  sgb_feature_update_ram u_update_ram (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .row_request_i (row_request_i),
+    .row_type_i    (row_type_i),
+    .row_ready_o   (row_ready_o),
+    .row_type_o    (row_type),
+    .row_o         (use_row),
+    .take_i        (take_i),
+    .wb_pending_i  (wb_pending_q),
+    .wb_type_i     (wb_type_q),
+    .wb_pick_i     (wb_pick_q),
+    .wb_word_i     (wb_word_q),
+    .wb_ctrl_ce_i  (wb_ctrl_ce_q),
+    .wb_coef_ce_i  (wb_coef_ce_q),
+    .wb_ctrl_code_i(wb_ctrl_code_q),
+    .wb_coef_code_i(wb_coef_code_q),
+    .host_request_i(host_request && host_update),
+    .reg_req_i     (reg_req_i),
+    .scrub_cfg_i   (scrub_cfg_i),
+    .scrub_wrap_o  (upd_scrub_wrap),
+    .check_o       (check),
+    .check_host_o  (check_host),
+    .check_write_o (check_write),
+    .check_coef_o  (check_coef),
+    .check_entry_o (check_entry),
+    .ctrl_data_o   (ctrl_port_data),
+    .ctrl_ce_o     (ctrl_port_ce),
+    .ctrl_ue_o     (ctrl_port_ue),
+    .coef_data_o   (coef_port_data),
+    .coef_ce_o     (coef_port_ce),
+    .coef_ue_o     (coef_port_ue),
+    .ecc_inject_i  (ecc_inject_i),
+    .inject_done_o (update_inject_done),
+    .init_done_o   (init_done_o)
+  );
 
   // ===========================================================================
   // Decode at use
@@ -72,12 +139,12 @@ module sgb_feature_tables
   logic [   FEATURES-1:0]                  feat_use_ue;
 
   for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update_use
-    assign use_entry[w] = {use_type_i, 4'(w)};
+    assign use_entry[w] = {row_type, WORD_IDX_W'(w)};
 
     sgb_secded_dec #(
       .DATA_W(UPDATE_CTRL_W)
     ) u_ctrl_dec (
-      .code_i(ctrl_q[use_entry[w]]),
+      .code_i(use_row[w].ctrl),
       .data_o(update_ctrl_o[w]),
       .ce_o  (ctrl_use_ce[w]),
       .ue_o  (ctrl_use_ue[w])
@@ -86,7 +153,7 @@ module sgb_feature_tables
     sgb_secded_dec #(
       .DATA_W(UPDATE_COEF_W)
     ) u_coef_dec (
-      .code_i(coef_q[use_entry[w]]),
+      .code_i(use_row[w].coef),
       .data_o(update_coef_o[w]),
       .ce_o  (coef_use_ce[w]),
       .ue_o  (coef_use_ue[w])
@@ -143,9 +210,9 @@ module sgb_feature_tables
   // Word picked at use
   // ===========================================================================
 
-  // The lowest correctable word of each array goes through its port below,
-  // which takes an armed flip. The fault names an uncorrectable word that is
-  // not yet marked bad first.
+  // The lowest correctable word of each array takes an armed flip at its
+  // write-back. The fault names an uncorrectable word that is not yet marked
+  // bad first.
   // Flags in priority order: control then coefficient of each word, then
   // the feature words.
   logic       [2*STATE_WORDS-1:0] update_ue_flags;
@@ -203,26 +270,14 @@ module sgb_feature_tables
 
   // Correcting and writing in the cycle of the use is too long a path, so the
   // corrected words are written in the next cycle. Update words are held
-  // corrected, and feature words are decoded again then. Nothing else writes
-  // the tables in either cycle, so the words still hold the data that was read.
-  logic                                          wb_pending_q;
-  logic       [     TYPE_W-1:0]                  wb_type_q;
-  pick_e                                         wb_pick_q;
-  logic       [    FIELD_W-1:0]                  wb_word_q;
-  logic                                          wb_feature_found_q;
-  logic       [  FEATURE_W-1:0]                  wb_feature_q;
-  logic       [STATE_WORDS-1:0]                  wb_ctrl_ce_q;
-  logic       [STATE_WORDS-1:0]                  wb_coef_ce_q;
-  ctrl_code_t [STATE_WORDS-1:0]                  wb_ctrl_code_q;
-  coef_code_t [STATE_WORDS-1:0]                  wb_coef_code_q;
-  logic       [STATE_WORDS-1:0][ENTRY_IDX_W-1:0] wb_entry;
-  logic                                          use_ce;
+  // corrected and written with the rest of their row as it was read, and
+  // feature words are decoded again then. Nothing else writes the tables in
+  // either cycle, so the words still hold the data that was read.
+  logic                 wb_feature_found_q;
+  logic [FEATURE_W-1:0] wb_feature_q;
+  logic                 use_ce;
 
   assign use_ce = use_i && |{ctrl_use_ce, coef_use_ce, feat_use_ce};
-
-  for (genvar w = 0; w < STATE_WORDS; w++) begin : g_update_wb
-    assign wb_entry[w] = {wb_type_q, 4'(w)};
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +292,7 @@ module sgb_feature_tables
     end else begin
       wb_pending_q <= use_ce;
       if (use_ce) begin
-        wb_type_q          <= use_type_i;
+        wb_type_q          <= row_type;
         wb_pick_q          <= ce_pick;
         wb_word_q          <= ce_word;
         wb_feature_found_q <= ce_feature_found;
@@ -256,64 +311,23 @@ module sgb_feature_tables
   end
 
   // ===========================================================================
-  // Single word port
+  // Feature port
   // ===========================================================================
 
-  reg_rsp_t                        rsp_q;
-  logic                            host_active;
-  logic                            host_update;
-  logic                            host_write;
-  logic                            host_read;
-  logic                            upd_scrub_req;
-  logic          [ UPD_ADDR_W-1:0] upd_scrub_addr;
-  logic                            upd_scrub_wrap;
-  logic                            feat_scrub_req;
-  logic          [  FEATURE_W-1:0] feat_scrub_addr;
-  logic                            feat_scrub_wrap;
-  logic                            upd_idle;
-  logic                            feat_idle;
-
-  logic          [ENTRY_IDX_W-1:0] upd_port_entry;
-  logic          [  FEATURE_W-1:0] feat_port_addr;
-  update_ctrl_t                    ctrl_port_data;
-  update_coef_t                    coef_port_data;
-  feature_ctrl_t                   feat_port_data;
-  logic                            ctrl_port_ce;
-  logic                            ctrl_port_ue;
-  logic                            coef_port_ce;
-  logic                            coef_port_ue;
-  logic                            feat_port_ce;
-  logic                            feat_port_ue;
-  ctrl_code_t                      ctrl_port_fix;
-  coef_code_t                      coef_port_fix;
-  feat_code_t                      feat_port_fix;
-
   // A host access waits while a message reads the tables and while the port
-  // writes back that message's corrected words. The port address does not
-  // depend on the use, whose cycle only gates the port's writes.
-  logic                            host_request;
+  // writes back that message's corrected words
+  logic                          host_feature;
+  logic                          feat_scrub_req;
+  logic          [FEATURE_W-1:0] feat_scrub_addr;
+  logic                          feat_scrub_wrap;
+  logic                          feat_idle;
+  logic          [FEATURE_W-1:0] feat_port_addr;
+  feature_ctrl_t                 feat_port_data;
+  logic                          feat_port_ce;
+  logic                          feat_port_ue;
 
-  assign reg_rsp_o    = rsp_q;
-  assign host_request = reg_req_i.valid && !rsp_q.ready;
-  assign host_active  = host_request && !use_i && !wb_pending_q;
-  assign host_update  = reg_req_i.addr[15:11] == REG_BASE_UPDATE[15:11];
-  assign host_write   = host_active && reg_req_i.write;
-  assign host_read    = host_active && !reg_req_i.write;
-
-  assign upd_idle     = !use_i && !wb_pending_q && !host_active;
-  assign feat_idle    = upd_idle && !upd_scrub_req;
-
-  sgb_scrub_walker #(
-    .DEPTH(UPDATE_WORDS)
-  ) u_update_scrub (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .cfg_i (scrub_cfg_i),
-    .idle_i(upd_idle),
-    .req_o (upd_scrub_req),
-    .addr_o(upd_scrub_addr),
-    .wrap_o(upd_scrub_wrap)
-  );
+  assign host_feature = host_request && !host_update && !use_i && !wb_pending_q && !check;
+  assign feat_idle    = init_done_o && !use_i && !wb_pending_q && !check && !host_request;
 
   sgb_scrub_walker #(
     .DEPTH(FEATURES)
@@ -335,34 +349,13 @@ module sgb_feature_tables
 
   always_comb begin
     if (wb_pending_q) begin
-      upd_port_entry = {wb_type_q, wb_word_q};
       feat_port_addr = wb_feature_q;
     end else if (host_request) begin
-      upd_port_entry = reg_req_i.addr[UPD_ADDR_W+1:3];
       feat_port_addr = reg_req_i.addr[FEATURE_W+1:2];
     end else begin
-      upd_port_entry = upd_scrub_addr[UPD_ADDR_W-1:1];
       feat_port_addr = feat_scrub_addr;
     end
   end
-
-  sgb_secded_dec #(
-    .DATA_W(UPDATE_CTRL_W)
-  ) u_ctrl_port_dec (
-    .code_i(ctrl_q[upd_port_entry]),
-    .data_o(ctrl_port_data),
-    .ce_o  (ctrl_port_ce),
-    .ue_o  (ctrl_port_ue)
-  );
-
-  sgb_secded_dec #(
-    .DATA_W(UPDATE_COEF_W)
-  ) u_coef_port_dec (
-    .code_i(coef_q[upd_port_entry]),
-    .data_o(coef_port_data),
-    .ce_o  (coef_port_ce),
-    .ue_o  (coef_port_ue)
-  );
 
   sgb_secded_dec #(
     .DATA_W(FEATURE_CTRL_W)
@@ -377,39 +370,31 @@ module sgb_feature_tables
   // Port checks
   // ===========================================================================
 
-  logic ctrl_checked;
-  logic coef_checked;
+  // Words read through a port without a use: a host read or the scrub. The
+  // update RAM checks its word in the cycle after the read.
+  logic ctrl_read;
+  logic coef_read;
+  logic feat_read;
+  logic update_fixed;
   logic feat_checked;
-  logic ctrl_fix;
-  logic coef_fix;
   logic feat_fix;
   logic ctrl_ue_new;
   logic coef_ue_new;
   logic feat_ue_new;
 
-  logic ctrl_read;
-  logic coef_read;
-  logic feat_read;
+  assign ctrl_read    = check && !check_write && !check_coef;
+  assign coef_read    = check && !check_write && check_coef;
+  assign feat_read    = host_feature ? !reg_req_i.write : feat_scrub_req;
 
-  // Words read through the port without a use: a host read or the scrub
-  assign ctrl_read = host_read ? (host_update && !reg_req_i.addr[2])
-                               : (upd_scrub_req && !upd_scrub_addr[0]);
-  assign coef_read = host_read ? (host_update && reg_req_i.addr[2])
-                               : (upd_scrub_req && upd_scrub_addr[0]);
-  assign feat_read = host_read ? !host_update : feat_scrub_req;
+  assign update_fixed = (ctrl_read && ctrl_port_ce) || (coef_read && coef_port_ce);
 
-  // The words picked at the use being written back, or the port read
-  assign ctrl_checked = wb_pending_q ? (wb_pick_q == PICK_CTRL) : ctrl_read;
-  assign coef_checked = wb_pending_q ? (wb_pick_q == PICK_COEF) : coef_read;
+  // The feature words picked at the use being written back, or the port read
   assign feat_checked = wb_pending_q ? wb_feature_found_q : feat_read;
+  assign feat_fix     = feat_checked && feat_port_ce;
 
-  assign ctrl_fix = ctrl_checked && ctrl_port_ce;
-  assign coef_fix = coef_checked && coef_port_ce;
-  assign feat_fix = feat_checked && feat_port_ce;
-
-  assign ctrl_ue_new = !use_i && ctrl_read && ctrl_port_ue && !ctrl_bad_q[upd_port_entry];
-  assign coef_ue_new = !use_i && coef_read && coef_port_ue && !coef_bad_q[upd_port_entry];
-  assign feat_ue_new = !use_i && feat_read && feat_port_ue && !feat_bad_q[feat_port_addr];
+  assign ctrl_ue_new  = ctrl_read && ctrl_port_ue && !ctrl_bad_q[check_entry];
+  assign coef_ue_new  = coef_read && coef_port_ue && !coef_bad_q[check_entry];
+  assign feat_ue_new  = feat_read && feat_port_ue && !feat_bad_q[feat_port_addr];
 
   // ===========================================================================
   // ECC events
@@ -456,111 +441,35 @@ module sgb_feature_tables
   assign ecc_count_o = ecc_count_q;
 
   // ===========================================================================
-  // Port writes
+  // Feature port writes
   // ===========================================================================
 
-  update_ctrl_t  ctrl_port_wdata;
-  update_coef_t  coef_port_wdata;
   feature_ctrl_t feat_port_wdata;
-  ctrl_code_t    ctrl_port_code;
-  coef_code_t    coef_port_code;
   feat_code_t    feat_port_code;
+  feat_code_t    feat_port_fix;
   logic          ctrl_host_write;
   logic          coef_host_write;
   logic          feat_host_write;
-  logic          ctrl_write;
-  logic          coef_write;
   logic          feat_write;
+  logic          feat_inject_done;
 
-  assign ctrl_host_write = host_write && host_update && !reg_req_i.addr[2];
-  assign coef_host_write = host_write && host_update && reg_req_i.addr[2];
-  assign feat_host_write = host_write && !host_update;
-
-  assign ctrl_write      = ctrl_host_write || ctrl_fix;
-  assign coef_write      = coef_host_write || coef_fix;
+  assign ctrl_host_write = check && check_write && !check_coef;
+  assign coef_host_write = check && check_write && check_coef;
+  assign feat_host_write = host_feature && reg_req_i.write;
   assign feat_write      = feat_host_write || feat_fix;
 
   always_comb begin
-    ctrl_port_wdata = ctrl_port_data;
-    coef_port_wdata = coef_port_data;
     feat_port_wdata = feat_port_data;
     if (!wb_pending_q && host_request && reg_req_i.write) begin
-      ctrl_port_wdata.src = reg_req_i.wdata[7:4];
-      ctrl_port_wdata.op  = reg_req_i.wdata[2:0];
-      coef_port_wdata     = reg_req_i.wdata;
-      feat_port_wdata     = reg_req_i.wdata[FEATURE_CTRL_W-1:0];
+      feat_port_wdata = reg_req_i.wdata[FEATURE_CTRL_W-1:0];
     end
   end
-
-  sgb_secded_enc #(
-    .DATA_W(UPDATE_CTRL_W)
-  ) u_ctrl_port_enc (
-    .data_i(ctrl_port_wdata),
-    .code_o(ctrl_port_code)
-  );
-
-  sgb_secded_enc #(
-    .DATA_W(UPDATE_COEF_W)
-  ) u_coef_port_enc (
-    .data_i(coef_port_wdata),
-    .code_o(coef_port_code)
-  );
 
   sgb_secded_enc #(
     .DATA_W(FEATURE_CTRL_W)
   ) u_feat_port_enc (
     .data_i(feat_port_wdata),
     .code_o(feat_port_code)
-  );
-
-  // Error injection applies to host writes and write-backs alike. The two
-  // update formats share one arming, so the first flip masks the other.
-  logic        ctrl_inject_done;
-  logic        coef_inject_done;
-  logic        feat_inject_done;
-  logic        update_inject_used_q;
-  ecc_inject_t update_inject;
-
-  always_comb begin
-    update_inject = ecc_inject_i;
-    update_inject.arm = ecc_inject_i.arm && !update_inject_used_q && !ctrl_inject_done
-                     && !coef_inject_done;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_inject_used_q <= 1'b0;
-    end else if (!ecc_inject_i.arm) begin
-      update_inject_used_q <= 1'b0;
-    end else if (ctrl_inject_done || coef_inject_done) begin
-      update_inject_used_q <= 1'b1;
-    end
-  end
-
-  sgb_ecc_inject #(
-    .CODE_W(CTRL_CODE_W),
-    .ARRAY (ARR_UPDATE)
-  ) u_ctrl_inject (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .inject_i(update_inject),
-    .write_i (ctrl_write),
-    .code_i  (ctrl_port_code),
-    .code_o  (ctrl_port_fix),
-    .done_o  (ctrl_inject_done)
-  );
-
-  sgb_ecc_inject #(
-    .CODE_W(COEF_CODE_W),
-    .ARRAY (ARR_UPDATE)
-  ) u_coef_inject (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .inject_i(update_inject),
-    .write_i (coef_write),
-    .code_i  (coef_port_code),
-    .code_o  (coef_port_fix),
-    .done_o  (coef_inject_done)
   );
 
   sgb_ecc_inject #(
@@ -576,7 +485,7 @@ module sgb_feature_tables
     .done_o  (feat_inject_done)
   );
 
-  assign inject_done_o = ctrl_inject_done || coef_inject_done || feat_inject_done;
+  assign inject_done_o = update_inject_done || feat_inject_done;
 
   // ===========================================================================
   // Fault report
@@ -596,12 +505,12 @@ module sgb_feature_tables
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = (ue_pick == PICK_FEAT) ? 8'(ARR_FEATURE) : 8'(ARR_UPDATE);
-      fault_d.index = (ue_pick == PICK_FEAT) ? 16'(ue_feature) : 16'({use_type_i, ue_word});
+      fault_d.index = (ue_pick == PICK_FEAT) ? 16'(ue_feature) : 16'({row_type, ue_word});
     end else if (ce_pick != PICK_NONE) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
       fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'({use_type_i, ce_word});
+      fault_d.index = 16'({row_type, ce_word});
     end else if (ce_feature_found) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
@@ -611,17 +520,17 @@ module sgb_feature_tables
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'(upd_port_entry);
+      fault_d.index = 16'(check_entry);
     end else if (feat_ue_new) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
       fault_d.array = 8'(ARR_FEATURE);
       fault_d.index = 16'(feat_port_addr);
-    end else if ((ctrl_fix || coef_fix) && !wb_pending_q) begin
+    end else if (update_fixed) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
       fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'(upd_port_entry);
+      fault_d.index = 16'(check_entry);
     end else if (feat_fix && !wb_pending_q) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
@@ -631,17 +540,13 @@ module sgb_feature_tables
   end
 
   // ===========================================================================
-  // Table writes
+  // Feature words, marks and host response
   // ===========================================================================
 
   // Host writes and the scrub wait for a pending write-back, so no other write
   // can fall between a use and its write-back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned e = 0; e < UPDATE_ENTRIES; e++) begin
-        ctrl_q[e] <= '0;
-        coef_q[e] <= '0;
-      end
       feat_q     <= '0;
       ctrl_bad_q <= '0;
       coef_bad_q <= '0;
@@ -669,28 +574,20 @@ module sgb_feature_tables
         end
       end
 
-      // Uncorrectable words found by the scrub
+      // Uncorrectable words found by a host read or the scrub
       if (ctrl_ue_new) begin
-        ctrl_bad_q[upd_port_entry] <= 1'b1;
+        ctrl_bad_q[check_entry] <= 1'b1;
       end
       if (coef_ue_new) begin
-        coef_bad_q[upd_port_entry] <= 1'b1;
+        coef_bad_q[check_entry] <= 1'b1;
       end
       if (feat_ue_new) begin
         feat_bad_q[feat_port_addr] <= 1'b1;
       end
 
-      // Corrected words of the previous use. The lowest of each array is
-      // written again below through its port, which applies an armed flip.
+      // Corrected feature words of the previous use. The lowest is written
+      // again below through the port, which applies an armed flip.
       if (wb_pending_q) begin
-        for (int unsigned w = 0; w < STATE_WORDS; w++) begin
-          if (wb_ctrl_ce_q[w]) begin
-            ctrl_q[wb_entry[w]] <= wb_ctrl_code_q[w];
-          end
-          if (wb_coef_ce_q[w]) begin
-            coef_q[wb_entry[w]] <= wb_coef_code_q[w];
-          end
-        end
         for (int unsigned j = 0; j < FEATURES; j++) begin
           if (feat_use_ce[j]) begin
             feat_q[j] <= feat_use_code[j];
@@ -699,31 +596,29 @@ module sgb_feature_tables
       end
 
       // Host writes and port write-backs
-      if (ctrl_write) begin
-        ctrl_q[upd_port_entry] <= ctrl_port_fix;
-      end
-      if (coef_write) begin
-        coef_q[upd_port_entry] <= coef_port_fix;
-      end
       if (feat_write) begin
         feat_q[feat_port_addr] <= feat_port_fix;
       end
       if (ctrl_host_write) begin
-        ctrl_bad_q[upd_port_entry] <= 1'b0;
+        ctrl_bad_q[check_entry] <= 1'b0;
       end
       if (coef_host_write) begin
-        coef_bad_q[upd_port_entry] <= 1'b0;
+        coef_bad_q[check_entry] <= 1'b0;
       end
       if (feat_host_write) begin
         feat_bad_q[feat_port_addr] <= 1'b0;
       end
 
-      if (host_active) begin
+      if (host_feature) begin
         rsp_q.ready <= 1'b1;
         if (!reg_req_i.write) begin
-          if (!host_update) begin
-            rsp_q.rdata <= 32'(feat_port_data);
-          end else if (reg_req_i.addr[2]) begin
+          rsp_q.rdata <= 32'(feat_port_data);
+        end
+      end
+      if (check && check_host) begin
+        rsp_q.ready <= 1'b1;
+        if (!check_write) begin
+          if (check_coef) begin
             rsp_q.rdata <= coef_port_data;
           end else begin
             rsp_q.rdata <= {24'd0, ctrl_port_data.src, 1'b0, ctrl_port_data.op};
@@ -737,18 +632,17 @@ module sgb_feature_tables
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(scrub_not_with_use,
-              (upd_scrub_req || feat_scrub_req) |-> !use_i && !wb_pending_q && !host_active)
+  `SGB_ASSERT(feature_scrub_when_free,
+              feat_scrub_req |-> !use_i && !wb_pending_q && !check && !host_feature)
   `SGB_ASSERT(no_use_at_write_back, wb_pending_q |-> !use_i)
-  `SGB_ASSERT(write_back_picked, wb_pending_q && (wb_pick_q != PICK_NONE) |-> ctrl_fix || coef_fix)
+  `SGB_ASSERT(no_use_at_check, check |-> !use_i)
   `SGB_ASSERT(write_back_feature, wb_pending_q && wb_feature_found_q |-> feat_fix)
-  `SGB_ASSERT(one_scrub_at_a_time, !(upd_scrub_req && feat_scrub_req))
   `SGB_ASSERT(ready_is_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT(request_window,
               reg_req_i.valid |-> host_update || (reg_req_i.addr[15:8] == REG_BASE_FEATURE[15:8]))
-  `SGB_ASSERT(no_host_during_use, !(use_i && host_active))
-  `SGB_ASSERT(one_update_port_write, $onehot0({ctrl_write, coef_write}))
+  `SGB_ASSERT(no_host_during_use, !(use_i && host_feature))
   `SGB_ASSERT(one_host_write, $onehot0({ctrl_host_write, coef_host_write, feat_host_write}))
+  `SGB_ASSERT(one_port_event, !(check && (feat_read || host_feature)))
   `SGB_ASSERT_KNOWN(use_known, use_i)
   `SGB_ASSERT_KNOWN(request_known, reg_req_i.valid)
 
