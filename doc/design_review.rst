@@ -311,10 +311,10 @@ The design departs from the plan in the ways listed in the following table.
 |    | the RAM wrappers,     |          | wrapper (18 fakeram_32x46   | test_err_same_cycle (pass),          |
 |    | with a decoder and an |          | macros, 16 of the 32 rows   | test_latency_32b (passes, 52 cycles  |
 |    | encoder beside every  |          | used). The row is read when | worst), make synth-unit              |
-|    | word a message reads, |          | the lookup response names   | UNIT=sgb_feature_unit (330.7 ps      |
-|    | and its read from the |          | the type and is used from   | slack)                               |
-|    | message type in fld_i |          | the RAM output or a         |                                      |
-|    | into the first        |          | register when the item is   |                                      |
+|    | word a message reads, |          | the lookup response names   | UNIT=sgb_feature_unit (worst slack   |
+|    | and its read from the |          | the type and is used from   | -70.2 ps before and +330.7 ps after, |
+|    | message type in fld_i |          | the RAM output or a         | program tables 151,065 cells before  |
+|    | into the first        |          | register when the item is   | and 47,509 after)                    |
 |    | multiplier missed 320 |          | taken. Host accesses and    |                                      |
 |    | MHz by 70 ps in make  |          | the scrub read and write    |                                      |
 |    | synth-unit. A message |          | back a row only while no    |                                      |
