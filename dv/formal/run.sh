@@ -37,6 +37,10 @@ declare -A sources=(
           rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_row_enc.sv
           rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_drain.sv
           rtl/context/sgb_context_ring.sv"
+  [map]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
+         rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
+         rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+         rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_map.sv"
 )
 declare -A props=(
   [fifo]=sgb_fifo_props
@@ -46,6 +50,7 @@ declare -A props=(
   [output_fifo]=sgb_output_fifo_props
   [decision]=sgb_decision_props
   [ring]=sgb_context_ring_props
+  [map]=sgb_context_map_props
 )
 declare -A seeds=(
   [fifo]=1301
@@ -55,6 +60,7 @@ declare -A seeds=(
   [output_fifo]=1305
   [decision]=1306
   [ring]=1307
+  [map]=1308
 )
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 verilator; do
@@ -106,10 +112,10 @@ prove fault_queue bmc > "$build/fault_queue.status" &
 queue_job=$!
 
 status=0
-for harness in fifo scrub axil output_fifo decision ring; do
+for harness in fifo scrub axil output_fifo decision ring map; do
   prove "$harness" "" || status=1
 done
-for harness in fifo scrub axil fault_queue output_fifo decision ring; do
+for harness in fifo scrub axil fault_queue output_fifo decision ring map; do
   simulate "$harness" || status=1
 done
 
