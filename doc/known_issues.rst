@@ -36,11 +36,14 @@ failure, so it does not fail the run.
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | make formal proves the fault queue of the error manager only | An unbounded proof of the fault queue's        |
 |        | to a depth of 12 cycles from reset, which does not reach the | counting properties ran for more than 8        |
-|        | wrap of its read pointer. The context manager is proved only | minutes without closing, and a 200,000-cycle   |
-|        | in its ring: at most one speculative version of an           | simulation of the same property module covers  |
-|        | instrument is checked by an assertion in simulation, and the | the wrap (Test Plan, section 5.4). A proof of  |
-|        | instrument map has no proof.                                 | the whole context manager has not been         |
-|        |                                                              | attempted.                                     |
+|        | wrap of its read pointer. The context manager proof of make  | minutes without closing, and a 200,000-cycle   |
+|        | formal (ctx) does not close. Its k-induction ends UNKNOWN,   | simulation of the same property module covers  |
+|        | so its speculation properties are checked only in            | the wrap (Test Plan, section 5.4). The         |
+|        | simulation. It also leaves out the words a lookup returns,   | induction still fails on an invariant of the   |
+|        | the lost map word path and any bound on the cycles of a      | extractor model (Test Plan, section 5.4), and  |
+|        | lookup, commit or drain. The instrument map is proved.       | no bounded run from reset reaches a lookup,    |
+|        |                                                              | because the symbol table takes 16,384 cycles   |
+|        |                                                              | to initialize.                                 |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K12    | The scrub target is not met as measured with 32-byte         | The reduced tree array issues one evaluation   |
 |        | evaluating messages at line rate in the reduced              | every 32 cycles, so this traffic overloads it  |

@@ -792,8 +792,8 @@ free.
 5.1 Harnesses
 -------------
 
-make formal proves the properties of seven harnesses in dv/formal with SymbiYosys and then runs
-the same property modules in Verilator. A harness is one property module, bound into the
+make formal runs SymbiYosys on the nine harnesses in dv/formal and then runs the same property
+modules in Verilator. A harness is one property module, bound into the
 module that it checks, and one .sby file. The property module watches the ports, builds its
 own reference state from them in auxiliary registers and writes every property as a single
 clocked expression, because the proof front end takes no implication or sequence operator.
@@ -820,6 +820,21 @@ the proof front end takes no hierarchical reference. The Verilator runs use the 
 The k-induction proofs close because the property modules also state the invariants of the
 pointers and stages that the induction needs, and these are proved like every other
 property.
+
+The ctx harness proves the context manager as a whole (lookup, symbol table, map, state RAM,
+ring and drain) with its own RAM models. The map RAM of four words is kept as built
+(sgb_ram_1r1w_small.sv), and the symbol table, state and SCB RAMs return free data
+(sgb_ram_1r1w_small.sv and sgb_ram_1rw_free.sv), so a symbol resolves to any slot and no
+property reads the words of a version. The properties compare the version that a lookup
+resolves with a shadow of the watched instrument, which holds its speculative entry and its
+youngest committed entry not yet drained, updated from the allocations, tokens, host clear
+commits and drain steps. These two harnesses reach the map RAM words and the internal signals of
+the units by hierarchical reference, which the present Yosys and Verilator both accept.
+
+The map and ctx property modules are also bound into every top-level test through
+dv/tb/files.f, at the shipped sizes. There the environment rules that model the extractor
+and the proof-only invariants that name the map RAM words are left out, and the watched
+instrument is redrawn from the allocations into an empty ring.
 
 The harnesses are listed in the following table with the run times of the last make formal
 run. The whole run took 202 s on two jobs, the time of the other proofs and the seven
@@ -848,12 +863,21 @@ simulations, because the fault queue proof runs beside them.
 |             |                  | INSTRUMENTS 2, SCB RAM replaced  |                 | at depth 3             |          |
 |             |                  | by the one-word model            |                 |                        |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| map         | sgb_context_map  | INSTRUMENTS 4, map RAM as built  | smtbmc bitwuzla | unbounded, k-induction | 33 s     |
+|             |                  |                                  |                 | at depth 4             |          |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| ctx         | sgb_context_mgr  | INSTRUMENTS 4, ring as built     | smtbmc bitwuzla | k-induction at depth 3 | 4 to 5   |
+|             |                  | (128 entries), map RAM as built, |                 | does not close         | min      |
+|             |                  | other RAMs and row decoders free |                 | (UNKNOWN)              |          |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 
 5.2 Properties
 --------------
 
-The properties are given in the following table. Every one was proved as the table above
-states, and every one but the three that exist only in the proof passed its Verilator run.
+The properties are given in the following table. Every one of the first eight harnesses was
+proved as the table above states, and every one but those that exist only in the proof passed
+its Verilator run. The ctx properties are not proved, because the induction of that harness
+does not close (section 5.4).
 
 +-------------+----------------------------+----------------------------------------------------------------------+
 | Harness     | Property                   | Statement                                                            |
@@ -990,6 +1014,58 @@ states, and every one but the three that exist only in the proof passed its Veri
 |             | released_not_drained,      | back                                                                 |
 |             | released_not_written       |                                                                      |
 +-------------+----------------------------+----------------------------------------------------------------------+
+| map         | map_read_latest            | a lookup read of the watched word that is not flagged bad returns    |
+|             |                            | the entry of its latest allocation write, or the empty word that a   |
+|             |                            | lookup wrote after finding it bad, under free single and double ECC  |
+|             |                            | injections and scrub                                                 |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | map_fix_never_older        | a corrected write-back or rewrite of the watched word carries its    |
+|             |                            | latest allocation, the empty word or the damaged word, never an      |
+|             |                            | older allocation                                                     |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | map_known_after_init,      | the watched word is written by initialization before the first       |
+|             | map_fix_after_init,        | lookup, and the stored word, the pending rewrite and the read        |
+|             | map_fix_pending_sound,     | register each decode to the latest allocation, nothing or an error   |
+|             | map_stored_sound,          | (the last three exist only in the proof)                             |
+|             | map_register_sound,        |                                                                      |
+|             | map_known_in_init          |                                                                      |
++-------------+----------------------------+----------------------------------------------------------------------+
+| ctx         | one_speculative_version    | no two speculative ring entries belong to one instrument, except an  |
+|             |                            | entry opened on a lost map word, which supersedes the other          |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | lookup_finds_youngest      | a lookup of the watched instrument that finds its map word good      |
+|             |                            | resolves to the packet's own speculative entry if there is one, else |
+|             |                            | to the youngest committed entry not yet drained, else to the state   |
+|             |                            | row (section 18 of the specification)                                |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | token_ends_speculation,    | in the cycle after a token or a host clear commit no speculative     |
+|             | no_allocation_at_token     | entry is left, so a commit commits every entry of the packet and an  |
+|             |                            | abort releases every one, and no allocation meets a token            |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | row_rewrite_current        | a pending corrected write-back or poisoned rewrite of a state row is |
+|             |                            | dropped by any drain write to that row after its read, so a          |
+|             |                            | committed version is never overwritten by an older one               |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | drain_writes_owner,        | a drain writes the state row of the head entry's instrument, and     |
+|             | ring_bound,                | only while committed entries wait                                    |
+|             | drain_only_committed       |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | tracker_mirrors_owed,      | the write-back tracker holds exactly the write-backs owed for the    |
+|             | owed_speculative,          | responses given, in order, each for a speculative entry of its own   |
+|             | lookup_entry_speculative   | instrument                                                           |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | clear_entry_pending,       | a host clear is alone in the ring and in flight until its write-back |
+|             | clear_alone_in_ring,       | commits it                                                           |
+|             | clear_one_writeback,       |                                                                      |
+|             | clear_alone,               |                                                                      |
+|             | clear_pending_owed         |                                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | shadow and map invariants  | in the proof only: the shadow entries are live and owned, the map    |
+|             | (shadow_*, map_*,          | word of each instrument names its speculative entry, its youngest    |
+|             | requests_*,                | committed entry or nothing live, the map words stay clean, and the   |
+|             | idle_before_init and       | requests in flight match the extractor model                         |
+|             | others)                    |                                                                      |
++-------------+----------------------------+----------------------------------------------------------------------+
 
 The fault queue harness also carries four cover properties, which the cover task of its
 .sby file reached within the same 12 cycles: a drop (step 9), a removal from a full queue
@@ -1031,6 +1107,18 @@ The assumptions of each harness are given in the following table.
 |             | an instrument below INSTRUMENTS. An ECC injection flips one bit. Score values and      |
 |             | flags, host requests, scrub settings and tready are free                               |
 +-------------+----------------------------------------------------------------------------------------+
+| map         | the lookup reads and allocates only after initialization and never allocates a damaged |
+|             | word. Reads, writes, indices, entries, the scrub setting and ECC injections are free   |
++-------------+----------------------------------------------------------------------------------------+
+| ctx         | in the proof, an extractor model numbers each request by the tokens passed before it,  |
+|             | keeps at most one closed packet waiting for its token and places host operations       |
+|             | before the first message of a packet. The feature unit writes back once for every      |
+|             | taken response that is not skipped or a host read, in order, to the response's entry   |
+|             | and instrument, and passes a token only after every response of its packet is taken    |
+|             | and written back. No ECC error is injected and the register port is idle. The response |
+|             | ready, the request contents, the token fields, the write-back data and the scrub       |
+|             | setting are free. In simulation only the feature unit rules are checked                |
++-------------+----------------------------------------------------------------------------------------+
 | ring        | the lookup allocates only into a ring with room, after initialization, never beside a  |
 |             | token and never while a host clear is pending, and a host clear opens its own packet   |
 |             | group. A token comes after initialization and not while a host clear is pending, a     |
@@ -1058,12 +1146,32 @@ no property. The decision harness takes packets strictly in order with one token
 the units before it deliver them, and a stream that breaks this is left to the RTL's own
 assertions in simulation.
 
-The ring harness checks the SCB ring alone, with the rules of the lookup assumed. That the
-map and the lookup keep at most one speculative version per instrument, the first invariant
-of the Murphi models, is checked only by the RTL's one_speculative_version assertion in
-simulation, because a proof of the whole context manager was not attempted. The harness does
-not check the contents of drained rows, ECC counts, epochs, gap declarations or the packet
-IDs of drain faults.
+The ring harness checks the SCB ring alone, with the rules of the lookup assumed. The harness
+does not check the contents of drained rows, ECC counts, epochs, gap declarations or the
+packet IDs of drain faults.
+
+The ctx proof does not close, so make formal reports it as UNKNOWN and fails. The base case
+is empty, because the symbol table takes 16,384 cycles to initialize and no bounded run from
+reset reaches a lookup, so only the induction can decide it. In its last run the induction at
+depth 3 failed on host_request_between_packets, one of the invariants that tie the requests
+in flight to the extractor model. The model counts the messages of the open packet but not
+those still in stage A or B, so the induction can start from a state with speculative entries
+and no message past stage B. The invariants added before it each removed such an unreachable
+start state, and no counterexample so far has been a reachable fault of the RTL. Until the
+proof closes, one_speculative_version, lookup_finds_youngest, token_ends_speculation and
+row_rewrite_current are checked only in simulation: by tb_context_props on its seed and in
+every top-level test.
+
+The ctx harness checks which version a lookup resolves, not the words it returns. The
+response stage that follows (the forward of a write-back still in flight, the SCB read and
+the same_as_prev flag that sends the feature unit to its active context) carries no
+property, and neither do epochs, staleness, counts and faults. The proof injects no ECC
+error, so the lost map word path, where a second speculative version is allowed, is checked
+only in simulation, and the state and SCB data are free. Its extractor model keeps at most
+one closed packet waiting for its token. No property bounds the cycles that a lookup, a
+commit or a drain takes, because the bound depends on the feature unit's response ready and
+write-back latency and was not written. In the top-level tests the shadow watches one
+instrument at a time, drawn from the allocations into an empty ring.
 
 The axil harness checks the handshakes, ownership, response bound and address decode, not
 the register contents or the behaviour behind the client windows. Its response bound counts

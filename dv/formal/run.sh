@@ -41,6 +41,17 @@ declare -A sources=(
          rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
          rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
          rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_map.sv"
+  [ctx]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
+         rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
+         rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+         rtl/common/sgb_ram_1r1w_tile.sv rtl/common/sgb_ram_1rw.sv rtl/common/sgb_ram_1rw_macro.sv
+         rtl/common/sgb_ram_1rw_tile.sv rtl/context/sgb_context_row_enc.sv
+         rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_symtab.sv
+         rtl/context/sgb_context_state.sv rtl/context/sgb_context_drain.sv
+         rtl/context/sgb_context_regs.sv rtl/context/sgb_context_faults.sv
+         rtl/context/sgb_context_map.sv rtl/context/sgb_context_ring.sv
+         rtl/context/sgb_context_lookup.sv rtl/context/sgb_context_mgr.sv
+         dv/formal/sgb_context_map_props.sv"
 )
 declare -A props=(
   [fifo]=sgb_fifo_props
@@ -51,6 +62,7 @@ declare -A props=(
   [decision]=sgb_decision_props
   [ring]=sgb_context_ring_props
   [map]=sgb_context_map_props
+  [ctx]=sgb_context_props
 )
 declare -A seeds=(
   [fifo]=1301
@@ -61,6 +73,7 @@ declare -A seeds=(
   [decision]=1306
   [ring]=1307
   [map]=1308
+  [ctx]=1309
 )
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 verilator; do
@@ -81,7 +94,10 @@ prove() {
   if sby -f --prefix "$build/$harness" "dv/formal/$harness.sby" $task > "$build/$harness.log" 2>&1; then
     echo "proof $harness${task:+ $task}: PASS ($((SECONDS - start)) s)"
   else
-    echo "proof $harness${task:+ $task}: FAIL ($((SECONDS - start)) s, $build/$harness.log)"
+    # An undecided induction ends as UNKNOWN, which is no pass either
+    local result
+    result=$(grep -ao "DONE ([A-Z]*" "$build/$harness.log" | tail -1 | cut -c7-)
+    echo "proof $harness${task:+ $task}: FAIL ${result:-ERROR} ($((SECONDS - start)) s, $build/$harness.log)"
     return 1
   fi
 }
@@ -105,22 +121,26 @@ simulate() {
   fi
 }
 
-# The bounded fault queue proof takes most of the time, so it runs beside the
-# rest
+# The bounded fault queue proof and the context manager proof take most of the
+# time, so they run beside the rest
 start=$SECONDS
 prove fault_queue bmc > "$build/fault_queue.status" &
 queue_job=$!
+prove ctx "" > "$build/ctx.status" &
+ctx_job=$!
 
 status=0
 for harness in fifo scrub axil output_fifo decision ring map; do
   prove "$harness" "" || status=1
 done
-for harness in fifo scrub axil fault_queue output_fifo decision ring map; do
+for harness in fifo scrub axil fault_queue output_fifo decision ring map ctx; do
   simulate "$harness" || status=1
 done
 
 wait "$queue_job" || status=1
 cat "$build/fault_queue.status"
+wait "$ctx_job" || status=1
+cat "$build/ctx.status"
 
 echo "formal: $([ $status -eq 0 ] && echo PASS || echo FAIL) ($((SECONDS - start)) s)"
 exit $status

@@ -182,12 +182,13 @@ module sgb_context_map_props
     .ue_o  (register_ue)
   );
 
-  `SGB_PROVE(
-    map_stored_sound,
-    !known_q || stored_ue || (stored_entry == expected_q) || (stored_entry == DAMAGED) || (lost_q && (stored_entry == '0)))
-  `SGB_PROVE(
-    map_register_sound,
-    !(read_watched_q && read_known_q) || register_ue || (register_entry == read_expected_q) || (register_entry == DAMAGED) || (read_lost_q && (register_entry == '0)))
+  `SGB_PROVE(map_stored_sound,
+             !known_q || stored_ue || (stored_entry == expected_q) || (stored_entry == DAMAGED)
+             || (lost_q && (stored_entry == '0)))
+  `SGB_PROVE(map_register_sound,
+             !(read_watched_q && read_known_q) || register_ue
+             || (register_entry == read_expected_q) || (register_entry == DAMAGED)
+             || (read_lost_q && (register_entry == '0)))
   `SGB_PROVE(map_known_in_init, map_init_done_q || (known_q == (map_init_index_q > watch_q)))
 `endif
 

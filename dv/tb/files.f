@@ -2,3 +2,4 @@ dv/tb/tb_mac_source.sv
 dv/tb/tb_sink.sv
 dv/tb/tb_axil_host.sv
 dv/tb/tb_top.sv
+-f dv/formal/context_props.f
