@@ -838,7 +838,9 @@ instrument is redrawn from the allocations into an empty ring.
 
 The harnesses are listed in the following table with the run times of the last make formal
 run. The whole run took 202 s on two jobs, the time of the other proofs and the seven
-simulations, because the fault queue proof runs beside them.
+simulations, because the fault queue proof runs beside them. That run came before the map and
+ctx harnesses, whose proof times were measured alone on a shared machine. The ctx proof runs
+beside the others like the fault queue proof.
 
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | Harness     | Module           | Size                             | Engine          | Kind                   | Run time |

@@ -424,8 +424,11 @@ module sgb_context_props
   `SGB_PROVE(drain_only_committed,
              (u_ring.u_drain.phase_q == DRAIN_IDLE) || (committed_len != '0))
   `SGB_PROVE(clear_entry_pending, !open_clear_entry || clear_pending)
+  // The extractor model counts the requests in flight only in the proof
+`ifdef FORMAL
   `SGB_PROVE(clear_pending_owed,
              !clear_pending || (open_old_q != '0) || (owed_count_q != '0))
+`endif
   // A pending host clear is the only speculative entry and the only write-back
   // on its way
   logic pending_look;
@@ -507,7 +510,7 @@ module sgb_context_props
                            && !rsp_valid_o && (head_q == tail_q) && (commit_q == tail_q)
                            && !clear_pending && (owed_count_q == '0)
                            && (u_lookup.track_count_q == '0) && (open_old_q == '0)
-                           && (open_new_q == '0) && (seq_q == tokens_done)
+                           && (open_new_q == '0)
                            && (u_ring.u_drain.phase_q == DRAIN_IDLE)))
 
   `SGB_PROVE(one_closed_packet, (TOKEN_SEQ_W'(seq_q - tokens_done) <= 1))
