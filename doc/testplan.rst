@@ -1162,7 +1162,11 @@ and no message past stage B. The invariants added before it each removed such an
 start state, and no counterexample so far has been a reachable fault of the RTL. Until the
 proof closes, one_speculative_version, lookup_finds_youngest, token_ends_speculation and
 row_rewrite_current are checked only in simulation: by tb_context_props on its seed and in
-every top-level test.
+every top-level test. In the last runs of the bound property modules, test_basic,
+test_aba_min_spacing, test_abca_min_spacing, test_back_to_back_packets_abort,
+test_gap_host_clear and test_scb_full_ring passed, and test_random_1 and tb_context_props stopped on
+clear_pending_owed, an invariant that reads the extractor model, which only the proof keeps.
+That invariant now exists only in the proof, and these two runs have not been repeated since.
 
 The ctx harness checks which version a lookup resolves, not the words it returns. The
 response stage that follows (the forward of a write-back still in flight, the SCB read and
