@@ -868,7 +868,7 @@ beside the others like the fault queue proof.
 | map         | sgb_context_map  | INSTRUMENTS 4, map RAM as built  | smtbmc bitwuzla | unbounded, k-induction | 33 s     |
 |             |                  |                                  |                 | at depth 4             |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| ctx         | sgb_context_mgr  | INSTRUMENTS 4, ring as built     | smtbmc bitwuzla | k-induction at depth 3 | 4 to 5   |
+| ctx         | sgb_context_mgr  | INSTRUMENTS 4, ring as built     | smtbmc bitwuzla | k-induction at depth 3 | 4 to 13  |
 |             |                  | (128 entries), map RAM as built, |                 | does not close         | min      |
 |             |                  | other RAMs and row decoders free |                 | (UNKNOWN)              |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
@@ -1152,21 +1152,22 @@ The ring harness checks the SCB ring alone, with the rules of the lookup assumed
 does not check the contents of drained rows, ECC counts, epochs, gap declarations or the
 packet IDs of drain faults.
 
-The ctx proof does not close, so make formal reports it as UNKNOWN and fails. The base case
-is empty, because the symbol table takes 16,384 cycles to initialize and no bounded run from
-reset reaches a lookup, so only the induction can decide it. In its last run the induction at
-depth 3 failed on host_request_between_packets, one of the invariants that tie the requests
-in flight to the extractor model. The model counts the messages of the open packet but not
-those still in stage A or B, so the induction can start from a state with speculative entries
-and no message past stage B. The invariants added before it each removed such an unreachable
-start state, and no counterexample so far has been a reachable fault of the RTL. Until the
-proof closes, one_speculative_version, lookup_finds_youngest, token_ends_speculation and
-row_rewrite_current are checked only in simulation: by tb_context_props on its seed and in
-every top-level test. In the last runs of the bound property modules, test_basic,
+The ctx proof does not close, so make formal reports it as UNKNOWN and fails. The base case is
+empty, because the symbol table takes 16,384 cycles to initialize and no bounded run from reset
+reaches a lookup, so only the induction can decide it. In its last run the induction at depth 3
+failed on host_request_between_packets, one of the invariants that tie the requests in flight
+to the extractor model. The model counts the messages of the open packet but not those still in
+stage A or B, so the induction can start from a state with speculative entries and no message
+past stage B. The invariants added before it each removed such an unreachable start state, and
+no counterexample so far has been a reachable fault of the RTL. Until the proof closes,
+one_speculative_version, lookup_finds_youngest, token_ends_speculation and row_rewrite_current
+are checked only in simulation: by tb_context_props on its seed and in every top-level test. In
+the last runs of the bound property modules, test_basic (both configurations),
 test_aba_min_spacing, test_abca_min_spacing, test_back_to_back_packets_abort,
-test_gap_host_clear and test_scb_full_ring passed, and test_random_1 and tb_context_props stopped on
-clear_pending_owed, an invariant that reads the extractor model, which only the proof keeps.
-That invariant now exists only in the proof, and these two runs have not been repeated since.
+test_gap_host_clear and test_scb_full_ring passed, and test_random_1 and tb_context_props
+stopped on clear_pending_owed, an invariant that reads the extractor model, which only the
+proof keeps. That invariant now exists only in the proof, and these two runs have not been
+repeated since.
 
 The ctx harness checks which version a lookup resolves, not the words it returns. The
 response stage that follows (the forward of a write-back still in flight, the SCB read and
