@@ -839,8 +839,9 @@ instrument is redrawn from the allocations into an empty ring.
 The harnesses are listed in the following table with the run times of the last make formal
 run. The whole run took 202 s on two jobs, the time of the other proofs and the seven
 simulations, because the fault queue proof runs beside them. That run came before the map and
-ctx harnesses, whose proof times were measured alone on a shared machine. The ctx proof runs
-beside the others like the fault queue proof.
+ctx harnesses. The last run with them took 1,353 s on a shared machine, where every proof
+and simulation passed except the ctx proof, which ended UNKNOWN after 797 s. The ctx proof
+runs beside the others like the fault queue proof.
 
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | Harness     | Module           | Size                             | Engine          | Kind                   | Run time |
@@ -1166,8 +1167,8 @@ the last runs of the bound property modules, test_basic (both configurations),
 test_aba_min_spacing, test_abca_min_spacing, test_back_to_back_packets_abort,
 test_gap_host_clear and test_scb_full_ring passed, and test_random_1 and tb_context_props
 stopped on clear_pending_owed, an invariant that reads the extractor model, which only the
-proof keeps. That invariant now exists only in the proof, and these two runs have not been
-repeated since.
+proof keeps. That invariant now exists only in the proof. tb_context_props then passed, and
+test_random_1 has not been repeated since.
 
 The ctx harness checks which version a lookup resolves, not the words it returns. The
 response stage that follows (the forward of a write-back still in flight, the SCB read and
