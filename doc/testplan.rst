@@ -866,7 +866,7 @@ runs beside the others like the fault queue proof.
 |             |                  | INSTRUMENTS 2, SCB RAM replaced  |                 | at depth 3             |          |
 |             |                  | by the one-word model            |                 |                        |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| map         | sgb_context_map  | INSTRUMENTS 4, map RAM as built  | smtbmc bitwuzla | unbounded, k-induction | 33 s     |
+| map         | sgb_context_map  | INSTRUMENTS 4, map RAM as built  | smtbmc bitwuzla | unbounded, k-induction | 7 to 33 s|
 |             |                  |                                  |                 | at depth 4             |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | ctx         | sgb_context_mgr  | INSTRUMENTS 4, ring as built     | smtbmc bitwuzla | k-induction at depth 3 | 4 to 13  |
