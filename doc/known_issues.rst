@@ -34,10 +34,12 @@ failure, so it does not fail the run.
 |        |                                                              | on a shared machine, so the larger units did   |
 |        |                                                              | not fit in the run.                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K3     | The context manager is proved only in its ring: at most one  | A proof of the whole context manager has not   |
-|        | speculative version of an instrument is checked by an        | been attempted.                                |
-|        | assertion in simulation, and the instrument map has no       |                                                |
-|        | proof.                                                       |                                                |
+| K3     | proof:ctx, the context manager proof of make formal, does    | The induction still fails on an invariant of   |
+|        | not close. Its k-induction ends UNKNOWN, so its speculation  | the extractor model (Test Plan, section 5.4),  |
+|        | properties are checked only in its Verilator run and in      | and no bounded run from reset reaches a        |
+|        | every top-level test. It also leaves out the words a lookup  | lookup, because the symbol table takes 16,384  |
+|        | returns, the lost map word path and any bound on the cycles  | cycles to initialize. make formal reports the  |
+|        | of a lookup, commit or drain. The instrument map is proved.  | proof as a known failure, not as a pass.       |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K13    | make gls completes neither gate-level run of the reduced     | The build machine is shared and had 11 to 14   |
 |        | netlist (1,503,420 cells and 146,480 flops). Icarus and      | GB free. The tree array (570,015 cells) and    |

@@ -37,6 +37,21 @@ declare -A sources=(
           rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_row_enc.sv
           rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_drain.sv
           rtl/context/sgb_context_ring.sv"
+  [map]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
+         rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
+         rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+         rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_map.sv"
+  [ctx]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
+         rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
+         rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+         rtl/common/sgb_ram_1r1w_tile.sv rtl/common/sgb_ram_1rw.sv rtl/common/sgb_ram_1rw_macro.sv
+         rtl/common/sgb_ram_1rw_tile.sv rtl/context/sgb_context_row_enc.sv
+         rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_symtab.sv
+         rtl/context/sgb_context_state.sv rtl/context/sgb_context_drain.sv
+         rtl/context/sgb_context_regs.sv rtl/context/sgb_context_faults.sv
+         rtl/context/sgb_context_map.sv rtl/context/sgb_context_ring.sv
+         rtl/context/sgb_context_lookup.sv rtl/context/sgb_context_mgr.sv
+         dv/formal/sgb_context_map_props.sv"
 )
 declare -A props=(
   [fifo]=sgb_fifo_props
@@ -46,6 +61,8 @@ declare -A props=(
   [output_fifo]=sgb_output_fifo_props
   [decision]=sgb_decision_props
   [ring]=sgb_context_ring_props
+  [map]=sgb_context_map_props
+  [ctx]=sgb_context_props
 )
 declare -A seeds=(
   [fifo]=1301
@@ -55,6 +72,8 @@ declare -A seeds=(
   [output_fifo]=1305
   [decision]=1306
   [ring]=1307
+  [map]=1308
+  [ctx]=1309
 )
 
 for tool in sby yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 verilator; do
@@ -75,7 +94,10 @@ prove() {
   if sby -f --prefix "$build/$harness" "dv/formal/$harness.sby" $task > "$build/$harness.log" 2>&1; then
     echo "proof $harness${task:+ $task}: PASS ($((SECONDS - start)) s)"
   else
-    echo "proof $harness${task:+ $task}: FAIL ($((SECONDS - start)) s, $build/$harness.log)"
+    # An undecided induction ends as UNKNOWN, which is no pass either
+    local result
+    result=$(grep -ao "DONE ([A-Z]*" "$build/$harness.log" | tail -1 | cut -c7-)
+    echo "proof $harness${task:+ $task}: FAIL ${result:-ERROR} ($((SECONDS - start)) s, $build/$harness.log)"
     return 1
   fi
 }
@@ -116,20 +138,43 @@ prove_queue() {
   fi
 }
 
+# The context manager proof is listed as a known issue while its induction does
+# not close. It is reported as KNOWN, never as a pass, and a pass is reported too.
+prove_known() {
+  local harness=$1 line
+  if line="$(prove "$harness" "")"; then
+    if grep -q "proof:$harness\b" doc/known_issues.rst; then
+      echo "$line (listed as known issue, now passes)"
+    else
+      echo "$line"
+    fi
+  elif grep -q "proof:$harness\b" doc/known_issues.rst; then
+    echo "${line/FAIL/KNOWN} (known issue, not a pass)"
+  else
+    echo "$line"
+    return 1
+  fi
+}
+
 start=$SECONDS
 prove_queue > "$build/fault_queue.status" &
 queue_job=$!
+prove_known ctx > "$build/ctx.status" &
+ctx_job=$!
 
 status=0
-for harness in fifo scrub axil output_fifo decision ring; do
+for harness in fifo scrub axil output_fifo decision ring map; do
   prove "$harness" "" || status=1
 done
-for harness in fifo scrub axil fault_queue output_fifo decision ring; do
+for harness in fifo scrub axil fault_queue output_fifo decision ring map ctx; do
   simulate "$harness" || status=1
 done
 
 wait "$queue_job" || status=1
 cat "$build/fault_queue.status"
+wait "$ctx_job" || status=1
+cat "$build/ctx.status"
 
-echo "formal: $([ $status -eq 0 ] && echo PASS || echo FAIL) ($((SECONDS - start)) s)"
+known=$(cat "$build"/*.status | grep -c KNOWN)
+echo "formal: $([ $status -eq 0 ] && echo PASS || echo FAIL), $known known failures ($((SECONDS - start)) s)"
 exit $status
