@@ -303,3 +303,19 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | host accesses and the scrub |                                      |
 |    |                       |          | wait for that cycle.        |                                      |
 +----+-----------------------+----------+-----------------------------+--------------------------------------+
+| D11| The output FIFO       | timing   | The path from score_i       | make pnr (sgb_decision), make formal |
+|    | encodes a record for  |          | through the threshold       | (output_fifo, decision), decision    |
+|    | its RAM in the cycle  |          | compare, the admission, the | unit test,                           |
+|    | the decision unit     |          | SECDED encoder and the      | test_sink_stall_failing_packet,      |
+|    | forms it.             |          | error injection to the      | test_err_out_fifo                    |
+|    |                       |          | macro missed 320 MHz by     |                                      |
+|    |                       |          | 23.6 ps after routing. A    |                                      |
+|    |                       |          | record bound for the RAM is |                                      |
+|    |                       |          | now held for one cycle in a |                                      |
+|    |                       |          | write stage and encoded     |                                      |
+|    |                       |          | from there. A record that   |                                      |
+|    |                       |          | passes by the RAM is not    |                                      |
+|    |                       |          | delayed, and one that goes  |                                      |
+|    |                       |          | through it takes one more   |                                      |
+|    |                       |          | cycle.                      |                                      |
++----+-----------------------+----------+-----------------------------+--------------------------------------+

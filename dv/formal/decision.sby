@@ -22,7 +22,7 @@ read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_decision -G INST
 prep -top sgb_decision
 flatten
 chformal -assume -assume2assert c:u_output_fifo.u_props.env_room
-connect -set u_output_fifo.u_ram.track_i u_output_fifo.u_props.watch_start
+connect -set u_output_fifo.u_ram.track_i u_output_fifo.u_props.watch_write
 connect -set u_output_fifo.u_props.ram_held_i u_output_fifo.u_ram.held_q
 connect -set u_output_fifo.u_props.ram_held_addr_i u_output_fifo.u_ram.held_addr_q
 connect -set u_output_fifo.u_props.ram_held_word_i u_output_fifo.u_ram.held_word_q

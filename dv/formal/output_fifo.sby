@@ -18,7 +18,7 @@ smtbmc yices
 read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_output_fifo rtl/sgb_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv dv/formal/sgb_ram_1r1w_tracked.sv rtl/score/sgb_output_fifo.sv dv/formal/sgb_output_fifo_props.sv
 prep -top sgb_output_fifo
 flatten
-connect -set u_ram.track_i u_props.watch_start
+connect -set u_ram.track_i u_props.watch_write
 connect -set u_props.ram_held_i u_ram.held_q
 connect -set u_props.ram_held_addr_i u_ram.held_addr_q
 connect -set u_props.ram_held_word_i u_ram.held_word_q

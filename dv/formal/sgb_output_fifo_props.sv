@@ -35,6 +35,9 @@ module sgb_output_fifo_props
   input logic                  staged_valid_q,
   input logic                  out_valid_q,
   input logic                  out_beat_q,
+  input logic                  write_valid_q,
+  input logic    [  PTR_W-1:0] write_entry_q,
+  input record_t               write_record_q,
   input record_t               out_record_q,
   input record_t               staged_record_q,
   input record_t               land_record,
@@ -104,8 +107,6 @@ module sgb_output_fifo_props
   // Watched record
   // ===========================================================================
 
-  // The proof script also hands watch_start to the RAM abstraction, which
-  // then keeps the watched record if it is written
   logic                  watch_start;
   logic                  watching_q;
   record_t               watched_q;
@@ -175,9 +176,13 @@ module sgb_output_fifo_props
   // Stage invariants of the FIFO itself
   `SGB_PROVE(
     stages_sum,
-    32'(occupancy_q) == 32'(ram_count_q) + 32'(land_q) + 32'(staged_valid_q) + 32'(out_valid_q))
-  `SGB_PROVE(pointers_follow_count, PTR_W'(write_ptr_q - read_ptr_q) == PTR_W'(ram_count_q))
+    32'(occupancy_q) == 32'(write_valid_q) + 32'(ram_count_q) + 32'(land_q)
+    + 32'(staged_valid_q) + 32'(out_valid_q))
+  `SGB_PROVE(pointers_follow_count,
+             PTR_W'(write_ptr_q - read_ptr_q) == PTR_W'(ram_count_q) + PTR_W'(write_valid_q))
   `SGB_PROVE(ram_bounded, ram_count_q <= FULL)
+  `SGB_PROVE(write_entry_follows,
+             !write_valid_q || (write_entry_q == read_ptr_q + PTR_W'(ram_count_q)))
   `SGB_PROVE(beat_exact, out_beat_q == second_beat_q)
   `SGB_PROVE(landing_into_empty_stage, !land_q || !staged_valid_q)
   `SGB_PROVE(no_beat_without_record, out_valid_q || !out_beat_q)
@@ -187,13 +192,14 @@ module sgb_output_fifo_props
   // ===========================================================================
 
   // Where the watched record sits, from the oldest stage on: out, staged,
-  // landing, RAM. The proof needs these to close the induction.
+  // landing, RAM, write stage. The proof needs these to close the induction.
   logic [COUNT_W-1:0] before_ram;
   logic [COUNT_W-1:0] ram_rank;
   logic               in_out;
   logic               in_staged;
   logic               in_landing;
   logic               in_ram;
+  logic               in_write;
 
   assign before_ram = COUNT_W'(out_valid_q) + COUNT_W'(staged_valid_q) + COUNT_W'(land_q);
   assign ram_rank = ahead_q - before_ram;
@@ -201,13 +207,21 @@ module sgb_output_fifo_props
   assign in_staged = watching_q && staged_valid_q && (ahead_q == COUNT_W'(out_valid_q));
   assign in_landing = watching_q && land_q
                       && (ahead_q == COUNT_W'(out_valid_q) + COUNT_W'(staged_valid_q));
-  assign in_ram = watching_q && (ahead_q >= before_ram);
+  assign in_ram = watching_q && (ahead_q >= before_ram) && (ram_rank < ram_count_q);
+  assign in_write = watching_q && write_valid_q && (ahead_q == before_ram + ram_count_q);
 
-  `SGB_PROVE(watched_somewhere, !watching_q || in_out || in_staged || in_landing || in_ram)
+  // The proof script hands watch_write to the RAM abstraction, which then
+  // keeps the watched record as it is written
+  logic watch_write;
+
+  assign watch_write = in_write;
+
+  `SGB_PROVE(watched_somewhere,
+             !watching_q || in_out || in_staged || in_landing || in_ram || in_write)
   `SGB_PROVE(watched_out_stage, !in_out || (out_record_q == watched_q))
   `SGB_PROVE(watched_staged, !in_staged || (staged_record_q == watched_q))
   `SGB_PROVE(watched_landing, !in_landing || (land_record == watched_q))
-  `SGB_PROVE(watched_ram_rank, !in_ram || (ram_rank < ram_count_q))
+  `SGB_PROVE(watched_write_stage, !in_write || (write_record_q == watched_q))
 
 `ifdef FORMAL
   record_t                    held_record;

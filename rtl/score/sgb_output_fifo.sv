@@ -44,8 +44,8 @@ module sgb_output_fifo
   // Output stage and staging register
   // ===========================================================================
 
-  // A record moves RAM -> staged -> out. With the RAM empty it skips ahead,
-  // so an idle FIFO adds no cycle.
+  // A record moves write stage -> RAM -> staged -> out. With the RAM path
+  // empty it skips ahead, so an idle FIFO adds no cycle.
   logic                  out_valid_q;
   logic                  out_beat_q;
   record_t               out_record_q;
@@ -57,6 +57,9 @@ module sgb_output_fifo
   logic    [COUNT_W-1:0] ram_count_q;
   logic                  land_q;
   logic    [COUNT_W-1:0] occupancy_q;
+  logic                  write_valid_q;
+  logic    [  PTR_W-1:0] write_entry_q;
+  record_t               write_record_q;
 
   logic                  out_free;
   logic                  last_beat_done;
@@ -75,9 +78,10 @@ module sgb_output_fifo
   // that one takes the flip
   assign inject_armed = ecc_inject_i.arm && (ecc_inject_i.array == ARR_OUT_FIFO);
   assign in_to_out      = record_valid_i && out_free && !staged_valid_q && !land_q
-                          && (ram_count_q == '0) && !inject_armed;
+                          && (ram_count_q == '0) && !write_valid_q && !inject_armed;
   assign in_to_staged   = record_valid_i && !in_to_out && !land_q && (ram_count_q == '0)
-                          && (!staged_valid_q || staged_to_out) && !inject_armed;
+                          && !write_valid_q && (!staged_valid_q || staged_to_out)
+                          && !inject_armed;
   assign in_to_ram = record_valid_i && !in_to_out && !in_to_staged;
   assign read_issue = (ram_count_q != '0) && !land_q && (!staged_valid_q || staged_to_out);
 
@@ -91,6 +95,7 @@ module sgb_output_fifo
       ram_count_q    <= '0;
       land_q         <= 1'b0;
       occupancy_q    <= '0;
+      write_valid_q  <= 1'b0;
     end else begin
       if (out_valid_q && m_axis_tready_i && !out_beat_q) begin
         out_beat_q <= 1'b1;
@@ -115,12 +120,13 @@ module sgb_output_fifo
       if (read_issue || in_to_out || in_to_staged) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      if (in_to_ram && !read_issue) begin
+      if (write_valid_q && !read_issue) begin
         ram_count_q <= ram_count_q + 1'b1;
-      end else if (read_issue && !in_to_ram) begin
+      end else if (read_issue && !write_valid_q) begin
         ram_count_q <= ram_count_q - 1'b1;
       end
-      land_q <= read_issue;
+      land_q        <= read_issue;
+      write_valid_q <= in_to_ram;
 
       if (record_valid_i && !last_beat_done) begin
         occupancy_q <= occupancy_q + 1'b1;
@@ -139,6 +145,10 @@ module sgb_output_fifo
     end else if (in_to_staged) begin
       staged_record_q <= record_i;
     end
+    if (in_to_ram) begin
+      write_entry_q  <= write_ptr_q;
+      write_record_q <= record_i;
+    end
   end
 
   assign occupancy_o     = occupancy_q;
@@ -151,6 +161,10 @@ module sgb_output_fifo
   // Record RAM
   // ===========================================================================
 
+  // A record bound for the RAM is encoded from the write stage. Encoding the
+  // incoming record missed 320 MHz, because score_i reaches it through the
+  // threshold compare and the admission.
+
   logic [      CODE_W-1:0] write_code;
   logic [      CODE_W-1:0] write_code_injected;
   logic [       PTR_W-1:0] land_entry_q;
@@ -162,7 +176,7 @@ module sgb_output_fifo
     sgb_secded_enc #(
       .DATA_W(DATA_W)
     ) u_enc (
-      .data_i(record_i[b]),
+      .data_i(write_record_q[b]),
       .code_o(write_code[b*BEAT_CODE_W+:BEAT_CODE_W])
     );
 
@@ -184,7 +198,7 @@ module sgb_output_fifo
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .inject_i(ecc_inject_i),
-    .write_i (in_to_ram),
+    .write_i (write_valid_q),
     .code_i  (write_code[BEAT_CODE_W-1:0]),
     .code_o  (write_code_injected[BEAT_CODE_W-1:0]),
     .done_o  (inject_done_o)
@@ -203,8 +217,8 @@ module sgb_output_fifo
     .DEPTH(RECORDS)
   ) u_ram (
     .clk_i  (clk_i),
-    .we_i   (in_to_ram),
-    .waddr_i(write_ptr_q),
+    .we_i   (write_valid_q),
+    .waddr_i(write_entry_q),
     .wdata_i(write_code_injected),
     .re_i   (read_issue),
     .raddr_i(read_ptr_q),
@@ -224,14 +238,20 @@ module sgb_output_fifo
   // Assertions
   // ===========================================================================
 
+  logic [31:0] stage_records;
+
+  assign stage_records = 32'(write_valid_q) + 32'(ram_count_q) + 32'(land_q) + 32'(staged_valid_q)
+                         + 32'(out_valid_q);
+
   `SGB_ASSERT(no_overfill, record_valid_i |-> occupancy_q < COUNT_W'(RECORDS))
   `SGB_ASSERT(ram_bounded, ram_count_q <= COUNT_W'(RECORDS))
-  `SGB_ASSERT(pointers_follow_count, PTR_W'(write_ptr_q - read_ptr_q) == PTR_W'(ram_count_q))
-  `SGB_ASSERT(ram_not_full_on_write, in_to_ram |-> ram_count_q < COUNT_W'(RECORDS))
+  `SGB_ASSERT(pointers_follow_count,
+              PTR_W'(write_ptr_q - read_ptr_q) == PTR_W'(ram_count_q) + PTR_W'(write_valid_q))
+  `SGB_ASSERT(ram_not_full_on_write, write_valid_q |-> ram_count_q < COUNT_W'(RECORDS))
+  `SGB_ASSERT(write_entry_follows,
+              write_valid_q |-> write_entry_q == PTR_W'(read_ptr_q + PTR_W'(ram_count_q)))
   `SGB_ASSERT(landing_has_room, land_q |-> !staged_valid_q || staged_to_out)
-  `SGB_ASSERT(
-    occupancy_covers_stages,
-    32'(occupancy_q) == 32'(ram_count_q) + 32'(land_q) + 32'(staged_valid_q) + 32'(out_valid_q))
+  `SGB_ASSERT(occupancy_covers_stages, 32'(occupancy_q) == stage_records)
   `SGB_ASSERT(axis_held, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
                          (m_axis_tdata_o) && $stable(m_axis_tlast_o))
   `SGB_ASSERT_KNOWN(record_valid_known, record_valid_i)
