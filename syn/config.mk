@@ -44,6 +44,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# The macros' Liberty models carry no clock insertion delay, so CTS is told to take none.
+# With insertion delay on, CTS builds the macros a tree of their own, one level deep,
+# whose leaf buffers reach the macros' clock pins over wires of about 150 um. Those pins
+# were clocked about 200 ps after the registers', and every macro input needed a chain
+# of hold buffers.
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 

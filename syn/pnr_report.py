@@ -12,6 +12,7 @@ from pathlib import Path
 CORNER_LINE = re.compile(
     r"corner\s+(\S+)\s+setup_ws\s+(\S+)\s+setup_tns\s+(\S+)\s+hold_ws\s+(\S+)\s+hold_tns\s+(\S+)")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec")
+HOLD_BUFFERS = re.compile(r"RSZ-0032\] Inserted (\d+) hold buffers")
 
 
 class ReportError(Exception):
@@ -70,6 +71,17 @@ def run_seconds(logs):
     return seconds
 
 
+def hold_buffers(logs):
+    # Hold repair runs after CTS and again after global routing
+    count = 0
+    for stage in ("4_1_cts.log", "5_1_grt.log"):
+        path = logs / stage
+        if not path.exists():
+            raise ReportError(f"missing log {stage}")
+        count += sum(int(m.group(1)) for m in HOLD_BUFFERS.finditer(path.read_text(errors="replace")))
+    return count
+
+
 def check(work):
     unit = work.name
     logs = work / "logs" / "asap7" / unit / "base"
@@ -93,6 +105,7 @@ def check(work):
         row["utilization"] = 100 * metric(
             grt, "globalroute__design__instance__utilization", grt_path)
         row["drc"] = int(metric(route, "detailedroute__route__drc_errors", route_path))
+        row["hold_buffers"] = hold_buffers(logs)
         row["slack"], row["unrouted"] = corners(reports / "6_corners.rpt")
     except ReportError as error:
         row["problems"].append(str(error))
@@ -113,15 +126,16 @@ def check(work):
 
 
 def print_table(rows):
-    print(f"{'unit':<22}{'cells':>8}{'buffers':>8}{'macros':>8}{'area um2':>11}{'util %':>8}"
+    print(f"{'unit':<22}{'cells':>8}{'buffers':>8}{'hold':>8}{'macros':>8}{'area um2':>11}{'util %':>8}"
           f"{'WC WNS':>9}{'WC TNS':>9}{'BC hold':>9}{'WC hold':>9}{'DRC':>6}{'min':>6}  result")
     for row in rows:
         if "seconds" not in row:
-            print(f"{row['unit']:<22}{'':>100}FAIL")
+            print(f"{row['unit']:<22}{'':>108}FAIL")
             continue
         wc_setup, wc_tns, wc_hold, _ = row["slack"]["WC"]
         bc_hold = row["slack"]["BC"][2]
-        print(f"{row['unit']:<22}{row['cells']:>8}{row['buffers']:>8}{row['macros']:>8}"
+        print(f"{row['unit']:<22}{row['cells']:>8}{row['buffers']:>8}{row['hold_buffers']:>8}"
+              f"{row['macros']:>8}"
               f"{row['area']:>11.1f}{row['utilization']:>8.1f}{wc_setup:>9.1f}{wc_tns:>9.1f}{bc_hold:>9.1f}"
               f"{wc_hold:>9.1f}{row['drc']:>6}{row['seconds'] / 60:>6.0f}  "
               f"{'FAIL' if row['problems'] else 'pass'}")
