@@ -90,6 +90,8 @@ PNR_LANES       ?= 4
 PNR_INSTRUMENTS ?= 256
 PNR_CORES       ?= 3
 PNR_DIR         ?= $(BUILD)/pnr
+# Last flow stage of make pnr-unit (finish, or for example cts to look at the clock tree)
+PNR_STAGE       ?= finish
 PNR_UNITS       ?= sgb_model_store sgb_ingress_buffer sgb_decision sgb_regfile sgb_msg_framer \
                    sgb_ingress_parser sgb_tree_array sgb_feature_unit sgb_leaf_reduce sgb_context_mgr \
                    sgb_error_mgr sgb_field_extractor
@@ -106,7 +108,7 @@ pnr-unit:
 	mkdir -p $(PNR_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGB_ROOT=$(CURDIR) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)) DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS="$(call unit_params,$(UNIT),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
-	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp finish 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
+	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
 	  status=$${PIPESTATUS[0]}; \
 	  python3 syn/pnr_report.py $(PNR_DIR)/$(UNIT) && exit $$status
 

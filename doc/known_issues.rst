@@ -24,15 +24,23 @@ failure, so it does not fail the run.
 |        | back, where 249 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make pnr runs the units one at a time at reduced size. Three | Hold repair put 18 buffers on the failing      |
-|        | of the twelve are routed. sgb_model_store and                | path. The macros' clock pins are reached up to |
-|        | sgb_ingress_buffer pass. sgb_decision has no DRC violation   | 200 ps after the registers', and the 50 ps     |
-|        | or unrouted net but misses setup by 23.6 ps at WC on one     | clock uncertainty also applies to hold, so     |
-|        | path, from score_i through the output FIFO's SECDED encoder  | hold repair added 5,786 buffers to the         |
-|        | and error injection to its RAM macro. The other nine units   | decision unit. Detailed routing took 17 to 45  |
-|        | have not been run.                                           | minutes for each of the three smallest units   |
-|        |                                                              | on a shared machine, so the larger units did   |
-|        |                                                              | not fit in the run.                            |
+| K2     | make pnr runs the units one at a time at reduced size, and   | A layout took one to two hours on a machine    |
+|        | no unit has been routed since the clock tree change and the  | shared with seven other jobs and at times      |
+|        | output FIFO's write stage. sgb_model_store and               | without free memory. The hold buffers come     |
+|        | sgb_ingress_buffer passed in an earlier run,                 | from the SDC as written, which is kept. Its 50 |
+|        | sgb_ingress_buffer before the clock tree change.             | ps uncertainty also applies to hold, and 2,600 |
+|        | sgb_decision missed setup by 23.6 ps in that run on the path | endpoints of the register file, which holds    |
+|        | that the write stage now cuts. Layouts of sgb_decision,      | 2,713 flops, violated hold after CTS. A unit's |
+|        | sgb_regfile and sgb_msg_framer were started and had not      | inputs arrive 62.5 ps after the clock edge at  |
+|        | finished when this list was written. sgb_ingress_parser,     | its port, while the clock tree reaches the     |
+|        | sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and         | registers 125 to 290 ps after it at WC, so     |
+|        | sgb_error_mgr have not been run, nor have sgb_feature_unit   | every input bit that feeds a register needs a  |
+|        | and sgb_field_extractor, whose tables are being moved into   | chain of buffers (sgb_decision has 286 input   |
+|        | RAM macros. Hold repair still adds many buffers after CTS:   | bits).                                         |
+|        | 4,247 in sgb_decision (5,786 with the previous clock tree,   |                                                |
+|        | make pnr-unit UNIT=sgb_decision PNR_STAGE=cts), 5,421 in     |                                                |
+|        | sgb_regfile (13,377 cells from synthesis) and 3,727 in       |                                                |
+|        | sgb_msg_framer.                                              |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | make formal proves the fault queue of the error manager only | An unbounded proof of the fault queue's        |
 |        | to a depth of 12 cycles from reset, which does not reach the | counting properties ran for more than 8        |
@@ -54,13 +62,18 @@ failure, so it does not fail the run.
 |        | scaled round is 1,053,924 cycles (3.29 ms). The scaling is   | line-rate test stays listed until the target   |
 |        | stated in the README.                                        | is measured at full size.                      |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K13    | make gls completes neither gate-level run of the reduced     | The build machine is shared and had 11 to 14   |
-|        | netlist (1,503,420 cells and 146,480 flops). Icarus and      | GB free. The tree array (570,015 cells) and    |
-|        | Verilator were each stopped at 7 to 15 GB while still        | the feature unit (547,343 cells) make up three |
-|        | reading it, with the cells given either as the ASAP7 cell    | quarters of the netlist, and the simulators    |
-|        | models or as their Liberty functions, so no result exists    | had taken up to 10 KB for each cell when       |
-|        | for test_basic on the netlist or for the reset from unknown  | stopped. The runs need a machine with more     |
-|        | state.                                                       | memory or a smaller netlist.                   |
+| K13    | make gls completes neither gate-level run of the reduced     | Earlier runs, with a module per cell, were     |
+|        | netlist (1,503,420 cells and 146,480 flops in the earlier    | stopped at 7 to 15 GB while the simulators     |
+|        | make synth). The runs now take the netlist flattened into    | were still reading the netlist. The tree array |
+|        | one module of gate primitives. On the register file's        | (570,015 cells) and the feature unit (547,343  |
+|        | netlist (13,377 cells) this gave 32,406 gates, which Icarus  | cells) make up three quarters of it. In this   |
+|        | compiled in 27 s with 65 MB above its base, so about 3.6     | revision the shared machine had no free memory |
+|        | million gates, 7 GB and an hour of compiling are expected    | for about an hour, and the synthesis was held  |
+|        | for the whole netlist. That is an estimate, not a            | for that time. Each step of make gls is        |
+|        | measurement. The synthesis of the reduced netlist for make   | limited to 12 GB (SGB_GLS_LIMIT_GB).           |
+|        | gls was started in this revision and had not finished when   |                                                |
+|        | this list was written, so no result exists for test_basic on |                                                |
+|        | the netlist or for the reset from unknown state.             |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K27    | A MODEL_CMD write of one node into a pair word that holds an | The specification does not say what such a     |
 |        | uncorrectable error counts the ECC event and writes the pair | write does. A rule is needed first (for        |

@@ -493,21 +493,25 @@ the RTL is used with a warning. Two runs are made, as the following table gives.
 | Reset from unknown state  | tb_gls_reset in dv/gls. Every flop starts unknown and the       |
 | in Icarus                 | clock runs for 4 cycles before rst_ni is asserted for 16. From  |
 |                           | the third cycle of reset to 1,000 cycles after its release,     |
-|                           | s_axis_tready_o, m_axis_tvalid_o, every AXI4-Lite valid and     |
-|                           | ready and irq_o must be 0 or 1, and so must the payload that a  |
-|                           | valid qualifies. A read of ID must then return 0x53474244.      |
+|                           | s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, every         |
+|                           | AXI4-Lite valid and ready and irq_o must be 0 or 1, and so must |
+|                           | the payload that a valid qualifies. A read of ID must then      |
+|                           | return 0x53474244.                                              |
 +---------------------------+-----------------------------------------------------------------+
 
-Icarus runs the netlist as synthesized, with the ASAP7 cell models of the flow. Verilator
-does not take their UDP tables, so for Verilator Yosys puts the Liberty function of each
-cell in its place. It does this one part of the netlist at a time, because the whole netlist
-needed more memory than was free. The macros use the models in rtl/common/asap7, since the
-platform's own models merge a write into the old word by OR and give the register files a
-single port. These models fill each array with random bits at time zero, as a RAM holds at
-power-up, while the flops start unknown. The testbench reads no signal inside sgb_top, so it
-is used unchanged, and a shim in dv/gls gives the netlist the RTL parameters. The RTL
-assertions are not in the netlist and are not checked. Neither run has completed (K13 in the
-known issues).
+Before either run, Yosys flattens the netlist into one module in which every standard cell
+is replaced by its Liberty function (dv/gls/flatten.tcl). Constants, duplicate gates and the
+unused set and reset inputs of the flops are then folded, with the options that keep every
+unknown value the cells would propagate. Both simulators take this module, because a cell
+instance with its own model cost them up to 10 KB each and the 1.5 million instances of the
+reduced netlist did not fit in memory. The macros keep their instances and use the models in
+rtl/common/asap7, since the platform's own models merge a write into the old word by OR and
+give the register files a single port. These models fill each array with random bits at time
+zero, as a RAM holds at power-up, while the flops start unknown. The testbench reads no signal
+inside sgb_top, so it is used unchanged, and a shim in dv/gls gives the netlist the RTL
+parameters. The RTL assertions are not in the netlist and are not checked. The reset check
+lists the outputs it watched at its end. The state of the runs is given in the known issues
+(K13).
 
 3. Cover Points
 ===============

@@ -150,11 +150,11 @@ module tb_gls_reset;
       expect_known("s_axil_bvalid_o", 64'(bvalid), $isunknown(bvalid));
       expect_known("s_axil_arready_o", 64'(arready), $isunknown(arready));
       expect_known("s_axil_rvalid_o", 64'(rvalid), $isunknown(rvalid));
+      expect_known("m_axis_tlast_o", 64'(m_axis_tlast), $isunknown(m_axis_tlast));
       expect_known("irq_o", 64'(irq), $isunknown(irq));
 
       // Payload that a valid qualifies
       if (m_axis_tvalid === 1'b1) begin
-        expect_known("m_axis_tlast_o", 64'(m_axis_tlast), $isunknown(m_axis_tlast));
         expect_known("m_axis_tkeep_o", 64'(m_axis_tkeep), $isunknown(m_axis_tkeep));
         expect_known("m_axis_tdata_o", m_axis_tdata, $isunknown(m_axis_tdata));
       end
@@ -257,6 +257,9 @@ module tb_gls_reset;
     end
     repeat (4) @(negedge clk);
 
+    $display("checked in and after reset: s_axis_tready_o m_axis_tvalid_o m_axis_tlast_o",
+             " s_axil_awready_o s_axil_wready_o s_axil_bvalid_o s_axil_arready_o",
+             " s_axil_rvalid_o irq_o, and the payload that a valid qualifies");
     $display("cycles %0d, %0d unknown samples on %0d outputs", cycle, unknown_samples,
              unknown_outputs.size());
     if (errors != 0 || unknown_samples != 0) begin

@@ -75,8 +75,8 @@ with yosys-abc, yosys-smtbmc and bitwuzla, and Python 3.11 with softfloatpy and 
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them | yes |
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
-| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners (three units run so far, K2) | no |
-| make gls | the reduced-size netlist of make synth in Icarus from unknown state and in Verilator with test_basic (no run has completed yet, K13 in doc/known_issues.rst) | no |
+| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners (two units passed in an earlier run, K2 in doc/known_issues.rst); make pnr-unit UNIT=name lays out one unit, and PNR_STAGE=cts stops it after the clock tree | no |
+| make gls | the reduced-size netlist of make synth, flattened into one module of gate primitives, in Icarus from unknown state and in Verilator with test_basic (no run has completed yet, K13 in doc/known_issues.rst) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
 The whole block is far past 40,000 cells even at reduced size, so make pnr takes each unit on
@@ -110,10 +110,13 @@ before placement, so they contain no wire delay.
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
-| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
-| Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
-| Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not met: 17,901 cells and 5 macros, 3,775.9 um2, setup slack -23.6 ps at WC on one path, hold slack 2.3 ps at BC, 0 DRC violations, 0 unrouted nets (doc/known_issues.rst, K2) | make pnr |
-| Place and route of the other nine units at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
+| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, earlier run | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
+| Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
+| Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not measured since the output FIFO's write stage and the clock tree change; the earlier run missed setup by 23.6 ps at WC on the path that the write stage cuts (doc/known_issues.rst, K2) | make pnr |
+| Hold buffers after CTS, sgb_decision at reduced size | none stated | 4,247 (5,786 with the previous clock tree), before the output FIFO's write stage | make pnr-unit UNIT=sgb_decision PNR_STAGE=cts |
+| Place and route of sgb_regfile and sgb_msg_framer at reduced size | as above | started, not finished when this table was written (doc/known_issues.rst, K2) | make pnr |
+| Place and route of sgb_ingress_parser, sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
+| Place and route of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run this time, because their tables are being moved into RAM macros (doc/known_issues.rst, K2) | make pnr |
 
 The scrub figures are measured in the reduced configuration (4 lanes, 256 instruments). The
 testbench times the cycles between two increments of SCRUB_PASSES_ARRAY for every scrubbed
