@@ -31,16 +31,17 @@ failure, so it does not fail the run.
 |        | sgb_ingress_buffer before the clock tree change.             | ps uncertainty also applies to hold, and 2,600 |
 |        | sgb_decision missed setup by 23.6 ps in that run on the path | endpoints of the register file, which holds    |
 |        | that the write stage now cuts. Layouts of sgb_decision,      | 2,713 flops, violated hold after CTS. A unit's |
-|        | sgb_regfile and sgb_msg_framer were started and had not      | inputs arrive 62.5 ps after the clock edge at  |
-|        | finished when this list was written. sgb_ingress_parser,     | its port, while the clock tree reaches the     |
+|        | sgb_regfile, sgb_msg_framer and sgb_ingress_parser were      | inputs arrive 62.5 ps after the clock edge at  |
+|        | started and had not finished when this list was written.     | its port, while the clock tree reaches the     |
 |        | sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and         | registers 125 to 290 ps after it at WC, so     |
 |        | sgb_error_mgr have not been run, nor have sgb_feature_unit   | every input bit that feeds a register needs a  |
 |        | and sgb_field_extractor, whose tables are being moved into   | chain of buffers (sgb_decision has 286 input   |
 |        | RAM macros. Hold repair still adds many buffers after CTS:   | bits).                                         |
-|        | 4,247 in sgb_decision (5,786 with the previous clock tree,   |                                                |
-|        | make pnr-unit UNIT=sgb_decision PNR_STAGE=cts), 5,421 in     |                                                |
-|        | sgb_regfile (13,377 cells from synthesis) and 3,727 in       |                                                |
-|        | sgb_msg_framer.                                              |                                                |
+|        | 4,367 in sgb_decision with the write stage (16,863 cells     |                                                |
+|        | after CTS), 4,247 without it and 5,786 with the previous     |                                                |
+|        | clock tree (make pnr-unit UNIT=sgb_decision PNR_STAGE=cts),  |                                                |
+|        | 5,421 in sgb_regfile (13,377 cells from synthesis) and 3,727 |                                                |
+|        | in sgb_msg_framer.                                           |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | make formal proves the fault queue of the error manager only | An unbounded proof of the fault queue's        |
 |        | to a depth of 12 cycles from reset, which does not reach the | counting properties ran for more than 8        |

@@ -113,9 +113,9 @@ before placement, so they contain no wire delay.
 | Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, earlier run | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not measured since the output FIFO's write stage and the clock tree change; the earlier run missed setup by 23.6 ps at WC on the path that the write stage cuts (doc/known_issues.rst, K2) | make pnr |
-| Hold buffers after CTS, sgb_decision at reduced size | none stated | 4,247 (5,786 with the previous clock tree), before the output FIFO's write stage | make pnr-unit UNIT=sgb_decision PNR_STAGE=cts |
-| Place and route of sgb_regfile and sgb_msg_framer at reduced size | as above | started, not finished when this table was written (doc/known_issues.rst, K2) | make pnr |
-| Place and route of sgb_ingress_parser, sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
+| Hold buffers after CTS, sgb_decision at reduced size | none stated | 4,367 of 16,863 cells; before the output FIFO's write stage 4,247, and 5,786 with the previous clock tree | make pnr-unit UNIT=sgb_decision PNR_STAGE=cts |
+| Place and route of sgb_regfile, sgb_msg_framer and sgb_ingress_parser at reduced size | as above | started, not finished when this table was written (doc/known_issues.rst, K2) | make pnr |
+| Place and route of sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
 | Place and route of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run this time, because their tables are being moved into RAM macros (doc/known_issues.rst, K2) | make pnr |
 
 The scrub figures are measured in the reduced configuration (4 lanes, 256 instruments). The
