@@ -32,11 +32,15 @@ failure, so it does not fail the run.
 |        | sgb_decision missed setup by 23.6 ps in that run on the path | endpoints of the register file, which holds    |
 |        | that the write stage now cuts. Layouts of sgb_decision,      | 2,713 flops, violated hold after CTS. A unit's |
 |        | sgb_regfile, sgb_msg_framer and sgb_ingress_parser were      | inputs arrive 62.5 ps after the clock edge at  |
-|        | started and had not finished when this list was written.     | its port, while the clock tree reaches the     |
-|        | sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and         | registers 125 to 290 ps after it at WC, so     |
-|        | sgb_error_mgr have not been run, nor have sgb_feature_unit   | every input bit that feeds a register needs a  |
-|        | and sgb_field_extractor, whose tables are being moved into   | chain of buffers (sgb_decision has 286 input   |
-|        | RAM macros. Hold repair still adds many buffers after CTS:   | bits).                                         |
+|        | started and were in detailed routing or earlier when this    | its port, while the clock tree reaches the     |
+|        | list was written. After global routing, setup slack at WC    | registers 125 to 290 ps after it at WC, so     |
+|        | was 247.5 ps for sgb_decision (16,870 cells), 982.3 ps for   | every input bit that feeds a register needs a  |
+|        | sgb_regfile (22,782 cells) and 152.9 ps for sgb_msg_framer   | chain of buffers (sgb_decision has 286 input   |
+|        | (24,932 cells), with hold slack of about 10 ps.              | bits).                                         |
+|        | sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and         |                                                |
+|        | sgb_error_mgr have not been run, nor have sgb_feature_unit   |                                                |
+|        | and sgb_field_extractor, whose tables are being moved into   |                                                |
+|        | RAM macros. Hold repair still adds many buffers after CTS:   |                                                |
 |        | 4,367 in sgb_decision with the write stage (16,863 cells     |                                                |
 |        | after CTS), 4,247 without it and 5,786 with the previous     |                                                |
 |        | clock tree (make pnr-unit UNIT=sgb_decision PNR_STAGE=cts),  |                                                |
