@@ -366,7 +366,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | 6.4 ms.               |          | has words, so it is bounded |                                      |
 |    |                       |          | at both sizes.              |                                      |
 +====+=======================+==========+=============================+======================================+
-| D11| The output FIFO       | timing   | The path from score_i       | make pnr (sgb_decision), make formal |
+| D10| The output FIFO       | timing   | The path from score_i       | make pnr (sgb_decision), make formal |
 |    | encodes a record for  |          | through the threshold       | (output_fifo, decision), decision    |
 |    | its RAM in the cycle  |          | compare, the admission, the | unit test,                           |
 |    | the decision unit     |          | SECDED encoder and the      | test_sink_stall_failing_packet,      |
@@ -382,7 +382,7 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | through it takes one more   |                                      |
 |    |                       |          | cycle.                      |                                      |
 +====+=======================+==========+=============================+======================================+
-| D12| A MODEL_CMD WRITE of  | data     | The sibling is stored as    | model store unit test                |
+| D11| A MODEL_CMD WRITE of  | data     | The sibling is stored as    | model store unit test                |
 |    | one node or leaf into | error    | its empty value with valid  | (test_write_into_uncorrectable,      |
 |    | a pair word that      |          | check bits, and the read is | passes)                              |
 |    | holds an              |          | counted and enters          |                                      |
@@ -393,7 +393,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | stored as a good      |          |                             |                                      |
 |    | word.                 |          |                             |                                      |
 +====+=======================+==========+=============================+======================================+
-| D13| Whether a HOST_CLEAR  | open     | The write is held without a | register file unit test              |
+| D12| Whether a HOST_CLEAR  | open     | The write is held without a | register file unit test              |
 |    | or HOST_READ written  | rule     | response until INIT_DONE is | (test_command_before_init, passes)   |
 |    | before                |          | 1, then BUSY is set, the    |                                      |
 |    | STATUS.INIT_DONE is   |          | response follows and the    |                                      |
@@ -401,7 +401,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | once with BUSY set    |          | (sections 2.5 and 15.3).    |                                      |
 |    | was not settled.      |          |                             |                                      |
 +====+=======================+==========+=============================+======================================+
-| D14| Unused addresses of   | open     | They are answered at once,  | register file unit test              |
+| D13| Unused addresses of   | open     | They are answered at once,  | register file unit test              |
 |    | the filter and type   | rule     | within 4 cycles, before     | (test_at_once_before_init, passes),  |
 |    | windows and refusals  |          | INIT_DONE as after it. The  | axil proof (write_once_bound and     |
 |    | that need no array    |          | register file answers the   | read_once_bound, passes)             |
