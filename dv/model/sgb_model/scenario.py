@@ -275,13 +275,18 @@ class Scenario:
                 counters["PKT_COMMITTED"] + counters["PKT_ABORTED"] + counters["PKT_DUPLICATE"]):
             raise AssertionError(f"{self.name}: model counters break the identities of the "
                                  f"counter table: {counters}")
+        # SCRUB_BUBBLES depends on timing. It is compared with 0 only while no evaluation
+        # has met a running scrub or a READ of the active slot since reset.
+        if self.engine.bubbles_possible:
+            reported = tuple(reported) + ("SCRUB_BUBBLES",)
         self.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
         for index, name in enumerate(regs.COUNTER_NAMES):
             if name in reported:
                 self.report(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
             else:
                 self.read(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
-        self.read(regs.COUNTER_BASE + 4 * 39, f"{label} unused id 39")
+        self.read(regs.COUNTER_BASE + 4 * len(regs.COUNTER_NAMES),
+                  f"{label} unused id {len(regs.COUNTER_NAMES)}")
         self.read(regs.COUNTER_BASE + 4 * 63, f"{label} unused id 63")
 
     def check_sequence(self, partitions):
