@@ -74,10 +74,12 @@ their controls known, and the FP pipelines assert their latency, the default NaN
 consistency of their flags.
 
 At the end of each test the host clears CTRL.ENABLE, waits for STATUS.IDLE, issues
-STATS_SNAPSHOT and reads all 39 counters, the sequence state of the partitions in use, and
+STATS_SNAPSHOT and reads all 40 counters, the sequence state of the partitions in use, and
 the committed state of every instrument of the test through HOST_READ (valid bits, epoch and
 all 16 words). The state memory access counts are checked through STATE_READS and
-STATE_WRITES. A test passes when the simulation ends with exit code 0 and prints TEST PASSED.
+STATE_WRITES. SCRUB_BUBBLES depends on timing. It is compared with 0 while the model has seen
+no evaluation with the scrub running and no MODEL_CMD READ of the active slot since reset,
+and it is reported otherwise. A test passes when the simulation ends with exit code 0 and prints TEST PASSED.
 A cycle watchdog, set from the test's own length, ends a hung run with $fatal.
 
 1.3 Latency measurement
@@ -108,8 +110,10 @@ directory.
 +--------------+-----------------------------------------------------------------------------------+
 | host.txt     | host program: writes with expected response, reads with expected value and mask,  |
 |              | polls, idle cycles, batch release and wait, sink mode, waits for the expected     |
-|              | records, resets, reported registers, the scrub pass watch, fault read-outs        |
-|              | matched in any order, checks of the irq_o level and the end                       |
+|              | records, resets, reported registers, the scrub pass watch with its scaling and    |
+|              | limit, fault read-outs matched in any order, checks of the irq_o level, accesses  |
+|              | timed against a bound, a write left waiting while the program goes on and the     |
+|              | check of its response, and the end                                                |
 +--------------+-----------------------------------------------------------------------------------+
 | records.txt  | expected records per reset phase, with the beat that carried the handover byte    |
 |              | and the latency group                                                             |
@@ -136,12 +140,28 @@ by default).
 dv/tests/top_tests.txt lists every top-level test with its configuration and its simulation
 seed. Every unit and top-level simulation starts from random initial state
 (+verilator+rand+reset+2) on a fixed +verilator+seed, which is the third column of the list
-for a top-level test and the entry in dv/unit/seeds.txt for a unit test. The reduced
-configuration (4 lanes, 256 instruments) runs test_basic, test_gap_snapshot,
-test_sink_stall_failing_packet, test_scrub_line_rate, test_scrub_issue_load and the random
-tests of seeds 4 and 7 to 10. The full configuration (16 lanes, 1,024 instruments) runs every other test. Each test
-checks the records, counters, sequence state and committed state as in section 1.2, and in
-addition the points in the following table.
+for a top-level test and the entry in dv/unit/seeds.txt for a unit test. The testbench is
+built in the three configurations of the following table.
+
++------------+-------+-------------+--------------------------------------------------------------+
+| Name       | LANES | INSTRUMENTS | Tests                                                        |
++============+=======+=============+==============================================================+
+| full       | 16    | 1,024       | every test not named below                                   |
++------------+-------+-------------+--------------------------------------------------------------+
+| reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
+|            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
+|            |       |             | test_scrub_issue_load, test_no_array_access_timing and the   |
+|            |       |             | random tests of seeds 4 and 7 to 10                          |
++------------+-------+-------------+--------------------------------------------------------------+
+| full_lanes | 16    | 256         | test_scrub_full_rate                                         |
++------------+-------+-------------+--------------------------------------------------------------+
+
+full_lanes has the tree array, and with it the node and leaf arrays, of the full
+configuration and the instrument arrays of the reduced one, so the scrub can be timed under
+the full evaluation load in a shorter simulation. test_no_array_access_timing needs an
+instrument number that SLOT and INSTRUMENT can exceed, which the full configuration does
+not have. Each test checks the records, counters, sequence state and committed state as in
+section 1.2, and in addition the points in the following table.
 
 +--------------------------------------+-----------------------------------------------------------+
 | Test                                 | Stimulus and specific checks                              |
@@ -265,6 +285,28 @@ addition the points in the following table.
 |                                      | STATUS.INIT_DONE must still be 0 after each access, and   |
 |                                      | the values must read back. Then the INIT_DONE interrupt.  |
 +--------------------------------------+-----------------------------------------------------------+
+| test_host_command_before_init        | HOST_READ, then after a reset HOST_CLEAR, written to      |
+|                                      | COMMAND while initialization runs. The write is presented |
+|                                      | while the host goes on reading: it must still wait after  |
+|                                      | a read of STATUS returns INIT_DONE = 0, get OKAY, and be  |
+|                                      | followed by INIT_DONE = 1. BUSY must fall, and HOST_OPS   |
+|                                      | counts the operation. A bring-up, a clear and a read of   |
+|                                      | known symbols and traffic follow.                         |
++--------------------------------------+-----------------------------------------------------------+
+| test_no_array_access_timing          | Reduced configuration. Each access that reaches no array  |
+|                                      | runs after its own reset while initialization runs, and   |
+|                                      | all of them again after it: writes and reads of 0x0280    |
+|                                      | and 0x02FC (SLVERR, and OKAY with 0), SYMBOL_ENTRY with   |
+|                                      | VALID and SLOT 256 or 1023, THR_INSTR with INSTRUMENT 256 |
+|                                      | with and without READ (SLVERR), and MODEL_CMD codes 0, 6  |
+|                                      | and 255 (SLVERR). The testbench times every access from   |
+|                                      | its first valid cycle to its response. Reads and writes   |
+|                                      | of ID, COMMAND_ARG, MODEL_ADDR and THR_UPPER, timed in    |
+|                                      | the same states, set the bound, and no access under test  |
+|                                      | may take longer. STATUS.INIT_DONE must still be 0 after   |
+|                                      | each access while initialization runs, and the refused    |
+|                                      | writes must change nothing.                               |
++--------------------------------------+-----------------------------------------------------------+
 | test_latency_32b                     | Group 1 (limit 56 cycles): six full frames of 32-byte     |
 |                                      | messages with handover points at message bytes 16, 20, 32 |
 |                                      | and 16 at line rate, tagged and untagged, and twelve      |
@@ -274,7 +316,8 @@ addition the points in the following table.
 +--------------------------------------+-----------------------------------------------------------+
 | test_throughput_20000                | 20,000 back-to-back 32-byte evaluating messages in 445    |
 |                                      | frames at line rate over three partitions. EVALUATIONS is |
-|                                      | 20,000 and EVAL_DROPPED is 0.                             |
+|                                      | 20,000 and EVAL_DROPPED is 0. SCRUB_BUBBLES, the issue    |
+|                                      | cycles left empty for the scrub, is reported.             |
 +--------------------------------------+-----------------------------------------------------------+
 | test_random_1 to test_random_10      | Eight batches of random packets on fixed seeds (the seeds |
 |                                      | are in dv/tests/cases/random_seeds.txt): all message      |
@@ -309,16 +352,29 @@ addition the points in the following table.
 |                                      | evaluating messages in full frames at line rate, not      |
 |                                      | modelled (no signal, counters only reported). The         |
 |                                      | testbench polls SCRUB_PASSES and SCRUB_PASSES_ARRAY of    |
-|                                      | every scrubbed array and reports the cycles between the   |
-|                                      | first two increments of each. It runs once and ends when  |
-|                                      | every array other than NODE and LEAF has passed and at    |
-|                                      | least 1.2 million cycles have run (about 2.05 million),   |
-|                                      | reporting the arrays without a complete pass.             |
+|                                      | every scrubbed array and times each pass as the cycles    |
+|                                      | between the first two increments of its counter. A pass  |
+|                                      | of STATE, THRESHOLD or MAP is multiplied by 1,024 over    |
+|                                      | INSTRUMENTS to scale it to the full configuration, and    |
+|                                      | every other array has the same words at both sizes. The   |
+|                                      | longest scaled pass must not exceed 3,200,000 cycles (10  |
+|                                      | ms at 320 MHz). The run ends when every array other than  |
+|                                      | NODE and LEAF has passed and at least 1.2 million cycles  |
+|                                      | have run, reporting the arrays without a complete pass.   |
+|                                      | PKT_COMMITTED, EVALUATIONS, EVAL_DROPPED and              |
+|                                      | SCRUB_BUBBLES are reported.                               |
 +--------------------------------------+-----------------------------------------------------------+
 | test_scrub_issue_load                | The same with 11 evaluating 32-byte messages and 69       |
 |                                      | 16-byte updates in each full frame, which keeps the       |
 |                                      | reduced tree array busy for about 90% of its issue cycles |
 |                                      | (92% at full size with 32-byte messages at line rate).    |
+|                                      | Every array must complete its passes.                     |
++--------------------------------------+-----------------------------------------------------------+
+| test_scrub_full_rate                 | The same in the full_lanes configuration with the traffic |
+|                                      | of test_scrub_line_rate, 32-byte evaluating messages at   |
+|                                      | line rate, which is the full evaluation load of the tree  |
+|                                      | array. Every array must complete its passes, and the      |
+|                                      | longest scaled pass is the scrub figure.                  |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
@@ -352,8 +408,9 @@ The checks that the requirements name are covered as in the following table.
 | Reset in mid-traffic and an access in    | test_reset_mid_traffic, test_reset_first_cycle and    |
 | the first cycle after it                 | the random tests                                      |
 +------------------------------------------+-------------------------------------------------------+
-| Every scrubbed word read within 10 ms at | test_scrub_line_rate, scaled as the README states     |
-| line rate                                |                                                       |
+| Every scrubbed word read within 10 ms at | test_scrub_full_rate, scaled as in section 2.1, and   |
+| line rate                                | test_scrub_line_rate and test_scrub_issue_load at     |
+|                                          | reduced size                                          |
 +------------------------------------------+-------------------------------------------------------+
 
 2.3 Error actions
@@ -441,6 +498,17 @@ The tests are listed in the following table.
 |                              | active slot, made active at a dropped frame, retires the slot at  |
 |                              | its READ (SLOT_RETIRED with PACKET_ID 0), and evaluations are     |
 |                              | suppressed until a verified slot is activated.                    |
++------------------------------+-------------------------------------------------------------------+
+| test_err_model_write         | MODEL_CMD WRITE of node 10 of tree 6 into its pair word, which    |
+|                              | the verify walk's write-back made uncorrectable, and then of leaf |
+|                              | 41 of tree 9 in the same way, both in the inactive slot while it  |
+|                              | is verified. Each write gets OKAY, counts in ECC_UNCORRECTABLE of |
+|                              | its array, queues ECC_UNCORRECTED with the MODEL_ADDR of node 9   |
+|                              | or leaf 40 and PACKET_ID 0, and clears VERIFIED. A READ of both   |
+|                              | then gives the value written and the empty sibling (node          |
+|                              | threshold +0 with control word 0, leaf +0) with READ_UE 0. The    |
+|                              | slot verifies with the CRC of that image and scores with it once  |
+|                              | active.                                                           |
 +------------------------------+-------------------------------------------------------------------+
 | test_err_threshold           | An uncorrectable threshold pair suppresses its evaluation         |
 |                              | (EVAL_SUPPRESSED_ECC), reads back as +inf and -inf, and never     |
@@ -594,6 +662,9 @@ Each cover point must be hit by at least one test of the list.
 | model_read_active,                   | a READ of each slot, and one that finds  | test_model_read                  |
 | model_read_inactive,                 | an uncorrectable word                    |                                  |
 | model_read_uncorrectable             |                                          |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
+| model_write_uncorrectable_node,      | a WRITE of one node or leaf into a pair  | test_err_model_write             |
+| model_write_uncorrectable_leaf       | word that holds an uncorrectable error   |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
 | host_clear, host_read,               | host state operations, a clear of a      | test_gap_host_clear, every test  |
 | host_clear_of_stale_instrument       | stale instrument                         |                                  |

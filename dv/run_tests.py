@@ -39,7 +39,8 @@ NETLIST_FILES = ["-f", "rtl/common/asap7/asap7_models.f", "dv/gls/sgb_top.sv"]
 # cheap. The top-level simulations run about 1.5 times faster at -O2.
 UNIT_CFLAGS = "-O1"
 TOP_CFLAGS = "-O2"
-CONFIGS = {"full": (16, 1024), "reduced": (4, 256)}
+# full_lanes has the full tree array and the reduced instrument arrays
+CONFIGS = {"full": (16, 1024), "reduced": (4, 256), "full_lanes": (16, 256)}
 UNIT_SEEDS = ROOT / "dv" / "unit" / "seeds.txt"
 TOP_LIST = ROOT / "dv" / "tests" / "top_tests.txt"
 

@@ -451,6 +451,51 @@ module tb_top #(
     end
   endtask
 
+  // An access timed from its first valid cycle to its response. A limit above 0 is
+  // the most cycles allowed, 0 makes the access a reference of a register that
+  // answers at once, and -1 holds the access to the longest reference seen so far.
+  longint at_once_max = 0;
+
+  task automatic timed_access(input string kind, input logic [15:0] addr,
+                              input logic [31:0] data, input logic [31:0] mask,
+                              input logic [3:0] strb, input int expected_resp,
+                              input longint limit, input string label);
+    logic [31:0] got;
+    logic [1:0]  resp;
+    longint      start;
+    longint      cycles;
+    longint      allowed;
+    start = mac.cycle;
+    if (kind == "W") begin
+      host.write(addr, data, strb, resp);
+    end else begin
+      host.read(addr, got, resp);
+    end
+    cycles = mac.cycle - start;
+    $display("timed %s %04h (%s): response %0d after %0d cycles", kind, addr, label, resp,
+             cycles);
+    if (resp !== 2'(expected_resp)) begin
+      fail($sformatf("%s %04h (%s): response %0d, expected %0d", kind, addr, label, resp,
+                     expected_resp));
+    end else if (kind == "R" && (got & mask) !== (data & mask)) begin
+      fail($sformatf("read %04h (%s): %08h, expected %08h under mask %08h", addr, label, got,
+                     data, mask));
+    end
+    if (limit == 0) begin
+      if (cycles > at_once_max) begin
+        at_once_max = cycles;
+      end
+    end else begin
+      allowed = (limit < 0) ? at_once_max : limit;
+      if (allowed == 0) begin
+        fail($sformatf("%s %04h (%s): no reference access timed before it", kind, addr, label));
+      end else if (cycles > allowed) begin
+        fail($sformatf("%s %04h (%s): response after %0d cycles, at most %0d allowed", kind,
+                       addr, label, cycles, allowed));
+      end
+    end
+  endtask
+
   task automatic reg_poll(input logic [15:0] addr, input logic [31:0] mask,
                           input logic [31:0] value, input longint timeout, input string label);
     logic [31:0] data;
@@ -510,8 +555,9 @@ module tb_top #(
 
   // A write started by the host program that must still be waiting when the next
   // reset comes, which abandons it
-  bit held_active;
-  bit held_answered;
+  bit         held_active;
+  bit         held_answered;
+  logic [1:0] held_resp;
 
   task automatic held_write(input logic [15:0] addr, input logic [31:0] data);
     logic [1:0] resp;
@@ -521,9 +567,37 @@ module tb_top #(
       begin
         host.write(addr, data, 4'hF, resp);
         held_answered = !host.abort;
+        held_resp     = resp;
         held_active   = 1'b0;
       end
     join_none
+  endtask
+
+  // Checks that the held write is still waiting, or waits for its response
+  task automatic held_check(input int wait_response, input int expected, input longint timeout,
+                            input string label);
+    longint start;
+    if (wait_response == 0) begin
+      if (!held_active || held_answered) begin
+        fail($sformatf("held write (%s) answered while it should wait", label));
+      end
+      return;
+    end
+    start = mac.cycle;
+    while (held_active) begin
+      if (mac.cycle - start > timeout) begin
+        $fatal(1, "held write (%s) not answered within %0d cycles", label, timeout);
+      end
+      @(posedge clk);
+    end
+    $display("held write (%s) answered %0d cycles after the wait began", label,
+             mac.cycle - start);
+    if (!held_answered) begin
+      fail($sformatf("held write (%s) ended without a response", label));
+    end else if (held_resp !== 2'(expected)) begin
+      fail($sformatf("held write (%s): response %0d, expected %0d", label, held_resp, expected));
+    end
+    held_answered = 1'b0;
   endtask
 
   task automatic reset_probe(input int low_cycles, input int hold_from_release, input int beats);
@@ -624,10 +698,21 @@ module tb_top #(
   // Time between the first two increments of SCRUB_PASSES and of each
   // SCRUB_PASSES_ARRAY[a] selected by the mask. Arrays in open_mask, and with them
   // SCRUB_PASSES, may stay incomplete: once every other array has passed and bound
-  // cycles have run, the watch ends, reports them and fails.
+  // cycles have run, the watch ends, reports them and fails. A pass of an array in
+  // scale_mask is multiplied by scale, and the longest scaled pass must not exceed
+  // limit cycles (no check when limit is 0).
+  localparam real CORE_CLOCK_KHZ = 320000.0;
+
+  function automatic longint scaled_pass(input int array, input longint cycles,
+                                         input logic [31:0] scale_mask, input int scale);
+    return (array >= 0 && scale_mask[array]) ? cycles * longint'(scale) : cycles;
+  endfunction
+
   task automatic scrub_watch(input longint timeout, input logic [31:0] mask,
                              input logic [15:0] passes_addr, input logic [15:0] array_base,
-                             input longint bound, input logic [31:0] open_mask);
+                             input longint bound, input logic [31:0] open_mask,
+                             input longint limit, input logic [31:0] scale_mask,
+                             input int scale);
     logic [31:0] data;
     logic [1:0]  resp;
     logic [15:0] addr;
@@ -636,7 +721,10 @@ module tb_top #(
     longint      first_change[int];
     longint      second_change[int];
     longint      start;
+    longint      pass;
+    longint      scaled;
     longint      worst;
+    int          worst_array;
     bit          done;
     bit          closed;
     string       open_list;
@@ -674,36 +762,52 @@ module tb_top #(
       end
       if (!done && (mac.cycle - start > timeout
                     || (open_mask != 0 && closed && mac.cycle - start >= bound))) begin
-        open_list = "";
-        foreach (last[a]) begin
-          if (changes[a] >= 2) begin
-            $display("scrub %0d: pass of %0d cycles", a, second_change[a] - first_change[a]);
-          end else begin
-            $display("scrub %0d: %0d increments from cycle %0d to %0d", a, changes[a], start,
-                     mac.cycle);
-            if (a >= 0) begin
-              open_list = {open_list, $sformatf(" %0d", a)};
-            end
+        break;
+      end
+    end
+
+    // Passes, scaled to full size
+    worst       = 0;
+    worst_array = -1;
+    open_list   = "";
+    foreach (last[a]) begin
+      if (changes[a] >= 2) begin
+        pass   = second_change[a] - first_change[a];
+        scaled = scaled_pass(a, pass, scale_mask, scale);
+        if (a < 0) begin
+          $display("scrub round (SCRUB_PASSES): %0d cycles", pass);
+        end else begin
+          $display("scrub array %0d: pass of %0d cycles, scaled %0d cycles (%0.3f ms)", a, pass,
+                   scaled, real'(scaled) / CORE_CLOCK_KHZ);
+          if (scaled > worst) begin
+            worst       = scaled;
+            worst_array = a;
           end
         end
-        $display("scrub watch ended after %0d cycles, arrays without a complete pass:%s",
-                 mac.cycle - start, open_list);
-        fail($sformatf("scrub passes of arrays%s not seen twice within %0d cycles", open_list,
-                       mac.cycle - start));
-        return;
-      end
-    end
-    worst = 0;
-    foreach (last[a]) begin
-      if (a >= 0) begin
-        $display("scrub array %0d: pass of %0d cycles", a, second_change[a] - first_change[a]);
-        if (second_change[a] - first_change[a] > worst) begin
-          worst = second_change[a] - first_change[a];
+      end else begin
+        $display("scrub %0d: %0d increments from cycle %0d to %0d", a, changes[a], start,
+                 mac.cycle);
+        if (a >= 0) begin
+          open_list = {open_list, $sformatf(" %0d", a)};
         end
       end
     end
-    $display("scrub round (SCRUB_PASSES): %0d cycles, longest array pass %0d cycles",
-             second_change[-1] - first_change[-1], worst);
+    if (worst_array >= 0) begin
+      $display("scrub longest scaled pass: array %0d, %0d cycles (%0.3f ms)", worst_array, worst,
+               real'(worst) / CORE_CLOCK_KHZ);
+    end
+    if (open_list != "") begin
+      $display("scrub watch ended after %0d cycles, arrays without a complete pass:%s",
+               mac.cycle - start, open_list);
+      fail($sformatf("scrub passes of arrays%s not seen twice within %0d cycles", open_list,
+                     mac.cycle - start));
+    end else if (changes[-1] < 2) begin
+      fail($sformatf("SCRUB_PASSES not seen twice within %0d cycles", mac.cycle - start));
+    end
+    if (limit > 0 && worst > limit) begin
+      fail($sformatf("longest scaled scrub pass %0d cycles (array %0d) above the limit of %0d",
+                     worst, worst_array, limit));
+    end
   endtask
 
   // Reads count fault entries and matches them, in any order, with the next count
@@ -792,6 +896,7 @@ module tb_top #(
     string       line;
     string       command;
     string       label;
+    string       kind;
     logic [31:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
@@ -805,6 +910,8 @@ module tb_top #(
     logic [31:0] array_base;
     longint      bound;
     logic [31:0] open_mask;
+    longint      limit;
+    logic [31:0] scale_mask;
     fd = $fopen("host.txt", "r");
     if (fd == 0) begin
       $fatal(1, "cannot open host.txt");
@@ -866,10 +973,15 @@ module tb_top #(
         end
         "C": begin
           $display("cycle %0d: %s", mac.cycle, line.substr(2, line.len() - 2));
+          $fflush();
         end
         "H": begin
           void'($sscanf(line, "H %h %h", addr, data));
           held_write(addr[15:0], data);
+        end
+        "J": begin
+          void'($sscanf(line, "J %d %d %d %s", a, b, timeout, label));
+          held_check(a, b, timeout, label);
         end
         "A": begin
           void'($sscanf(line, "A %d %d %d %d", a, b, c, strb));
@@ -891,10 +1003,16 @@ module tb_top #(
           void'($sscanf(line, "D %h %d %s", addr, a, label));
           reg_report(addr[15:0], label, a);
         end
+        "L": begin
+          void'($sscanf(line, "L %s %h %h %h %h %d %d %s", kind, addr, data, mask, strb, resp,
+                        timeout, label));
+          timed_access(kind, addr[15:0], data, mask, strb[3:0], resp, timeout, label);
+        end
         "Z": begin
-          void'($sscanf(line, "Z %d %h %h %h %d %h", timeout, mask, passes_addr, array_base,
-                        bound, open_mask));
-          scrub_watch(timeout, mask, passes_addr[15:0], array_base[15:0], bound, open_mask);
+          void'($sscanf(line, "Z %d %h %h %h %d %h %d %h %d", timeout, mask, passes_addr,
+                        array_base, bound, open_mask, limit, scale_mask, a));
+          scrub_watch(timeout, mask, passes_addr[15:0], array_base[15:0], bound, open_mask, limit,
+                      scale_mask, a);
         end
         "E": begin
           finish_test();

@@ -480,6 +480,19 @@ class Engine(errors.ErrorPaths):
                 self.hit("model_write_during_verify")
                 self.verify_result = False
                 self.crc_result = 0
+            if word in slot.bad_words:
+                # The write reads its pair word first. The error is counted and queued,
+                # and the sibling, which cannot be recovered, is stored empty.
+                self.hit(f"model_write_uncorrectable_{word[0]}")
+                self.ecc_event(array, True, word_index(slot_index, word), 0)
+                if word[0] == "leaf":
+                    slot.image.leaf[tree][index ^ 1] = 0
+                elif word[2] > 0:
+                    first = 2**word[2] - 1
+                    sibling = first + ((index - first) ^ 1)
+                    slot.image.threshold[tree][sibling] = 0
+                    slot.image.ctrl[tree][sibling] = 0
+                    slot.image.touch()
             slot.bad_words.discard(word)
             slot.corrected_words.discard(word)
             armed = self.take_inject(array)
@@ -717,6 +730,8 @@ class Engine(errors.ErrorPaths):
             return self.model_data1 & 0x13F
         if addr == regs.MODEL_CRC:
             return self.model_crc
+        if regs.FILTER_BASE + 0x80 <= addr < regs.FILTER_BASE + 0x100:
+            return 0
         if regs.FILTER_BASE <= addr < regs.FILTER_BASE + 0x80:
             entry, port = (addr - regs.FILTER_BASE) // 8, addr & 4
             value = self.filter_port[entry] & 0x8000FFFF if port else self.filter_addr[entry]

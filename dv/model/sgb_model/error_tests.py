@@ -561,6 +561,56 @@ def test_model_read(sc):
 
 
 @test
+def test_err_model_write(sc):
+    """MODEL_CMD WRITE of one node or leaf into a pair word that holds an uncorrectable
+    error: the sibling is stored empty, the error is counted and queued, and the word then
+    reads clean."""
+    rng = random.Random(320)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.comment("the first frame swaps to slot 1, so slot 0 is inactive")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.set_enable(False)
+    cases = [
+        ((6, 9, False), 10, fp.from_float(-0.75), 0x105, "node 10 beside uncorrectable node 9"),
+        ((9, 40, True), 41, fp.from_float(0.375), 0, "leaf 41 beside uncorrectable leaf 40"),
+    ]
+    for k, ((tree, bad, leaf), index, value, ctrl, label) in enumerate(cases):
+        sc.comment(f"{label} of tree {tree} in slot 0, verified with the error")
+        image = pf.model_image(36) if k == 0 else sc.engine.slots[0].image.copy()
+        bad_slot(sc, 0, image, (tree, bad, leaf), leaf)
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS before the write of {label}",
+                mask=regs.MST_VERIFIED0 | regs.MST_ACTIVE_SLOT)
+        check_ecc(sc, f"before the write of {label}")
+        drain_faults(sc, f"before the write of {label}")
+        sc.comment(f"WRITE of {label}")
+        sc.write(regs.MODEL_ADDR, regs.encode_model_addr(0, tree, index, leaf))
+        sc.write(regs.MODEL_DATA0, value)
+        if not leaf:
+            sc.write(regs.MODEL_DATA1, ctrl)
+        sc.model_command(regs.MCMD_WRITE)
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after the write of {label}",
+                mask=regs.MST_VERIFIED0 | regs.MST_ACTIVE_SLOT)
+        sc.idle(50)
+        check_ecc(sc, f"after the write of {label}")
+        check_irq(sc, f"after the write of {label}")
+        drain_faults(sc, f"after the write of {label}")
+        model_read(sc, 0, tree, bad, leaf, f"sibling stored empty beside {label}")
+        model_read(sc, 0, tree, index, leaf, f"{label} as written")
+        check_ecc(sc, f"after the reads of {label}")
+    sc.comment("slot 0 verifies with the empty siblings and scores with them")
+    sc.verify(True)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+@test
 def test_err_threshold(sc):
     rng = random.Random(309)
     items = same_partition(sc, 2)

@@ -394,7 +394,9 @@ def test_latency_16b_frames(sc):
 def scrub_measure(sc, frame_messages, bound=None, open_arrays=()):
     """Unmodelled traffic while the testbench times two increments of every scrub pass
     counter. Only the scrub passes and the counters below are read. The arrays in
-    open_arrays may end the watch incomplete after bound cycles (see scrub_watch)."""
+    open_arrays may end the watch incomplete after bound cycles (see scrub_watch). The
+    instrument arrays are scaled to the full configuration by their number of words,
+    and the longest scaled pass is held to the scrub figure."""
     rng = random.Random(27)
     items = pf.instruments(16, sc.instruments)
     feed = pf.Feed()
@@ -409,21 +411,25 @@ def scrub_measure(sc, frame_messages, bound=None, open_arrays=()):
         frames.append(feed.frame(partition, frame_messages(rng, group, k)))
     sc.send(frames, wait=False, process=False)
     sc.wait_beat(frames[4], 0)
-    sc.scrub_watch(SCRUB_FRAMES * 390, SCRUBBED, bound, open_arrays)
+    sc.scrub_watch(SCRUB_FRAMES * 390, SCRUBBED, bound, open_arrays, limit=SCRUB_LIMIT,
+                   scaled=INSTRUMENT_ARRAYS, scale=FULL_INSTRUMENTS // sc.instruments)
     sc.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
-    for name in ("PKT_COMMITTED", "EVALUATIONS", "EVAL_DROPPED"):
+    for name in ("PKT_COMMITTED", "EVALUATIONS", "EVAL_DROPPED", "SCRUB_BUBBLES"):
         sc.report(regs.counter_addr(name), name)
     sc.finish()
+
+
+def line_rate_messages(rng, group, k):
+    return [mixed_32(group[(i * 7 + k) % len(group)], rng, i) for i in range(45)]
 
 
 @test
 def test_scrub_line_rate(sc):
     sc.comment("32-byte evaluating messages at line rate in full frames")
-    # The overloaded tree array leaves NODE and LEAF incomplete for millions of cycles,
-    # so the run ends at the bound once the other arrays have passed
-    scrub_measure(sc, lambda rng, group, k: [mixed_32(group[(i * 7 + k) % len(group)], rng, i)
-                                             for i in range(45)],
-                  bound=LINE_RATE_BOUND, open_arrays=(regs.ARR_NODE, regs.ARR_LEAF))
+    # The reduced tree array is overloaded four times by this traffic, so NODE and LEAF
+    # may stay incomplete and the run ends at the bound once the other arrays have passed
+    scrub_measure(sc, line_rate_messages, bound=LINE_RATE_BOUND,
+                  open_arrays=(regs.ARR_NODE, regs.ARR_LEAF))
 
 
 def issue_load_messages(rng, group, k):
@@ -441,5 +447,19 @@ def test_scrub_issue_load(sc):
     scrub_measure(sc, issue_load_messages)
 
 
+@test
+def test_scrub_full_rate(sc):
+    if sc.lanes != 16:
+        raise ValueError("test_scrub_full_rate needs the full tree array (16 lanes)")
+    sc.comment("32-byte evaluating messages at line rate in full frames, full tree array")
+    scrub_measure(sc, line_rate_messages)
+
+
 SCRUB_FRAMES = 7000
 LINE_RATE_BOUND = 1200000
+
+# Scrub figure: 10 ms at 320 MHz. STATE, THRESHOLD and MAP grow with the number of
+# instruments, and every other scrubbed array has the same words in every configuration.
+SCRUB_LIMIT = 3200000
+FULL_INSTRUMENTS = 1024
+INSTRUMENT_ARRAYS = (regs.ARR_STATE, regs.ARR_THRESHOLD, regs.ARR_MAP)

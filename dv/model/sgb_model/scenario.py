@@ -63,6 +63,30 @@ class Scenario:
         self.host.append(f"R {addr:04x} {value & mask:08x} {mask:08x} {resp} {label}")
         self.budget += 20
 
+    # limit of a timed access: the most cycles to its response, AT_ONCE_REFERENCE for a
+    # register that answers at once, AT_ONCE for no longer than the references so far
+    AT_ONCE_REFERENCE = 0
+    AT_ONCE = -1
+
+    def timed_write(self, addr, data, limit, label, strb=0xF, expect=None):
+        resp = self.engine.write(addr, data & 0xFFFFFFFF, strb)
+        if expect is not None and expect != resp:
+            raise AssertionError(f"{self.name}: write 0x{addr:04x} model gives {resp}, "
+                                 f"test expects {expect}")
+        label = label.replace(" ", "_")
+        self.host.append(f"L W {addr:04x} {data & 0xFFFFFFFF:08x} 0 {strb:x} {resp} {limit} "
+                         f"{label}")
+        self.budget += 20
+        return resp
+
+    def timed_read(self, addr, limit, label, mask=0xFFFFFFFF, resp=regs.OKAY, value=None):
+        if value is None:
+            value = self.engine.read(addr) if resp == regs.OKAY else 0
+        label = label.replace(" ", "_")
+        self.host.append(f"L R {addr:04x} {value & mask:08x} {mask:08x} 0 {resp} {limit} "
+                         f"{label}")
+        self.budget += 20
+
     def poll(self, addr, mask, value, timeout=200000, label="poll"):
         label = label.replace(" ", "_")
         self.host.append(f"P {addr:04x} {mask:08x} {value:08x} {timeout} {label}")
@@ -76,14 +100,19 @@ class Scenario:
         self.host.append(f"D {addr:04x} {check} {label}")
         self.budget += 20
 
-    def scrub_watch(self, timeout, arrays, bound=None, open_arrays=()):
+    def scrub_watch(self, timeout, arrays, bound=None, open_arrays=(), limit=0, scaled=(),
+                    scale=1):
         """Arrays in open_arrays may stay incomplete: the watch then ends once the others
-        have passed and bound cycles have run, and the test fails."""
+        have passed and bound cycles have run, and the test fails. The passes of the
+        arrays in scaled are multiplied by scale, and the longest pass must not exceed
+        limit cycles (0 checks nothing)."""
         mask = sum(1 << a for a in arrays)
         open_mask = sum(1 << a for a in open_arrays)
+        scale_mask = sum(1 << a for a in scaled)
         bound = timeout if bound is None else bound
         self.host.append(f"Z {timeout} {mask:08x} {regs.SCRUB_PASSES:04x} "
-                         f"{regs.SCRUB_PASSES_ARRAY:04x} {bound} {open_mask:08x}")
+                         f"{regs.SCRUB_PASSES_ARRAY:04x} {bound} {open_mask:08x} "
+                         f"{limit} {scale_mask:08x} {scale}")
         self.budget += timeout
 
     def idle(self, cycles):
@@ -156,6 +185,19 @@ class Scenario:
         """A write that must still wait for initialization when the next reset abandons
         it, so it never takes effect."""
         self.host.append(f"H {addr:04x} {data & 0xFFFFFFFF:08x}")
+
+    def held_command(self, addr, data):
+        """A write presented while the host program goes on; it takes effect when the
+        block answers it (see held_pending and held_answer)."""
+        self.held_response = self.engine.write(addr, data & 0xFFFFFFFF)
+        self.host.append(f"H {addr:04x} {data & 0xFFFFFFFF:08x}")
+
+    def held_pending(self, label):
+        self.host.append(f"J 0 0 0 {label.replace(' ', '_')}")
+
+    def held_answer(self, label, timeout=40000):
+        self.host.append(f"J 1 {self.held_response} {timeout} {label.replace(' ', '_')}")
+        self.budget += timeout
 
     def reset(self, low_cycles, probe, beats=0):
         """Reset in mid-traffic; probe 0 presents an access in the first cycle after the

@@ -926,6 +926,114 @@ def test_register_before_init(sc):
     sc.finish()
 
 
+@test
+def test_host_command_before_init(sc):
+    """HOST_READ and HOST_CLEAR written while initialization runs. The write is presented
+    while the host program goes on reading STATUS, so the write must still wait when
+    INIT_DONE reads 0, and INIT_DONE must read 1 once it is answered."""
+    rng = random.Random(29)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    for k, (code, name) in enumerate([(regs.CMD_HOST_READ, "HOST_READ"),
+                                      (regs.CMD_HOST_CLEAR, "HOST_CLEAR")]):
+        if k:
+            sc.reset(20, 0)
+        sc.comment(f"{name} written while initialization runs")
+        sc.write(regs.COMMAND_ARG, a.symbol)
+        sc.held_command(regs.COMMAND, code)
+        sc.held_pending(f"{name} before the STATUS read")
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE while {name} waits", mask=regs.STATUS_INIT_DONE,
+                value=0)
+        sc.held_pending(f"{name} after the STATUS read")
+        sc.held_answer(name)
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE after {name}", mask=regs.STATUS_INIT_DONE)
+        sc.poll(regs.COMMAND_STATUS, 1, 0, 100000, f"COMMAND_STATUS.BUSY after {name}")
+        sc.read(regs.STATE_VALID, f"STATE_VALID after {name}")
+        sc.check_counters(f"after {name}")
+    sc.comment("bring-up, host operations and traffic as usual")
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.host_clear(b.symbol)
+    sc.check_state(a.symbol, "state of a after the clear of b")
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    close(sc, items, partitions=(0,))
+
+
+def refusals(sc):
+    """Accesses that reach no array, with their expected responses."""
+    out_of_range = sc.instruments
+    return [
+        ("W", regs.FILTER_BASE + 0x80, 0x12345678, regs.SLVERR, "unused filter address 0x0280"),
+        ("R", regs.FILTER_BASE + 0x80, 0, regs.OKAY, "unused filter address 0x0280"),
+        ("W", regs.FILTER_BASE + 0xFC, 0x1, regs.SLVERR, "unused filter address 0x02FC"),
+        ("R", regs.FILTER_BASE + 0xFC, 0, regs.OKAY, "unused filter address 0x02FC"),
+        ("W", regs.SYMBOL_ENTRY, regs.encode_symbol(True, out_of_range, 1), regs.SLVERR,
+         "SYMBOL_ENTRY slot out of range"),
+        ("W", regs.SYMBOL_ENTRY, regs.encode_symbol(True, 1023, 0), regs.SLVERR,
+         "SYMBOL_ENTRY slot 1023"),
+        ("W", regs.THR_INSTR, out_of_range, regs.SLVERR, "THR_INSTR write out of range"),
+        ("W", regs.THR_INSTR, out_of_range | 1 << 31, regs.SLVERR,
+         "THR_INSTR select out of range"),
+        ("W", regs.MODEL_CMD, 0, regs.SLVERR, "MODEL_CMD code 0"),
+        ("W", regs.MODEL_CMD, 6, regs.SLVERR, "MODEL_CMD code 6"),
+        ("W", regs.MODEL_CMD, 0xFF, regs.SLVERR, "MODEL_CMD code 255"),
+    ]
+
+
+def timed_references(sc, label):
+    """Registers that answer at once, timed as the reference of the bound."""
+    sc.timed_read(regs.ID, sc.AT_ONCE_REFERENCE, f"ID {label}")
+    sc.timed_write(regs.COMMAND_ARG, 0x0BAD_F00D, sc.AT_ONCE_REFERENCE, f"COMMAND_ARG {label}")
+    sc.timed_read(regs.COMMAND_ARG, sc.AT_ONCE_REFERENCE, f"COMMAND_ARG {label}")
+    sc.timed_write(regs.ID, 0, sc.AT_ONCE_REFERENCE, f"ID {label}", expect=regs.SLVERR)
+    sc.timed_write(regs.MODEL_ADDR, 0x4ACE, sc.AT_ONCE_REFERENCE, f"MODEL_ADDR {label}")
+    sc.timed_write(regs.THR_UPPER, fp.from_float(2.0), sc.AT_ONCE_REFERENCE,
+                   f"THR_UPPER {label}")
+
+
+def timed_refusal(sc, access, label):
+    kind, addr, data, resp, name = access
+    if kind == "W":
+        sc.timed_write(addr, data, sc.AT_ONCE, f"{name} {label}", expect=resp)
+    else:
+        sc.timed_read(addr, sc.AT_ONCE, f"{name} {label}", mask=0xFFFFFFFF, resp=resp)
+
+
+@test
+def test_no_array_access_timing(sc):
+    """Accesses that reach no array answer as the registers do, while initialization runs
+    and after it. Each runs after its own reset, so that one held for initialization shows
+    as INIT_DONE = 1 after it and hides no later access."""
+    if sc.instruments >= 1024:
+        raise ValueError("test_no_array_access_timing needs fewer than 1,024 instruments")
+    timed_references(sc, "while initialization runs")
+    for k, access in enumerate(refusals(sc)):
+        if k:
+            sc.reset(20, 0)
+        name = access[4]
+        sc.comment(f"{name} while initialization runs")
+        if access[1] == regs.SYMBOL_ENTRY:
+            sc.write(regs.SYMBOL_INDEX, 0x155)
+        timed_refusal(sc, access, "while initialization runs")
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE after {name}", mask=regs.STATUS_INIT_DONE,
+                value=0)
+    sc.wait_init()
+    sc.comment("the same accesses after initialization")
+    timed_references(sc, "after initialization")
+    sc.write(regs.SYMBOL_INDEX, 0x155)
+    for access in refusals(sc):
+        timed_refusal(sc, access, "after initialization")
+    sc.comment("no refused access changed an array")
+    sc.read(regs.SYMBOL_ENTRY, "SYMBOL_ENTRY after the refused writes")
+    sc.read(regs.THR_INSTR, "THR_INSTR after the refused writes")
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of instrument 0")
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the refused commands")
+    sc.check_counters("after the refused accesses")
+    sc.finish()
+
+
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
@@ -991,7 +1099,15 @@ def test_throughput_20000(sc):
         remaining -= count
         k += 1
     sc.send(frames)
-    close(sc, items)
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.comment("issue cycles that the scrub and host accesses took from the tree array")
+    sc.report(regs.counter_addr("SCRUB_BUBBLES"), "SCRUB_BUBBLES of the run")
+    sc.check_sequence((0, 1, 2))
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
 
 
 from . import error_tests  # noqa: E402,F401
