@@ -77,9 +77,8 @@ At the end of each test the host clears CTRL.ENABLE, waits for STATUS.IDLE, issu
 STATS_SNAPSHOT and reads all 40 counters, the sequence state of the partitions in use, and
 the committed state of every instrument of the test through HOST_READ (valid bits, epoch and
 all 16 words). The state memory access counts are checked through STATE_READS and
-STATE_WRITES. SCRUB_BUBBLES depends on timing. It is compared with 0 while the model has seen
-no evaluation with the scrub running and no MODEL_CMD READ of the active slot since reset,
-and it is reported otherwise. A test passes when the simulation ends with exit code 0 and prints TEST PASSED.
+STATE_WRITES. SCRUB_BUBBLES depends on the timing of the tree array's issue, so it is
+reported and not compared. A test passes when the simulation ends with exit code 0 and prints TEST PASSED.
 A cycle watchdog, set from the test's own length, ends a hung run with $fatal.
 
 1.3 Latency measurement

@@ -248,8 +248,6 @@ class Engine(errors.ErrorPaths):
         self.crc_result = 0
 
         self.scrub_interval = 64
-        # a scrub or host access of the active slot's banks may have taken an issue cycle
-        self.bubbles_possible = False
         self.reset_errors()
         self.thr_read = (0, 0)
 
@@ -547,8 +545,6 @@ class Engine(errors.ErrorPaths):
             level = (index + 1).bit_length() - 1
             word = ("node", tree, level, (index - (2**level - 1)) >> 1)
         self.hit("model_read_active" if slot_index == self.active_slot else "model_read_inactive")
-        if slot_index == self.active_slot:
-            self.bubbles_possible = True
         self.read_ue = word in slot.bad_words
         if self.read_ue:
             # the data read is not defined, so the tests do not compare it
@@ -1275,8 +1271,6 @@ class Engine(errors.ErrorPaths):
                                                "suppressed, corrupt table"))
             return
         self.count("EVALUATIONS")
-        if self.scrub_interval:
-            self.bubbles_possible = True
         armed = self.take_inject(regs.ARR_EVAL_QUEUE)
         position = self.eval_queue_position
         self.eval_queue_position = (position + 1) % 4

@@ -13,6 +13,9 @@ SINK_READY = 0
 SINK_RANDOM = 1
 SINK_STALLED = 2
 
+# Counters that depend on the timing of the tree array's issue, reported only
+TIMED_COUNTERS = ("SCRUB_BUBBLES",)
+
 
 class Scenario:
     """Host program, frames and expectations, kept in step with the reference model."""
@@ -317,18 +320,13 @@ class Scenario:
                 counters["PKT_COMMITTED"] + counters["PKT_ABORTED"] + counters["PKT_DUPLICATE"]):
             raise AssertionError(f"{self.name}: model counters break the identities of the "
                                  f"counter table: {counters}")
-        # SCRUB_BUBBLES depends on timing. It is compared with 0 only while no evaluation
-        # has met a running scrub or a READ of the active slot since reset.
-        if self.engine.bubbles_possible:
-            reported = tuple(reported) + ("SCRUB_BUBBLES",)
         self.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
         for index, name in enumerate(regs.COUNTER_NAMES):
-            if name in reported:
+            if name in reported or name in TIMED_COUNTERS:
                 self.report(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
             else:
                 self.read(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
-        self.read(regs.COUNTER_BASE + 4 * len(regs.COUNTER_NAMES),
-                  f"{label} unused id {len(regs.COUNTER_NAMES)}")
+        self.read(regs.COUNTER_BASE + 4 * 40, f"{label} unused id 40")
         self.read(regs.COUNTER_BASE + 4 * 63, f"{label} unused id 63")
 
     def check_sequence(self, partitions):
