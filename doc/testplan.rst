@@ -149,7 +149,8 @@ built in the three configurations of the following table.
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
-|            |       |             | test_scrub_issue_load, test_no_array_access_timing and the   |
+|            |       |             | test_scrub_issue_load, test_no_array_access_timing,          |
+|            |       |             | test_host_command_before_init, test_err_model_write and the  |
 |            |       |             | random tests of seeds 4 and 7 to 10                          |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |

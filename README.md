@@ -106,7 +106,7 @@ before placement, so they contain no wire delay.
 | Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 57 cycles worst | make test, test_latency_32b |
 | Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 80 cycles worst, 77 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
 | Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
-| Scrub of every array word, SCRUB_INTERVAL 64, tree array as busy as at full-size line rate (reduced size, 11 of 80 messages per full frame evaluating, scaled) | 10 ms | 3.29 ms (1,053,924 cycles, the symbol table pass) | make test, test_scrub_issue_load |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,942 cycles, the symbol table pass), every evaluation made (236,150, none dropped) | make test, test_scrub_full_rate |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
@@ -115,18 +115,22 @@ before placement, so they contain no wire delay.
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not met: 17,901 cells and 5 macros, 3,775.9 um2, setup slack -23.6 ps at WC on one path, hold slack 2.3 ps at BC, 0 DRC violations, 0 unrouted nets (doc/known_issues.rst, K2) | make pnr |
 | Place and route of the other nine units at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
 
-The scrub figures are measured in the reduced configuration (4 lanes, 256 instruments). The
-testbench times the cycles between two increments of SCRUB_PASSES_ARRAY for every scrubbed
-array. Each array's pass is scaled to full size by its number of words: STATE, THRESHOLD and
-MAP hold four times as many words at full size, and every other array holds the same number
-(the node and leaf arrays hold 128 trees at both sizes). The longest scaled pass is converted
-at 320 MHz and compared with 10 ms. In test_scrub_issue_load the passes were 1,053,912 cycles
-for SYMBOL, 679,518 for LEAF, 169,800 for NODE, 16,812 for STATE (67,248 scaled), 16,440 for
-MAP (65,760 scaled), 16,362 for THRESHOLD (65,448 scaled) and at most 32,898 for the tables.
-The reduced tree array issues one evaluation every 32 cycles, so 32-byte evaluating messages
-at line rate overload it four times (172,207 of 236,153 evaluations were dropped in
-test_scrub_line_rate), and its node and leaf banks are then free only in the gaps that a
-4,096-cycle wait forces.
+The scrub figure is measured in the configuration full_lanes (16 lanes, 256 instruments),
+which has the tree array of the full instance, so 32-byte evaluating messages at line rate
+load it as at full size, and the reduced instrument arrays. The testbench times the cycles
+between two increments of SCRUB_PASSES_ARRAY for every scrubbed array. Each array's pass is
+scaled to full size by its number of words: STATE, THRESHOLD and MAP hold four times as many
+words at full size, and every other array holds the same number (the node and leaf arrays
+hold 128 trees in every configuration). The testbench converts the longest scaled pass at
+320 MHz and fails the test above 10 ms. In test_scrub_full_rate, on the RTL before the node
+and leaf scrub steps, the passes were 1,050,942 cycles for SYMBOL, 581,652 for LEAF, 36,396
+for NODE, 16,608 for STATE (66,432 scaled), 16,416 for THRESHOLD and MAP (65,664 scaled) and
+at most 32,820 for the tables. In the reduced configuration the tree array issues one
+evaluation every 32 cycles, so the same traffic overloads it four times (172,207 of 236,153
+evaluations were dropped in test_scrub_line_rate), and its node and leaf banks are then free
+only in the gaps that a 4,096-cycle wait forces. test_scrub_issue_load keeps the reduced
+tree array as busy as at full size with 11 evaluating messages of 80 per frame, and its
+longest scaled pass was 1,053,924 cycles (3.29 ms, the symbol table).
 
 `make test` runs 15 unit tests and 63 top-level tests (60 tests, three of them in both
 configurations), and `make elab` and `make lint` check both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
