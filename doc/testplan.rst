@@ -288,24 +288,28 @@ section 1.2, and in addition the points in the following table.
 | test_host_command_before_init        | HOST_READ, then after a reset HOST_CLEAR, written to      |
 |                                      | COMMAND while initialization runs. The write is presented |
 |                                      | while the host goes on reading: it must still wait after  |
-|                                      | a read of STATUS returns INIT_DONE = 0, get OKAY, and be  |
-|                                      | followed by INIT_DONE = 1. BUSY must fall, and HOST_OPS   |
-|                                      | counts the operation. A bring-up, a clear and a read of   |
-|                                      | known symbols and traffic follow.                         |
+|                                      | reads of STATUS and COMMAND_STATUS return INIT_DONE = 0   |
+|                                      | and BUSY = 0, get OKAY, and be followed by INIT_DONE = 1. |
+|                                      | BUSY must fall, and HOST_OPS counts the operation. A      |
+|                                      | bring-up, a clear and a read of known symbols and traffic |
+|                                      | follow.                                                   |
 +--------------------------------------+-----------------------------------------------------------+
 | test_no_array_access_timing          | Reduced configuration. Each access that reaches no array  |
 |                                      | runs after its own reset while initialization runs, and   |
-|                                      | all of them again after it: writes and reads of 0x0280    |
-|                                      | and 0x02FC (SLVERR, and OKAY with 0), SYMBOL_ENTRY with   |
-|                                      | VALID and SLOT 256 or 1023, THR_INSTR with INSTRUMENT 256 |
-|                                      | with and without READ (SLVERR), and MODEL_CMD codes 0, 6  |
-|                                      | and 255 (SLVERR). The testbench times every access from   |
-|                                      | its first valid cycle to its response. Reads and writes   |
-|                                      | of ID, COMMAND_ARG, MODEL_ADDR and THR_UPPER, timed in    |
-|                                      | the same states, set the bound, and no access under test  |
-|                                      | may take longer. STATUS.INIT_DONE must still be 0 after   |
-|                                      | each access while initialization runs, and the refused    |
-|                                      | writes must change nothing.                               |
+|                                      | all of them again after it: writes and reads of 0x0280,   |
+|                                      | 0x02FC, 0x0440 and 0x04FC (SLVERR, and OKAY with 0),      |
+|                                      | SYMBOL_ENTRY with VALID and SLOT 256 or 1023, THR_INSTR   |
+|                                      | with INSTRUMENT 256 with and without READ, MODEL_CMD      |
+|                                      | codes 0, 6 and 255, READ and WRITE of node 63 and WRITE   |
+|                                      | of the active slot (SLVERR), and ACTIVATE and REVERT      |
+|                                      | (OKAY, refused). The testbench times every access from    |
+|                                      | the edge that took it (for a write the later of AW and W) |
+|                                      | to the edge that presented its response, which must be at |
+|                                      | most 4 cycles (Interface Specification, section 2.5), and |
+|                                      | holds reads and writes of ID, COMMAND_ARG, THR_UPPER and  |
+|                                      | MODEL_STATUS to the same bound. STATUS.INIT_DONE must     |
+|                                      | still be 0 after each access while initialization runs,   |
+|                                      | and the refused writes must change nothing.               |
 +--------------------------------------+-----------------------------------------------------------+
 | test_latency_32b                     | Group 1 (limit 56 cycles): six full frames of 32-byte     |
 |                                      | messages with handover points at message bytes 16, 20, 32 |

@@ -451,10 +451,31 @@ module tb_top #(
     end
   endtask
 
-  // An access timed from its first valid cycle to its response. A limit above 0 is
-  // the most cycles allowed, 0 makes the access a reference of a register that
-  // answers at once, and -1 holds the access to the longest reference seen so far.
-  longint at_once_max = 0;
+  // Timed accesses. The monitor numbers the sampling points after each falling
+  // edge. A handshake seen at point n takes place at the next rising edge, and a
+  // response first seen valid at point m was presented at the rising edge before it,
+  // m - 1 - n cycles after the access was taken (a write is taken with the later of
+  // AW and W).
+  bit     timing_on;
+  longint timing_point;
+  longint aw_point;
+  longint w_point;
+  longint ar_point;
+  longint b_point;
+  longint r_point;
+
+  always begin
+    @(negedge clk);
+    #(SETTLE);
+    if (timing_on) begin
+      timing_point++;
+      if (awvalid && awready) aw_point = timing_point;
+      if (wvalid && wready) w_point = timing_point;
+      if (arvalid && arready) ar_point = timing_point;
+      if (bvalid && b_point < 0) b_point = timing_point;
+      if (rvalid && r_point < 0) r_point = timing_point;
+    end
+  end
 
   task automatic timed_access(input string kind, input logic [15:0] addr,
                               input logic [31:0] data, input logic [31:0] mask,
@@ -462,18 +483,27 @@ module tb_top #(
                               input longint limit, input string label);
     logic [31:0] got;
     logic [1:0]  resp;
-    longint      start;
+    longint      taken;
     longint      cycles;
-    longint      allowed;
-    start = mac.cycle;
+    timing_point = 0;
+    aw_point     = -1;
+    w_point      = -1;
+    ar_point     = -1;
+    b_point      = -1;
+    r_point      = -1;
+    timing_on    = 1'b1;
     if (kind == "W") begin
       host.write(addr, data, strb, resp);
+      taken  = (aw_point > w_point) ? aw_point : w_point;
+      cycles = b_point - 1 - taken;
     end else begin
       host.read(addr, got, resp);
+      taken  = ar_point;
+      cycles = r_point - 1 - taken;
     end
-    cycles = mac.cycle - start;
-    $display("timed %s %04h (%s): response %0d after %0d cycles", kind, addr, label, resp,
-             cycles);
+    timing_on = 1'b0;
+    $display("timed %s %04h (%s): response %0d presented %0d cycles after the access was taken",
+             kind, addr, label, resp, cycles);
     if (resp !== 2'(expected_resp)) begin
       fail($sformatf("%s %04h (%s): response %0d, expected %0d", kind, addr, label, resp,
                      expected_resp));
@@ -481,18 +511,9 @@ module tb_top #(
       fail($sformatf("read %04h (%s): %08h, expected %08h under mask %08h", addr, label, got,
                      data, mask));
     end
-    if (limit == 0) begin
-      if (cycles > at_once_max) begin
-        at_once_max = cycles;
-      end
-    end else begin
-      allowed = (limit < 0) ? at_once_max : limit;
-      if (allowed == 0) begin
-        fail($sformatf("%s %04h (%s): no reference access timed before it", kind, addr, label));
-      end else if (cycles > allowed) begin
-        fail($sformatf("%s %04h (%s): response after %0d cycles, at most %0d allowed", kind,
-                       addr, label, cycles, allowed));
-      end
+    if (cycles > limit) begin
+      fail($sformatf("%s %04h (%s): response presented %0d cycles after the access, limit %0d",
+                     kind, addr, label, cycles, limit));
     end
   endtask
 
@@ -1047,6 +1068,7 @@ module tb_top #(
     since_release = 0;
     held_active   = 1'b0;
     held_answered = 1'b0;
+    timing_on     = 1'b0;
     load_limits();
     load_records();
     // Power-on reset falls before the first clock edge. Simulation applies an

@@ -478,14 +478,15 @@ class Engine(errors.ErrorPaths):
                 self.hit("model_write_during_verify")
                 self.verify_result = False
                 self.crc_result = 0
-            if word in slot.bad_words:
+            if word in slot.bad_words and (word[0] == "leaf" or word[2] > 0):
                 # The write reads its pair word first. The error is counted and queued,
-                # and the sibling, which cannot be recovered, is stored empty.
+                # and the sibling, which cannot be recovered, is stored empty. The root
+                # has no sibling and is written without a read.
                 self.hit(f"model_write_uncorrectable_{word[0]}")
                 self.ecc_event(array, True, word_index(slot_index, word), 0)
                 if word[0] == "leaf":
                     slot.image.leaf[tree][index ^ 1] = 0
-                elif word[2] > 0:
+                else:
                     first = 2**word[2] - 1
                     sibling = first + ((index - first) ^ 1)
                     slot.image.threshold[tree][sibling] = 0
@@ -690,6 +691,8 @@ class Engine(errors.ErrorPaths):
         if regs.ERROR_BASE + 0x10 < addr < regs.ERROR_BASE + 0x100 or addr in (
                 regs.FAULT_COUNT, regs.FAULT_LO, regs.FAULT_HI, regs.FAULT_FLAGS):
             return self.read_error_window(addr)
+        if regs.TYPE_BASE + 0x40 <= addr < regs.TYPE_BASE + 0x100:
+            return 0
         if regs.TYPE_BASE <= addr < regs.TYPE_BASE + 0x40:
             return self.host_table_read(regs.ARR_TYPE, (addr - regs.TYPE_BASE) // 4,
                                         self.type_reg[(addr - regs.TYPE_BASE) // 4])

@@ -66,12 +66,9 @@ class Scenario:
         self.host.append(f"R {addr:04x} {value & mask:08x} {mask:08x} {resp} {label}")
         self.budget += 20
 
-    # limit of a timed access: the most cycles to its response, AT_ONCE_REFERENCE for a
-    # register that answers at once, AT_ONCE for no longer than the references so far
-    AT_ONCE_REFERENCE = 0
-    AT_ONCE = -1
-
     def timed_write(self, addr, data, limit, label, strb=0xF, expect=None):
+        """A write whose response must be presented at most limit cycles after the
+        access was taken."""
         resp = self.engine.write(addr, data & 0xFFFFFFFF, strb)
         if expect is not None and expect != resp:
             raise AssertionError(f"{self.name}: write 0x{addr:04x} model gives {resp}, "

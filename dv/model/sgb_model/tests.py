@@ -945,7 +945,8 @@ def test_host_command_before_init(sc):
         sc.held_pending(f"{name} before the STATUS read")
         sc.read(regs.STATUS, f"STATUS.INIT_DONE while {name} waits", mask=regs.STATUS_INIT_DONE,
                 value=0)
-        sc.held_pending(f"{name} after the STATUS read")
+        sc.read(regs.COMMAND_STATUS, f"COMMAND_STATUS.BUSY while {name} waits", value=0)
+        sc.held_pending(f"{name} after the STATUS reads")
         sc.held_answer(name)
         sc.read(regs.STATUS, f"STATUS.INIT_DONE after {name}", mask=regs.STATUS_INIT_DONE)
         sc.poll(regs.COMMAND_STATUS, 1, 0, 100000, f"COMMAND_STATUS.BUSY after {name}")
@@ -961,44 +962,61 @@ def test_host_command_before_init(sc):
     close(sc, items, partitions=(0,))
 
 
+# A response that needs no array is presented within 4 cycles of the access
+HOST_RESPONSE_CYCLES = 4
+
+
 def refusals(sc):
-    """Accesses that reach no array, with their expected responses."""
+    """Accesses that reach no array: kind, setup writes, address, data, response, name."""
     out_of_range = sc.instruments
+    node_63 = regs.encode_model_addr(1, 3, 63, False)
     return [
-        ("W", regs.FILTER_BASE + 0x80, 0x12345678, regs.SLVERR, "unused filter address 0x0280"),
-        ("R", regs.FILTER_BASE + 0x80, 0, regs.OKAY, "unused filter address 0x0280"),
-        ("W", regs.FILTER_BASE + 0xFC, 0x1, regs.SLVERR, "unused filter address 0x02FC"),
-        ("R", regs.FILTER_BASE + 0xFC, 0, regs.OKAY, "unused filter address 0x02FC"),
-        ("W", regs.SYMBOL_ENTRY, regs.encode_symbol(True, out_of_range, 1), regs.SLVERR,
-         "SYMBOL_ENTRY slot out of range"),
-        ("W", regs.SYMBOL_ENTRY, regs.encode_symbol(True, 1023, 0), regs.SLVERR,
-         "SYMBOL_ENTRY slot 1023"),
-        ("W", regs.THR_INSTR, out_of_range, regs.SLVERR, "THR_INSTR write out of range"),
-        ("W", regs.THR_INSTR, out_of_range | 1 << 31, regs.SLVERR,
+        ("W", [], regs.FILTER_BASE + 0x80, 0x12345678, regs.SLVERR, "filter address 0x0280"),
+        ("R", [], regs.FILTER_BASE + 0x80, 0, regs.OKAY, "filter address 0x0280"),
+        ("W", [], regs.FILTER_BASE + 0xFC, 0x1, regs.SLVERR, "filter address 0x02FC"),
+        ("R", [], regs.FILTER_BASE + 0xFC, 0, regs.OKAY, "filter address 0x02FC"),
+        ("W", [], regs.TYPE_BASE + 0x40, 0x1, regs.SLVERR, "type address 0x0440"),
+        ("R", [], regs.TYPE_BASE + 0xFC, 0, regs.OKAY, "type address 0x04FC"),
+        ("W", [(regs.SYMBOL_INDEX, 0x155)], regs.SYMBOL_ENTRY,
+         regs.encode_symbol(True, out_of_range, 1), regs.SLVERR, "SYMBOL_ENTRY slot out of range"),
+        ("W", [(regs.SYMBOL_INDEX, 0x155)], regs.SYMBOL_ENTRY, regs.encode_symbol(True, 1023, 0),
+         regs.SLVERR, "SYMBOL_ENTRY slot 1023"),
+        ("W", [], regs.THR_INSTR, out_of_range, regs.SLVERR, "THR_INSTR write out of range"),
+        ("W", [], regs.THR_INSTR, out_of_range | 1 << 31, regs.SLVERR,
          "THR_INSTR select out of range"),
-        ("W", regs.MODEL_CMD, 0, regs.SLVERR, "MODEL_CMD code 0"),
-        ("W", regs.MODEL_CMD, 6, regs.SLVERR, "MODEL_CMD code 6"),
-        ("W", regs.MODEL_CMD, 0xFF, regs.SLVERR, "MODEL_CMD code 255"),
+        ("W", [], regs.MODEL_CMD, 0, regs.SLVERR, "MODEL_CMD code 0"),
+        ("W", [], regs.MODEL_CMD, 6, regs.SLVERR, "MODEL_CMD code 6"),
+        ("W", [], regs.MODEL_CMD, 0xFF, regs.SLVERR, "MODEL_CMD code 255"),
+        ("W", [(regs.MODEL_ADDR, node_63)], regs.MODEL_CMD, regs.MCMD_READ, regs.SLVERR,
+         "MODEL_CMD READ of node 63"),
+        ("W", [(regs.MODEL_ADDR, node_63)], regs.MODEL_CMD, regs.MCMD_WRITE, regs.SLVERR,
+         "MODEL_CMD WRITE of node 63"),
+        ("W", [(regs.MODEL_ADDR, regs.encode_model_addr(0, 3, 4, False))], regs.MODEL_CMD,
+         regs.MCMD_WRITE, regs.SLVERR, "MODEL_CMD WRITE of the active slot"),
+        ("W", [], regs.MODEL_CMD, regs.MCMD_ACTIVATE, regs.OKAY, "MODEL_CMD ACTIVATE"),
+        ("W", [], regs.MODEL_CMD, regs.MCMD_REVERT, regs.OKAY, "MODEL_CMD REVERT"),
     ]
 
 
-def timed_references(sc, label):
-    """Registers that answer at once, timed as the reference of the bound."""
-    sc.timed_read(regs.ID, sc.AT_ONCE_REFERENCE, f"ID {label}")
-    sc.timed_write(regs.COMMAND_ARG, 0x0BAD_F00D, sc.AT_ONCE_REFERENCE, f"COMMAND_ARG {label}")
-    sc.timed_read(regs.COMMAND_ARG, sc.AT_ONCE_REFERENCE, f"COMMAND_ARG {label}")
-    sc.timed_write(regs.ID, 0, sc.AT_ONCE_REFERENCE, f"ID {label}", expect=regs.SLVERR)
-    sc.timed_write(regs.MODEL_ADDR, 0x4ACE, sc.AT_ONCE_REFERENCE, f"MODEL_ADDR {label}")
-    sc.timed_write(regs.THR_UPPER, fp.from_float(2.0), sc.AT_ONCE_REFERENCE,
-                   f"THR_UPPER {label}")
+def timed_registers(sc, label):
+    """Registers that answer at once, held to the same bound."""
+    limit = HOST_RESPONSE_CYCLES
+    sc.timed_read(regs.ID, limit, f"ID {label}")
+    sc.timed_write(regs.COMMAND_ARG, 0x0BAD_F00D, limit, f"COMMAND_ARG {label}")
+    sc.timed_read(regs.COMMAND_ARG, limit, f"COMMAND_ARG {label}")
+    sc.timed_write(regs.ID, 0, limit, f"ID {label}", expect=regs.SLVERR)
+    sc.timed_write(regs.THR_UPPER, fp.from_float(2.0), limit, f"THR_UPPER {label}")
+    sc.timed_read(regs.MODEL_STATUS, limit, f"MODEL_STATUS {label}")
 
 
 def timed_refusal(sc, access, label):
-    kind, addr, data, resp, name = access
+    kind, setup, addr, data, resp, name = access
+    for setup_addr, setup_data in setup:
+        sc.write(setup_addr, setup_data)
     if kind == "W":
-        sc.timed_write(addr, data, sc.AT_ONCE, f"{name} {label}", expect=resp)
+        sc.timed_write(addr, data, HOST_RESPONSE_CYCLES, f"{name} {label}", expect=resp)
     else:
-        sc.timed_read(addr, sc.AT_ONCE, f"{name} {label}", mask=0xFFFFFFFF, resp=resp)
+        sc.timed_read(addr, HOST_RESPONSE_CYCLES, f"{name} {label}", resp=resp)
 
 
 @test
@@ -1008,21 +1026,19 @@ def test_no_array_access_timing(sc):
     as INIT_DONE = 1 after it and hides no later access."""
     if sc.instruments >= 1024:
         raise ValueError("test_no_array_access_timing needs fewer than 1,024 instruments")
-    timed_references(sc, "while initialization runs")
+    timed_registers(sc, "while initialization runs")
     for k, access in enumerate(refusals(sc)):
         if k:
             sc.reset(20, 0)
-        name = access[4]
+        name = access[5]
         sc.comment(f"{name} while initialization runs")
-        if access[1] == regs.SYMBOL_ENTRY:
-            sc.write(regs.SYMBOL_INDEX, 0x155)
         timed_refusal(sc, access, "while initialization runs")
         sc.read(regs.STATUS, f"STATUS.INIT_DONE after {name}", mask=regs.STATUS_INIT_DONE,
                 value=0)
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after {name}")
     sc.wait_init()
     sc.comment("the same accesses after initialization")
-    timed_references(sc, "after initialization")
-    sc.write(regs.SYMBOL_INDEX, 0x155)
+    timed_registers(sc, "after initialization")
     for access in refusals(sc):
         timed_refusal(sc, access, "after initialization")
     sc.comment("no refused access changed an array")
