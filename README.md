@@ -132,6 +132,6 @@ only in the gaps that a 4,096-cycle wait forces. test_scrub_issue_load keeps the
 tree array as busy as at full size with 11 evaluating messages of 80 per frame, and its
 longest scaled pass was 1,053,924 cycles (3.29 ms, the symbol table).
 
-`make test` runs 15 unit tests and 63 top-level tests (60 tests, three of them in both
-configurations), and `make elab` and `make lint` check both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
+`make test` runs 15 unit tests and 67 top-level simulations (64 tests in three
+configurations, three of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 30 deliberate test bugs. The
 survivors and every other open point are listed in doc/known_issues.rst.
