@@ -362,23 +362,20 @@ section 1.2, and in addition the points in the following table.
 |                                      | INSTRUMENTS to scale it to the full configuration, and    |
 |                                      | every other array has the same words at both sizes. The   |
 |                                      | longest scaled pass must not exceed 3,200,000 cycles (10  |
-|                                      | ms at 320 MHz). The run ends when every array other than  |
-|                                      | NODE and LEAF has passed and at least 1.2 million cycles  |
-|                                      | have run, reporting the arrays without a complete pass.   |
-|                                      | PKT_COMMITTED, EVALUATIONS, EVAL_DROPPED and              |
+|                                      | ms at 320 MHz), and every array must complete its passes  |
+|                                      | within the time of the 7,000 frames sent (2.73 million    |
+|                                      | cycles). PKT_COMMITTED, EVALUATIONS, EVAL_DROPPED and     |
 |                                      | SCRUB_BUBBLES are reported.                               |
 +--------------------------------------+-----------------------------------------------------------+
 | test_scrub_issue_load                | The same with 11 evaluating 32-byte messages and 69       |
 |                                      | 16-byte updates in each full frame, which keeps the       |
 |                                      | reduced tree array busy for about 90% of its issue cycles |
 |                                      | (92% at full size with 32-byte messages at line rate).    |
-|                                      | Every array must complete its passes.                     |
 +--------------------------------------+-----------------------------------------------------------+
 | test_scrub_full_rate                 | The same in the full_lanes configuration with the traffic |
 |                                      | of test_scrub_line_rate, 32-byte evaluating messages at   |
 |                                      | line rate, which is the full evaluation load of the tree  |
-|                                      | array. Every array must complete its passes, and the      |
-|                                      | longest scaled pass is the scrub figure.                  |
+|                                      | array. Its longest scaled pass is the scrub figure.       |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

@@ -391,12 +391,11 @@ def test_latency_16b_frames(sc):
     sc.finish()
 
 
-def scrub_measure(sc, frame_messages, bound=None, open_arrays=()):
+def scrub_measure(sc, frame_messages):
     """Unmodelled traffic while the testbench times two increments of every scrub pass
-    counter. Only the scrub passes and the counters below are read. The arrays in
-    open_arrays may end the watch incomplete after bound cycles (see scrub_watch). The
-    instrument arrays are scaled to the full configuration by their number of words,
-    and the longest scaled pass is held to the scrub figure."""
+    counter. Only the scrub passes and the counters below are read. The instrument
+    arrays are scaled to the full configuration by their number of words, and the
+    longest scaled pass is held to the scrub figure."""
     rng = random.Random(27)
     items = pf.instruments(16, sc.instruments)
     feed = pf.Feed()
@@ -411,8 +410,8 @@ def scrub_measure(sc, frame_messages, bound=None, open_arrays=()):
         frames.append(feed.frame(partition, frame_messages(rng, group, k)))
     sc.send(frames, wait=False, process=False)
     sc.wait_beat(frames[4], 0)
-    sc.scrub_watch(SCRUB_FRAMES * 390, SCRUBBED, bound, open_arrays, limit=SCRUB_LIMIT,
-                   scaled=INSTRUMENT_ARRAYS, scale=FULL_INSTRUMENTS // sc.instruments)
+    sc.scrub_watch(SCRUB_FRAMES * 390, SCRUBBED, limit=SCRUB_LIMIT, scaled=INSTRUMENT_ARRAYS,
+                   scale=FULL_INSTRUMENTS // sc.instruments)
     sc.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
     for name in ("PKT_COMMITTED", "EVALUATIONS", "EVAL_DROPPED", "SCRUB_BUBBLES"):
         sc.report(regs.counter_addr(name), name)
@@ -425,11 +424,9 @@ def line_rate_messages(rng, group, k):
 
 @test
 def test_scrub_line_rate(sc):
-    sc.comment("32-byte evaluating messages at line rate in full frames")
-    # The reduced tree array is overloaded four times by this traffic, so NODE and LEAF
-    # may stay incomplete and the run ends at the bound once the other arrays have passed
-    scrub_measure(sc, line_rate_messages, bound=LINE_RATE_BOUND,
-                  open_arrays=(regs.ARR_NODE, regs.ARR_LEAF))
+    sc.comment("32-byte evaluating messages at line rate in full frames, which overload the "
+               "reduced tree array four times")
+    scrub_measure(sc, line_rate_messages)
 
 
 def issue_load_messages(rng, group, k):
@@ -456,7 +453,6 @@ def test_scrub_full_rate(sc):
 
 
 SCRUB_FRAMES = 7000
-LINE_RATE_BOUND = 1200000
 
 # Scrub figure: 10 ms at 320 MHz. STATE, THRESHOLD and MAP grow with the number of
 # instruments, and every other scrubbed array has the same words in every configuration.

@@ -107,7 +107,7 @@ before placement, so they contain no wire delay.
 | Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 80 cycles worst, 77 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
 | Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,942 cycles, the symbol table pass), every evaluation made (236,150, none dropped) | make test, test_scrub_full_rate |
-| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | not met as measured: the node and leaf arrays completed no pass in 2,045,118 cycles (6.39 ms), at which point every other array had passed, see K12 | make test, test_scrub_line_rate |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, which this traffic overloads four times, scaled) | 10 ms | not measured since the node and leaf arrays are scrubbed in steps. Before that change their banks completed no pass in 2,045,118 cycles (6.39 ms). | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
 | Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
