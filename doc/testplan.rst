@@ -500,10 +500,10 @@ The tests are listed in the following table.
 |                              | its READ (SLOT_RETIRED with PACKET_ID 0), and evaluations are     |
 |                              | suppressed until a verified slot is activated.                    |
 +------------------------------+-------------------------------------------------------------------+
-| test_err_model_write         | MODEL_CMD WRITE of node 10 of tree 6 into its pair word, which    |
-|                              | the verify walk's write-back made uncorrectable, and then of leaf |
-|                              | 41 of tree 9 in the same way, both in the inactive slot while it  |
-|                              | is verified. Each write gets OKAY, counts in ECC_UNCORRECTABLE of |
+| test_err_model_write         | MODEL_CMD WRITE of node 9 of tree 6 into its pair word, which the |
+|                              | verify walk's write-back made uncorrectable, and then of leaf 40  |
+|                              | of tree 9 in the same way, both in the inactive slot while it is  |
+|                              | verified. Each write gets OKAY, counts in ECC_UNCORRECTABLE of    |
 |                              | its array, queues ECC_UNCORRECTED with the MODEL_ADDR of node 9   |
 |                              | or leaf 40 and PACKET_ID 0, and clears VERIFIED. A READ of both   |
 |                              | then gives the value written and the empty sibling (node          |

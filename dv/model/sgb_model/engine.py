@@ -492,6 +492,9 @@ class Engine(errors.ErrorPaths):
                     slot.image.threshold[tree][sibling] = 0
                     slot.image.ctrl[tree][sibling] = 0
                     slot.image.touch()
+            elif word in slot.corrected_words and (word[0] == "leaf" or word[2] > 0):
+                # the read of the word corrects the sibling, which is stored corrected
+                self.ecc_event(array, False, word_index(slot_index, word), 0)
             slot.bad_words.discard(word)
             slot.corrected_words.discard(word)
             armed = self.take_inject(array)

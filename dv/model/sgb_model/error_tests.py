@@ -574,9 +574,11 @@ def test_err_model_write(sc):
     sc.comment("the first frame swaps to slot 1, so slot 0 is inactive")
     sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
     sc.set_enable(False)
+    # the error sits in the second node or leaf of its word, so that no write of the
+    # model load reads the word after the flip
     cases = [
-        ((6, 9, False), 10, fp.from_float(-0.75), 0x105, "node 10 beside uncorrectable node 9"),
-        ((9, 40, True), 41, fp.from_float(0.375), 0, "leaf 41 beside uncorrectable leaf 40"),
+        ((6, 10, False), 9, fp.from_float(-0.75), 0x105, "node 9 beside uncorrectable node 10"),
+        ((9, 41, True), 40, fp.from_float(0.375), 0, "leaf 40 beside uncorrectable leaf 41"),
     ]
     for k, ((tree, bad, leaf), index, value, ctrl, label) in enumerate(cases):
         sc.comment(f"{label} of tree {tree} in slot 0, verified with the error")
