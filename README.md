@@ -106,7 +106,7 @@ before placement, so they contain no wire delay.
 | Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 57 cycles worst | make test, test_latency_32b |
 | Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 80 cycles worst, 77 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
 | Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
-| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,942 cycles, the symbol table pass), every evaluation made (236,150, none dropped) | make test, test_scrub_full_rate |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), every evaluation made (235,978, none dropped), SCRUB_BUBBLES 0 | make test, test_scrub_full_rate |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, which this traffic overloads four times, scaled) | 10 ms | not measured since the node and leaf arrays are scrubbed in steps. Before that change their banks completed no pass in 2,045,118 cycles (6.39 ms). | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
@@ -122,15 +122,16 @@ between two increments of SCRUB_PASSES_ARRAY for every scrubbed array. Each arra
 scaled to full size by its number of words: STATE, THRESHOLD and MAP hold four times as many
 words at full size, and every other array holds the same number (the node and leaf arrays
 hold 128 trees in every configuration). The testbench converts the longest scaled pass at
-320 MHz and fails the test above 10 ms. In test_scrub_full_rate, on the RTL before the node
-and leaf scrub steps, the passes were 1,050,942 cycles for SYMBOL, 581,652 for LEAF, 36,396
-for NODE, 16,608 for STATE (66,432 scaled), 16,416 for THRESHOLD and MAP (65,664 scaled) and
-at most 32,820 for the tables. In the reduced configuration the tree array issues one
-evaluation every 32 cycles, so the same traffic overloads it four times (172,207 of 236,153
-evaluations were dropped in test_scrub_line_rate), and its node and leaf banks are then free
-only in the gaps that a 4,096-cycle wait forces. test_scrub_issue_load keeps the reduced
-tree array as busy as at full size with 11 evaluating messages of 80 per frame, and its
-longest scaled pass was 1,053,924 cycles (3.29 ms, the symbol table).
+320 MHz and fails the test above 10 ms. In test_scrub_full_rate the passes were 1,050,948
+cycles for SYMBOL, 36,324 for LEAF, 18,156 for NODE, 16,644 for STATE (66,576 scaled),
+16,416 for THRESHOLD and MAP (65,664 scaled) and at most 32,844 for the tables. Messages 32
+bytes long arrive about 8.2 cycles apart and the tree array issues one evaluation every 8
+cycles, so the node and leaf steps of the active slot found free issue cycles and no bubble
+was taken (SCRUB_BUBBLES 0). In the reduced configuration the tree array issues one
+evaluation every 32 cycles, so the same traffic overloads it four times (test_scrub_line_rate).
+test_scrub_issue_load keeps the reduced tree array as busy as at full size with 11 evaluating
+messages of 80 per frame. Its longest scaled pass was 1,053,924 cycles (3.29 ms, the symbol
+table), measured before the node and leaf arrays were scrubbed in steps.
 
 `make test` runs 15 unit tests and 67 top-level simulations (64 tests in three
 configurations, three of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 30 deliberate test bugs. The
