@@ -74,3 +74,20 @@ failure, so it does not fail the run.
 |        | make pnr will see the same path for this unit.               | of slack. Registering fld_i would add a cycle  |
 |        |                                                              | of latency.                                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K31    | test:test_no_array_access_timing fails: the accesses that    | The register file of this revision holds these |
+|        | reach no array (unused filter and type addresses, refused    | accesses until initialization ends (K29). The  |
+|        | SYMBOL_ENTRY, THR_INSTR and MODEL_CMD writes, ACTIVATE and   | test passes once it answers them at once,      |
+|        | REVERT) are held until initialization ends, about 16,380     | before INIT_DONE as after it.                  |
+|        | cycles, and get the right response only then. The test holds |                                                |
+|        | them to the 4 cycles of the registers that answer at once,   |                                                |
+|        | which took 1 to 3 cycles in the same run. It was run once,   |                                                |
+|        | in the configuration full_lanes instead of its listed        |                                                |
+|        | reduced one, and the watchdog ended it at the MODEL_CMD      |                                                |
+|        | accesses.                                                    |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K32    | test:test_err_model_write is expected to fail: a MODEL_CMD   | The model store of this revision writes the    |
+|        | WRITE into a pair word that holds an uncorrectable error     | pair back as read (K27). The test passes once  |
+|        | stores the sibling as it was read (K27), and the test        | the write stores the sibling empty.            |
+|        | expects it stored empty and reads it back. No run of the     |                                                |
+|        | test had completed when this list was written.               |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
