@@ -85,9 +85,12 @@ failure, so it does not fail the run.
 |        | reduced one, and the watchdog ended it at the MODEL_CMD      |                                                |
 |        | accesses.                                                    |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K32    | test:test_err_model_write is expected to fail: a MODEL_CMD   | The model store of this revision writes the    |
-|        | WRITE into a pair word that holds an uncorrectable error     | pair back as read (K27). The test passes once  |
-|        | stores the sibling as it was read (K27), and the test        | the write stores the sibling empty.            |
-|        | expects it stored empty and reads it back. No run of the     |                                                |
-|        | test had completed when this list was written.               |                                                |
+| K32    | test:test_err_model_write fails: after a MODEL_CMD WRITE of  | The model store of this revision writes the    |
+|        | node 9 into a pair word that holds an uncorrectable error,   | pair back with the sibling as read (K27). The  |
+|        | node 10 reads back as it was before (threshold 3.5, control  | test passes once the write stores the sibling  |
+|        | word 0x10C) where the test expects it stored empty, and the  | empty.                                         |
+|        | verify that follows fails its CRC. The ECC count and the     |                                                |
+|        | ECC_UNCORRECTED entry of the write matched. It was run once, |                                                |
+|        | in the configuration full_lanes instead of its listed        |                                                |
+|        | reduced one.                                                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

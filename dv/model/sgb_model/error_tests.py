@@ -583,6 +583,13 @@ def test_err_model_write(sc):
     for k, ((tree, bad, leaf), index, value, ctrl, label) in enumerate(cases):
         sc.comment(f"{label} of tree {tree} in slot 0, verified with the error")
         image = pf.model_image(36) if k == 0 else sc.engine.slots[0].image.copy()
+        # the word that takes the error holds a value, so that its loss shows
+        if leaf:
+            image.leaf[tree][bad] = fp.from_float(-1.25)
+        else:
+            image.threshold[tree][bad] = fp.from_float(3.5)
+            image.ctrl[tree][bad] = 0x10C
+            image.touch()
         bad_slot(sc, 0, image, (tree, bad, leaf), leaf)
         sc.read(regs.MODEL_STATUS, f"MODEL_STATUS before the write of {label}",
                 mask=regs.MST_VERIFIED0 | regs.MST_ACTIVE_SLOT)
