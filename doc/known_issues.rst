@@ -94,3 +94,14 @@ failure, so it does not fail the run.
 |        | in the configuration full_lanes instead of its listed        |                                                |
 |        | reduced one.                                                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K33    | test:test_host_command_before_init fails: after a reset and  | Found by this test. The word valid bits of     |
+|        | a HOST_CLEAR of an unknown symbol, with no HOST_READ since   | STATE_VALID keep their value over a reset, or  |
+|        | the reset, STATE_VALID reads 0x000064DC where section 15.8   | are loaded by a host operation that returns no |
+|        | gives its reset value 0. The same value was read after the   | result.                                        |
+|        | HOST_READ of an unknown symbol before the reset, so the word |                                                |
+|        | valid bits appear to be neither reset nor cleared. The       |                                                |
+|        | holding of both commands until INIT_DONE (about 16,370       |                                                |
+|        | cycles), their OKAY, BUSY and HOST_OPS matched. It was run   |                                                |
+|        | once, in the configuration full_lanes instead of its listed  |                                                |
+|        | reduced one.                                                 |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+

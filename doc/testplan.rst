@@ -290,7 +290,9 @@ section 1.2, and in addition the points in the following table.
 |                                      | while the host goes on reading: it must still wait after  |
 |                                      | reads of STATUS and COMMAND_STATUS return INIT_DONE = 0   |
 |                                      | and BUSY = 0, get OKAY, and be followed by INIT_DONE = 1. |
-|                                      | BUSY must fall, and HOST_OPS counts the operation. A      |
+|                                      | BUSY must fall, and HOST_OPS counts the operation.        |
+|                                      | STATE_VALID must show RESULT_VALID = 0 after the          |
+|                                      | HOST_READ and its reset value after the HOST_CLEAR. A     |
 |                                      | bring-up, a clear and a read of known symbols and traffic |
 |                                      | follow.                                                   |
 +--------------------------------------+-----------------------------------------------------------+

@@ -950,7 +950,10 @@ def test_host_command_before_init(sc):
         sc.held_answer(name)
         sc.read(regs.STATUS, f"STATUS.INIT_DONE after {name}", mask=regs.STATUS_INIT_DONE)
         sc.poll(regs.COMMAND_STATUS, 1, 0, 100000, f"COMMAND_STATUS.BUSY after {name}")
-        sc.read(regs.STATE_VALID, f"STATE_VALID after {name}")
+        # A HOST_READ of an unknown symbol gives RESULT_VALID = 0 and leaves the word valid
+        # bits unstated. A HOST_CLEAR leaves the result registers at their reset values.
+        sc.read(regs.STATE_VALID, f"STATE_VALID after {name}",
+                mask=1 << 31 if code == regs.CMD_HOST_READ else 0xFFFFFFFF)
         sc.check_counters(f"after {name}")
     sc.comment("bring-up, host operations and traffic as usual")
     pf.bring_up(sc, items)
