@@ -105,7 +105,7 @@ before placement, so they contain no wire delay.
 | Latency, 16-byte evaluating messages at line rate in ten frames of four | 56 cycles, exceeded by queueing (stated limit) | 60 cycles worst | make test, test_latency_32b |
 | Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 57 cycles worst | make test, test_latency_32b |
 | Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 80 cycles worst, 77 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
-| Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
+| Back-to-back 32-byte messages at line rate, every one evaluated, and the issue cycles the scrub took (SCRUB_BUBBLES) | 20,000, none dropped | 20,000, none dropped, SCRUB_BUBBLES 0 (run in the configuration full_lanes, 16 lanes and 256 instruments) | make test, test_throughput_20000 |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), every evaluation made (235,978, none dropped), SCRUB_BUBBLES 0 | make test, test_scrub_full_rate |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, which this traffic overloads four times, scaled) | 10 ms | not measured since the node and leaf arrays are scrubbed in steps. Before that change their banks completed no pass in 2,045,118 cycles (6.39 ms). | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
