@@ -926,6 +926,133 @@ def test_register_before_init(sc):
     sc.finish()
 
 
+@test
+def test_host_command_before_init(sc):
+    """HOST_READ and HOST_CLEAR written while initialization runs. The write is presented
+    while the host program goes on reading STATUS, so the write must still wait when
+    INIT_DONE reads 0, and INIT_DONE must read 1 once it is answered."""
+    rng = random.Random(29)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    for k, (code, name) in enumerate([(regs.CMD_HOST_READ, "HOST_READ"),
+                                      (regs.CMD_HOST_CLEAR, "HOST_CLEAR")]):
+        if k:
+            sc.reset(20, 0)
+        sc.comment(f"{name} written while initialization runs")
+        sc.write(regs.COMMAND_ARG, a.symbol)
+        sc.held_command(regs.COMMAND, code)
+        sc.held_pending(f"{name} before the STATUS read")
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE while {name} waits", mask=regs.STATUS_INIT_DONE,
+                value=0)
+        sc.read(regs.COMMAND_STATUS, f"COMMAND_STATUS.BUSY while {name} waits", value=0)
+        sc.held_pending(f"{name} after the STATUS reads")
+        sc.held_answer(name)
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE after {name}", mask=regs.STATUS_INIT_DONE)
+        sc.poll(regs.COMMAND_STATUS, 1, 0, 100000, f"COMMAND_STATUS.BUSY after {name}")
+        # A HOST_READ of an unknown symbol gives RESULT_VALID = 0 and leaves the word valid
+        # bits unstated. A HOST_CLEAR leaves the result registers at their reset values.
+        sc.read(regs.STATE_VALID, f"STATE_VALID after {name}",
+                mask=1 << 31 if code == regs.CMD_HOST_READ else 0xFFFFFFFF)
+        sc.check_counters(f"after {name}")
+    sc.comment("bring-up, host operations and traffic as usual")
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.host_clear(b.symbol)
+    sc.check_state(a.symbol, "state of a after the clear of b")
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    close(sc, items, partitions=(0,))
+
+
+# A response that needs no array is presented within 4 cycles of the access
+HOST_RESPONSE_CYCLES = 4
+
+
+def refusals(sc):
+    """Accesses that reach no array: kind, setup writes, address, data, response, name."""
+    out_of_range = sc.instruments
+    node_63 = regs.encode_model_addr(1, 3, 63, False)
+    return [
+        ("W", [], regs.FILTER_BASE + 0x80, 0x12345678, regs.SLVERR, "filter address 0x0280"),
+        ("R", [], regs.FILTER_BASE + 0x80, 0, regs.OKAY, "filter address 0x0280"),
+        ("W", [], regs.FILTER_BASE + 0xFC, 0x1, regs.SLVERR, "filter address 0x02FC"),
+        ("R", [], regs.FILTER_BASE + 0xFC, 0, regs.OKAY, "filter address 0x02FC"),
+        ("W", [], regs.TYPE_BASE + 0x40, 0x1, regs.SLVERR, "type address 0x0440"),
+        ("R", [], regs.TYPE_BASE + 0xFC, 0, regs.OKAY, "type address 0x04FC"),
+        ("W", [(regs.SYMBOL_INDEX, 0x155)], regs.SYMBOL_ENTRY,
+         regs.encode_symbol(True, out_of_range, 1), regs.SLVERR, "SYMBOL_ENTRY slot out of range"),
+        ("W", [(regs.SYMBOL_INDEX, 0x155)], regs.SYMBOL_ENTRY, regs.encode_symbol(True, 1023, 0),
+         regs.SLVERR, "SYMBOL_ENTRY slot 1023"),
+        ("W", [], regs.THR_INSTR, out_of_range, regs.SLVERR, "THR_INSTR write out of range"),
+        ("W", [], regs.THR_INSTR, out_of_range | 1 << 31, regs.SLVERR,
+         "THR_INSTR select out of range"),
+        ("W", [], regs.MODEL_CMD, 0, regs.SLVERR, "MODEL_CMD code 0"),
+        ("W", [], regs.MODEL_CMD, 6, regs.SLVERR, "MODEL_CMD code 6"),
+        ("W", [], regs.MODEL_CMD, 0xFF, regs.SLVERR, "MODEL_CMD code 255"),
+        ("W", [(regs.MODEL_ADDR, node_63)], regs.MODEL_CMD, regs.MCMD_READ, regs.SLVERR,
+         "MODEL_CMD READ of node 63"),
+        ("W", [(regs.MODEL_ADDR, node_63)], regs.MODEL_CMD, regs.MCMD_WRITE, regs.SLVERR,
+         "MODEL_CMD WRITE of node 63"),
+        ("W", [(regs.MODEL_ADDR, regs.encode_model_addr(0, 3, 4, False))], regs.MODEL_CMD,
+         regs.MCMD_WRITE, regs.SLVERR, "MODEL_CMD WRITE of the active slot"),
+        ("W", [], regs.MODEL_CMD, regs.MCMD_ACTIVATE, regs.OKAY, "MODEL_CMD ACTIVATE"),
+        ("W", [], regs.MODEL_CMD, regs.MCMD_REVERT, regs.OKAY, "MODEL_CMD REVERT"),
+    ]
+
+
+def timed_registers(sc, label):
+    """Registers that answer at once, held to the same bound."""
+    limit = HOST_RESPONSE_CYCLES
+    sc.timed_read(regs.ID, limit, f"ID {label}")
+    sc.timed_write(regs.COMMAND_ARG, 0x0BAD_F00D, limit, f"COMMAND_ARG {label}")
+    sc.timed_read(regs.COMMAND_ARG, limit, f"COMMAND_ARG {label}")
+    sc.timed_write(regs.ID, 0, limit, f"ID {label}", expect=regs.SLVERR)
+    sc.timed_write(regs.THR_UPPER, fp.from_float(2.0), limit, f"THR_UPPER {label}")
+    sc.timed_read(regs.MODEL_STATUS, limit, f"MODEL_STATUS {label}")
+
+
+def timed_refusal(sc, access, label):
+    kind, setup, addr, data, resp, name = access
+    for setup_addr, setup_data in setup:
+        sc.write(setup_addr, setup_data)
+    if kind == "W":
+        sc.timed_write(addr, data, HOST_RESPONSE_CYCLES, f"{name} {label}", expect=resp)
+    else:
+        sc.timed_read(addr, HOST_RESPONSE_CYCLES, f"{name} {label}", resp=resp)
+
+
+@test
+def test_no_array_access_timing(sc):
+    """Accesses that reach no array answer as the registers do, while initialization runs
+    and after it. Each runs after its own reset, so that one held for initialization shows
+    as INIT_DONE = 1 after it and hides no later access."""
+    if sc.instruments >= 1024:
+        raise ValueError("test_no_array_access_timing needs fewer than 1,024 instruments")
+    timed_registers(sc, "while initialization runs")
+    for k, access in enumerate(refusals(sc)):
+        if k:
+            sc.reset(20, 0)
+        name = access[5]
+        sc.comment(f"{name} while initialization runs")
+        timed_refusal(sc, access, "while initialization runs")
+        sc.read(regs.STATUS, f"STATUS.INIT_DONE after {name}", mask=regs.STATUS_INIT_DONE,
+                value=0)
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after {name}")
+    sc.wait_init()
+    sc.comment("the same accesses after initialization")
+    timed_registers(sc, "after initialization")
+    for access in refusals(sc):
+        timed_refusal(sc, access, "after initialization")
+    sc.comment("no refused access changed an array")
+    sc.read(regs.SYMBOL_ENTRY, "SYMBOL_ENTRY after the refused writes")
+    sc.read(regs.THR_INSTR, "THR_INSTR after the refused writes")
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of instrument 0")
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the refused commands")
+    sc.check_counters("after the refused accesses")
+    sc.finish()
+
+
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
@@ -991,7 +1118,15 @@ def test_throughput_20000(sc):
         remaining -= count
         k += 1
     sc.send(frames)
-    close(sc, items)
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.comment("issue cycles that the scrub and host accesses took from the tree array")
+    sc.report(regs.counter_addr("SCRUB_BUBBLES"), "SCRUB_BUBBLES of the run")
+    sc.check_sequence((0, 1, 2))
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
 
 
 from . import error_tests  # noqa: E402,F401

@@ -105,8 +105,8 @@ before placement, so they contain no wire delay.
 | Latency, 16-byte evaluating messages at line rate in ten frames of four | 56 cycles, exceeded by queueing (stated limit) | 62 cycles worst | make test, test_latency_32b |
 | Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 58 cycles worst | make test, test_latency_32b |
 | Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 83 cycles worst, 78 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
-| Back-to-back 32-byte messages at line rate, every one evaluated | 20,000, none dropped | 20,000, none dropped | make test, test_throughput_20000 |
-| Scrub of every array word, SCRUB_INTERVAL 64, tree array as busy as at full-size line rate (reduced size, 11 of 80 messages per full frame evaluating, scaled) | 10 ms | 3.29 ms (1,053,924 cycles, the symbol table pass) | make test, test_scrub_issue_load |
+| Back-to-back 32-byte messages at line rate, every one evaluated, and the issue cycles the scrub took (SCRUB_BUBBLES) | 20,000, none dropped | 20,000, none dropped, SCRUB_BUBBLES 0 (run in the configuration full_lanes, 16 lanes and 256 instruments) | make test, test_throughput_20000 |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), every evaluation made (235,978, none dropped), SCRUB_BUBBLES 0 | make test, test_scrub_full_rate |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | 3.28 ms (1,050,942 cycles, the symbol table pass), the node and leaf arrays in 344,088 and 688,770 cycles (2.15 ms) with the tree array saturated | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
@@ -118,22 +118,30 @@ before placement, so they contain no wire delay.
 | Place and route of sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
 | Place and route of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run this time, because their tables are being moved into RAM macros (doc/known_issues.rst, K2) | make pnr |
 
-The scrub figures are measured in the reduced configuration (4 lanes, 256 instruments). The
-testbench times the cycles between two increments of SCRUB_PASSES_ARRAY for every scrubbed
-array. Each array's pass is scaled to full size by its number of words: STATE, THRESHOLD and
-MAP hold four times as many words at full size, and every other array holds the same number
-(the node and leaf arrays hold 128 trees at both sizes). The longest scaled pass is converted
-at 320 MHz and compared with 10 ms. In test_scrub_issue_load the passes were 1,053,924 cycles
-for SYMBOL, 169,812 for LEAF, 84,870 for NODE, 16,782 for STATE (67,128 scaled), 16,446 for
-MAP (65,784 scaled), 16,422 for THRESHOLD (65,688 scaled) and at most 32,904 for the tables.
-The reduced tree array issues one evaluation every 32 cycles, so 32-byte evaluating messages
-at line rate overload it four times (172,168 of 235,978 evaluations were dropped in
+The scrub figure is measured in the configuration full_lanes (16 lanes, 256 instruments),
+which has the tree array of the full instance, so 32-byte evaluating messages at line rate
+load it as at full size, and the reduced instrument arrays. The testbench times the cycles
+between two increments of SCRUB_PASSES_ARRAY for every scrubbed array. Each array's pass is
+scaled to full size by its number of words: STATE, THRESHOLD and MAP hold four times as many
+words at full size, and every other array holds the same number (the node and leaf arrays
+hold 128 trees in every configuration). The testbench converts the longest scaled pass at
+320 MHz and fails the test above 10 ms. In test_scrub_full_rate the passes were 1,050,948
+cycles for SYMBOL, 36,324 for LEAF, 18,156 for NODE, 16,644 for STATE (66,576 scaled),
+16,416 for THRESHOLD and MAP (65,664 scaled) and at most 32,844 for the tables. Messages 32
+bytes long arrive about 8.2 cycles apart and the tree array issues one evaluation every 8
+cycles, so the node and leaf steps of the active slot found free issue cycles and no bubble
+was taken (SCRUB_BUBBLES 0).
+
+In the reduced configuration the tree array issues one evaluation every 32 cycles, so the
+same traffic overloads it four times (172,168 of 235,978 evaluations were dropped in
 test_scrub_line_rate). The active slot's node and leaf banks are then free only in the empty
 issue cycles that the tree array leaves after a scrub step has waited 512 cycles
 (Sutherlin-GBDT Interface Specification, section 14.2), and their passes took 344,088 and
 688,770 cycles, within the bound of 706,560 cycles that the specification gives for this
-size.
+size. test_scrub_issue_load keeps the reduced tree array as busy as at full size with 11
+evaluating messages of 80 per frame, and its longest scaled pass was 1,053,924 cycles (3.29
+ms, the symbol table).
 
-`make test` runs 15 unit tests and 63 top-level tests (60 tests, three of them in both
-configurations), and `make elab` and `make lint` check both configurations. The mutant table in dv/mutants holds 30 deliberate test bugs. The
+`make test` runs 15 unit tests and 67 top-level simulations (64 tests in three
+configurations, three of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 30 deliberate test bugs. The
 survivors and every other open point are listed in doc/known_issues.rst.
