@@ -67,29 +67,3 @@ failure, so it does not fail the run.
 |        | this list was written, so no result exists for test_basic on |                                                |
 |        | the netlist or for the reset from unknown state.             |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K31    | test:test_no_array_access_timing fails: the accesses that    | The register file of this revision holds these |
-|        | reach no array (unused filter and type addresses, refused    | accesses until initialization ends (K29). The  |
-|        | SYMBOL_ENTRY, THR_INSTR and MODEL_CMD writes, ACTIVATE and   | test passes once it answers them at once,      |
-|        | REVERT) are held until initialization ends, about 16,380     | before INIT_DONE as after it.                  |
-|        | cycles, and get the right response only then. The test holds |                                                |
-|        | them to the 4 cycles of the registers that answer at once,   |                                                |
-|        | which took 1 to 3 cycles in the same run. The reduced and    |                                                |
-|        | the full_lanes configuration fail alike.                     |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K32    | test:test_err_model_write fails: after a MODEL_CMD WRITE of  | The model store of this revision writes the    |
-|        | node 9 into a pair word that holds an uncorrectable error,   | pair back with the sibling as read (K27). The  |
-|        | node 10 reads back as it was before (threshold 3.5, control  | test passes once the write stores the sibling  |
-|        | word 0x10C) where the test expects it stored empty, and the  | empty.                                         |
-|        | verify that follows fails its CRC. The ECC count and the     |                                                |
-|        | ECC_UNCORRECTED entry of the write matched. The reduced and  |                                                |
-|        | the full_lanes configuration fail alike.                     |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K33    | test:test_host_command_before_init fails: after a reset and  | Found by this test. The word valid bits of     |
-|        | a HOST_CLEAR of an unknown symbol, with no HOST_READ since   | STATE_VALID keep their value over a reset, or  |
-|        | the reset, STATE_VALID reads 0x000064DC where section 15.8   | are loaded by a host operation that returns no |
-|        | gives its reset value 0. The same value was read after the   | result.                                        |
-|        | HOST_READ of an unknown symbol before the reset. The holding |                                                |
-|        | of both commands until INIT_DONE (about 16,370 cycles),      |                                                |
-|        | their OKAY, BUSY and HOST_OPS matched. The reduced and the   |                                                |
-|        | full_lanes configuration fail alike.                         |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+

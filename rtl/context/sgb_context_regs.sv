@@ -127,8 +127,10 @@ module sgb_context_regs
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (result_capture_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_q <= '0;
+    end else if (result_capture_i) begin
       result_q <= result_i;
     end
   end
