@@ -32,20 +32,21 @@ failure, so it does not fail the run.
 |        | sgb_decision missed setup by 23.6 ps in that run on the path | endpoints of the register file, which holds    |
 |        | that the write stage now cuts. Layouts of sgb_decision,      | 2,713 flops, violated hold after CTS. A unit's |
 |        | sgb_regfile, sgb_msg_framer and sgb_ingress_parser were      | inputs arrive 62.5 ps after the clock edge at  |
-|        | started and were in detailed routing or earlier when this    | its port, while the clock tree reaches the     |
-|        | list was written. After global routing, setup slack at WC    | registers 125 to 290 ps after it at WC, so     |
-|        | was 247.5 ps for sgb_decision (16,870 cells), 982.3 ps for   | every input bit that feeds a register needs a  |
-|        | sgb_regfile (22,782 cells) and 152.9 ps for sgb_msg_framer   | chain of buffers (sgb_decision has 286 input   |
-|        | (24,932 cells), with hold slack of about 10 ps.              | bits).                                         |
-|        | sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and         |                                                |
-|        | sgb_error_mgr have not been run, nor have sgb_feature_unit   |                                                |
-|        | and sgb_field_extractor, whose tables are being moved into   |                                                |
-|        | RAM macros. Hold repair still adds many buffers after CTS:   |                                                |
-|        | 4,367 in sgb_decision with the write stage (16,863 cells     |                                                |
-|        | after CTS), 4,247 without it and 5,786 with the previous     |                                                |
-|        | clock tree (make pnr-unit UNIT=sgb_decision PNR_STAGE=cts),  |                                                |
-|        | 5,421 in sgb_regfile (13,377 cells from synthesis) and 3,727 |                                                |
-|        | in sgb_msg_framer.                                           |                                                |
+|        | started in this revision and were stopped unfinished, in     | its port, while the clock tree reaches the     |
+|        | detailed routing or earlier, at the end of the working       | registers 125 to 290 ps after it at WC, so     |
+|        | session. After global routing, setup slack at WC was 247.5   | every input bit that feeds a register needs a  |
+|        | ps for sgb_decision (16,870 cells), 982.3 ps for sgb_regfile | chain of buffers (sgb_decision has 286 input   |
+|        | (22,782 cells) and 152.9 ps for sgb_msg_framer (24,932       | bits).                                         |
+|        | cells), with hold slack of about 10 ps. sgb_tree_array,      |                                                |
+|        | sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr have not  |                                                |
+|        | been run, nor have sgb_feature_unit and sgb_field_extractor, |                                                |
+|        | whose tables were moved into RAM macros in this revision.    |                                                |
+|        | Hold repair still adds many buffers after CTS: 4,367 in      |                                                |
+|        | sgb_decision with the write stage (16,863 cells after CTS),  |                                                |
+|        | 4,247 without it and 5,786 with the previous clock tree      |                                                |
+|        | (make pnr-unit UNIT=sgb_decision PNR_STAGE=cts), 5,421 in    |                                                |
+|        | sgb_regfile (13,377 cells from synthesis) and 3,727 in       |                                                |
+|        | sgb_msg_framer.                                              |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | proof:ctx, the context manager proof of make formal, does    | The induction still fails on an invariant of   |
 |        | not close. Its k-induction ends UNKNOWN, so its speculation  | the extractor model (Test Plan, section 5.4),  |
@@ -63,7 +64,23 @@ failure, so it does not fail the run.
 |        | million gates, 7 GB and an hour of compiling are expected    | for about an hour, and the synthesis was held  |
 |        | for the whole netlist. That is an estimate, not a            | for that time. Each step of make gls is        |
 |        | measurement. The synthesis of the reduced netlist for make   | limited to 12 GB (SGB_GLS_LIMIT_GB).           |
-|        | gls was started in this revision and had not finished when   |                                                |
-|        | this list was written, so no result exists for test_basic on |                                                |
-|        | the netlist or for the reset from unknown state.             |                                                |
+|        | gls was started in this revision and was stopped before it   |                                                |
+|        | finished, so no result exists for test_basic on the netlist  |                                                |
+|        | or for the reset from unknown state.                         |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K34    | Error injection into the TYPE and FIELD arrays flips bits    | The behaviour was kept when the field table    |
+|        | only in host writes. Section 14.6 of the specification says  | moved into a RAM row, and the reference model  |
+|        | that an armed flip lands in the next codeword written by any | and the tests follow it. Found by reading the  |
+|        | writer, and initialization writes and corrected write-backs  | extractor, not by a test.                      |
+|        | of these arrays never take it.                               |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K35    | SCRUB_BUBBLES is never above 0 in a top-level test. 32-byte  | The counter depends on issue timing, so the    |
+|        | messages at line rate leave the full tree array free issue   | reference model reports it instead of          |
+|        | cycles, so no bubble is taken in test_scrub_full_rate or     | comparing it. Its increment is checked only in |
+|        | test_throughput_20000, and the reduced tests report the      | the tree lane unit test.                       |
+|        | counter without comparing it.                                |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K36    | When dv/run_tests.py stops a build at its time limit, the    | The runner ends the make process but not its   |
+|        | C++ compiler processes of that build keep running.           | process group. Seen while several builds       |
+|        |                                                              | shared one machine.                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
