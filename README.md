@@ -108,15 +108,17 @@ before placement, so they contain no wire delay.
 | Back-to-back 32-byte messages at line rate, every one evaluated, and the issue cycles the scrub took (SCRUB_BUBBLES) | 20,000, none dropped | 20,000, none dropped, SCRUB_BUBBLES 0 (run in the configuration full_lanes, 16 lanes and 256 instruments) | make test, test_throughput_20000 |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), every evaluation made (235,978, none dropped), SCRUB_BUBBLES 0 | make test, test_scrub_full_rate |
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | 3.28 ms (1,050,942 cycles, the symbol table pass), the node and leaf arrays in 344,088 and 688,770 cycles (2.15 ms) with the tree array saturated | make test, test_scrub_line_rate |
-| Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
-| Cells, flops, SRAM macros and area of the full instance after synthesis | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
+| Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load, earlier revision (program tables in flops) | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
+| Cells, flops, SRAM macros and area of the full instance after synthesis, earlier revision (program tables in flops) | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
+| Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
+| Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 90,328 cells, 8,232 flops, 8 macros, 11,740 um2, worst setup slack 493.9 ps (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, earlier run | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not measured since the output FIFO's write stage and the clock tree change; the earlier run missed setup by 23.6 ps at WC on the path that the write stage cuts (doc/known_issues.rst, K2) | make pnr |
 | Hold buffers after CTS, sgb_decision at reduced size | none stated | 4,367 of 16,863 cells; before the output FIFO's write stage 4,247, and 5,786 with the previous clock tree | make pnr-unit UNIT=sgb_decision PNR_STAGE=cts |
-| Place and route of sgb_regfile, sgb_msg_framer and sgb_ingress_parser at reduced size | as above | started, not finished when this table was written (doc/known_issues.rst, K2) | make pnr |
+| Place and route of sgb_regfile, sgb_msg_framer and sgb_ingress_parser at reduced size | as above | started, stopped before routing finished (doc/known_issues.rst, K2) | make pnr |
 | Place and route of sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
-| Place and route of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run this time, because their tables are being moved into RAM macros (doc/known_issues.rst, K2) | make pnr |
+| Place and route of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run since their tables moved into RAM macros (doc/known_issues.rst, K2) | make pnr |
 
 The scrub figure is measured in the configuration full_lanes (16 lanes, 256 instruments),
 which has the tree array of the full instance, so 32-byte evaluating messages at line rate
