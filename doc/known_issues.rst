@@ -17,11 +17,11 @@ failure, so it does not fail the run.
 |        | exceed the 56-cycle latency target. The worst latency is 62  | cycles, which 8 trees per lane fix, so shorter |
 |        | cycles for 16-byte messages in ten frames of four and 58     | evaluating messages queue, and a full queue    |
 |        | cycles for 24-byte messages in ten frames of six             | drops the evaluation. The specification states |
-|        | (test_latency_32b), 61 cycles for A, B, A in frames of six   | this limit and the target is unchanged.        |
+|        | (test_latency_32b), 60 cycles for A, B, A in frames of six   | this limit and the target is unchanged.        |
 |        | 16-byte messages, three of them evaluating                   |                                                |
 |        | (test_aba_min_spacing), and 83 cycles for six full           |                                                |
 |        | 1,500-byte frames of 91 16-byte evaluating messages back to  |                                                |
-|        | back, where 249 of the 546 evaluations are dropped           |                                                |
+|        | back, where 250 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K2     | make pnr runs the units one at a time at reduced size, and   | A layout took one to two hours on a machine    |
@@ -74,11 +74,12 @@ failure, so it does not fail the run.
 |        | writer, and initialization writes and corrected write-backs  | extractor, not by a test.                      |
 |        | of these arrays never take it.                               |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K35    | SCRUB_BUBBLES is never above 0 in a top-level test. 32-byte  | The counter depends on issue timing, so the    |
-|        | messages at line rate leave the full tree array free issue   | reference model reports it instead of          |
-|        | cycles, so no bubble is taken in test_scrub_full_rate or     | comparing it. Its increment is checked only in |
-|        | test_throughput_20000, and the reduced tests report the      | the tree lane unit test.                       |
-|        | counter without comparing it.                                |                                                |
+| K35    | SCRUB_BUBBLES is reported by the top-level tests but         | The counter depends on issue timing, so the    |
+|        | compared with nothing. In the last run it was 3,358 in       | reference model reports it instead of          |
+|        | test_scrub_line_rate and 4 in test_latency_16b_frames, and 0 | comparing it. Its increment is checked only in |
+|        | in test_scrub_full_rate and test_throughput_20000, where     | the tree lane unit test.                       |
+|        | 32-byte messages leave the full tree array free issue        |                                                |
+|        | cycles.                                                      |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K36    | When dv/run_tests.py stops a build at its time limit, the    | The runner ends the make process but not its   |
 |        | C++ compiler processes of that build keep running.           | process group. Seen while several builds       |

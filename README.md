@@ -86,9 +86,12 @@ the proofs, because the top-level builds and the longest simulations set the len
 The plain unit tests and then the CI mutants run at a lower priority on the cores left idle.
 Verilator builds go through ccache (Debian package ccache), so a mutant build recompiles only
 what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core machine that
-was also running synthesis, passed in 17 minutes 20 seconds: line coverage 99.6%, branch
-coverage 98.9% and every cover point of the test plan hit (Test Plan, section 3.4), the seven
-proofs with their Verilator runs, and 30 of 30 mutants caught. The two Murphi models passed in
+was also running unit syntheses and a layout, passed in 36 minutes 21 seconds: 15 unit tests
+and 67 top-level simulations, line coverage 99.7%, branch coverage 99.0% and all 128 cover
+points of the test plan hit (Test Plan, section 3.4), eight of the nine proofs with all nine
+Verilator runs (the context manager proof ends undecided and is reported as a known failure,
+K3 in doc/known_issues.rst), and 30 of 30 mutants caught. The longest simulations are the
+three scrub tests, at 13 to 19 minutes each. The two Murphi models passed in
 their latest run: the message model explored 10,864,140 states in 93 s and the pipeline model
 4,660,419 states in 106 s.
 
@@ -104,10 +107,10 @@ before placement, so they contain no wire delay.
 | Latency, 32-byte evaluating messages at line rate with mixed marker positions (six full frames of 45), and twelve isolated messages, no backpressure | 56 cycles | 52 cycles worst, 48 mean (282 signals) | make test, test_latency_32b |
 | Latency, 16-byte evaluating messages at line rate in ten frames of four | 56 cycles, exceeded by queueing (stated limit) | 62 cycles worst | make test, test_latency_32b |
 | Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 58 cycles worst | make test, test_latency_32b |
-| Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 83 cycles worst, 78 mean (297 signals), EVAL_DROPPED 249 of 546 | make test, test_latency_16b_frames |
-| Back-to-back 32-byte messages at line rate, every one evaluated, and the issue cycles the scrub took (SCRUB_BUBBLES) | 20,000, none dropped | 20,000, none dropped, SCRUB_BUBBLES 0 (run in the configuration full_lanes, 16 lanes and 256 instruments) | make test, test_throughput_20000 |
-| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), every evaluation made (235,978, none dropped), SCRUB_BUBBLES 0 | make test, test_scrub_full_rate |
-| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | 3.28 ms (1,050,942 cycles, the symbol table pass), the node and leaf arrays in 344,088 and 688,770 cycles (2.15 ms) with the tree array saturated | make test, test_scrub_line_rate |
+| Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 83 cycles worst, 78 mean (296 signals), EVAL_DROPPED 250 of 546 | make test, test_latency_16b_frames |
+| Back-to-back 32-byte messages at line rate, every one evaluated, and the issue cycles the scrub took (SCRUB_BUBBLES) | 20,000, none dropped | 20,000, none dropped, SCRUB_BUBBLES 0 | make test, test_throughput_20000 |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate, full tree array (16 lanes, 256 instruments, instrument arrays scaled to 1,024) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), every evaluation made (235,966, none dropped), SCRUB_BUBBLES 0 | make test, test_scrub_full_rate |
+| Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), the node and leaf arrays in 344,088 and 688,770 cycles (2.15 ms) with the tree array saturated, SCRUB_BUBBLES 3,358 | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load, earlier revision (program tables in flops) | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis, earlier revision (program tables in flops) | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
@@ -128,14 +131,14 @@ scaled to full size by its number of words: STATE, THRESHOLD and MAP hold four t
 words at full size, and every other array holds the same number (the node and leaf arrays
 hold 128 trees in every configuration). The testbench converts the longest scaled pass at
 320 MHz and fails the test above 10 ms. In test_scrub_full_rate the passes were 1,050,948
-cycles for SYMBOL, 36,324 for LEAF, 18,156 for NODE, 16,644 for STATE (66,576 scaled),
-16,416 for THRESHOLD and MAP (65,664 scaled) and at most 32,844 for the tables. Messages 32
+cycles for SYMBOL, 38,562 for LEAF, 19,278 for NODE, 16,644 for STATE (66,576 scaled),
+16,416 for THRESHOLD and MAP (65,664 scaled) and at most 33,240 for the tables. Messages 32
 bytes long arrive about 8.2 cycles apart and the tree array issues one evaluation every 8
 cycles, so the node and leaf steps of the active slot found free issue cycles and no bubble
 was taken (SCRUB_BUBBLES 0).
 
 In the reduced configuration the tree array issues one evaluation every 32 cycles, so the
-same traffic overloads it four times (172,168 of 235,978 evaluations were dropped in
+same traffic overloads it four times (172,160 of 235,966 evaluations were dropped in
 test_scrub_line_rate). The active slot's node and leaf banks are then free only in the empty
 issue cycles that the tree array leaves after a scrub step has waited 512 cycles
 (Sutherlin-GBDT Interface Specification, section 14.2), and their passes took 344,088 and
