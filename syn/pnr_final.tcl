@@ -1,5 +1,5 @@
 # =============================================================================
-# pnr_final.tcl : slack by corner and unrouted nets after routing
+# pnr_final.tcl : slack, unrouted nets and clock arrival after routing
 # =============================================================================
 
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
@@ -29,3 +29,17 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted_nets $unrouted"
 close $report
+
+# Register clock arrival by corner, for the tree latency of the SDC
+set latency_file $::env(REPORTS_DIR)/6_clock_latency.rpt
+file delete $latency_file
+foreach corner $::env(CORNERS) {
+  set latency [open $latency_file a]
+  puts $latency "corner $corner"
+  close $latency
+  if {[catch {report_clock_latency -clocks core_clock -scenes $corner >> $latency_file} message]} {
+    set latency [open $latency_file a]
+    puts $latency "error: $message"
+    close $latency
+  }
+}
