@@ -1,0 +1,338 @@
+# =============================================================================
+# cross_tests.py : top-level tests where features meet
+# =============================================================================
+
+import random
+
+from . import fp
+from . import profile as pf
+from . import regs
+from .error_tests import drain_faults
+from .frames import MODE_BURST
+from .scenario import SINK_READY, SINK_STALLED
+from .tests import ALWAYS_HIGH, NEVER, close, same_partition, test, thresholds
+
+IRQ_ERRORS = regs.IRQ_FAULT | regs.IRQ_OVERFLOW | regs.IRQ_GAP | regs.IRQ_RETIRED
+
+# -----------------------------------------------------------------------------
+# Shared steps
+# -----------------------------------------------------------------------------
+
+
+def out_status(sc, label):
+    sc.read(regs.OUT_STATUS, f"OUT_STATUS {label}")
+
+
+def release_sink(sc, label):
+    """Every packet has reached the decision unit before the sink takes records again,
+    so the records queued while it was stalled are the ones the model counts."""
+    sc.idle(3000)
+    out_status(sc, f"{label}, sink stalled")
+    sc.sink(SINK_READY)
+    sc.wait_records()
+    sc.idle(200)
+    out_status(sc, f"{label}, drained")
+
+
+def check_errors(sc, label, arrays):
+    for array in arrays:
+        sc.read(regs.ecc_corrected_addr(array), f"{label} ECC_CORRECTED[{array}]")
+        sc.read(regs.ecc_uncorrectable_addr(array), f"{label} ECC_UNCORRECTABLE[{array}]")
+    sc.read(regs.IRQ_STATUS, f"{label} IRQ_STATUS", mask=IRQ_ERRORS)
+    sc.irq_pin(f"{label} irq_o")
+
+
+def close_with_faults(sc, items, partitions, arrays=()):
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.check_sequence(partitions)
+    check_errors(sc, "end", arrays)
+    drain_faults(sc, "end")
+    sc.read(regs.FAULT_FLAGS, "FAULT_FLAGS at the end")
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
+
+
+# -----------------------------------------------------------------------------
+# Model swap, output backpressure and retract
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_swap_stall_retract(sc):
+    rng = random.Random(401)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items, seed=31)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, NEVER)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.idle(500)
+    sc.comment("second image into slot 0, which is now inactive")
+    sc.load_model(0, pf.model_image(32))
+    sc.verify(True)
+
+    sc.comment("four packets of six signals leave four entries of the stalled FIFO free")
+    sc.sink(SINK_STALLED)
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(6)]) for _ in range(4)])
+    sc.comment("activate in the middle of a failing packet that fills the FIFO")
+    failing = feed.frame(0, [pf.quote(a, rng) if k % 3 else pf.status(b, rng)
+                             for k in range(12)], tuser=True, advance=False)
+    batch = sc.send([failing], wait=False)
+    sc.wait_beat(failing, 30)
+    sc.activate()
+    sc.wait_sent(batch)
+    sc.comment("the next packet takes slot 0 and finds the FIFO full")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)])])
+    release_sink(sc, "after the swap")
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the swap",
+            mask=regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1
+            | regs.MST_ACTIVATE_PENDING)
+    sc.comment("the first record after the drops carries DROPPED")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+
+    sc.comment("revert in the middle of a failing packet whose signals are all dropped")
+    sc.sink(SINK_STALLED)
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(7)]) for _ in range(3)]
+            + [feed.frame(0, [pf.quote(a, rng) for _ in range(6)])])
+    failing = feed.frame(0, [pf.quote(a, rng) for _ in range(12)], tuser=True, advance=False)
+    batch = sc.send([failing], wait=False)
+    sc.wait_beat(failing, 30)
+    sc.model_command(regs.MCMD_REVERT)
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the revert",
+            mask=regs.MST_ACTIVATE_PENDING | regs.MST_ACTIVATE_REFUSED | regs.MST_ACTIVE_SLOT)
+    sc.wait_sent(batch)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    release_sink(sc, "after the revert")
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS at the end",
+            mask=regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1)
+    close_with_faults(sc, items, (0,))
+
+
+# -----------------------------------------------------------------------------
+# Output FIFO reservations at their bounds
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_fifo_reservation_bounds(sc):
+    rng = random.Random(402)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, NEVER)
+    sc.sink(SINK_STALLED)
+
+    sc.comment("back-to-back packets leave one free entry: a first signal needs two")
+    frames = [feed.frame(0, [pf.status(b, rng), pf.quote(a, rng)]) for _ in range(13)]
+    frames.append(feed.frame(0, [pf.quote(a, rng) for _ in range(4)]))
+    frames.append(feed.frame(0, [pf.quote(a, rng)]))
+    frames.append(feed.frame(0, [pf.status(b, rng), pf.quote(a, rng), pf.quote(a, rng)],
+                             tuser=True, advance=False))
+    sc.send(frames)
+    release_sink(sc, "with one entry free")
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+
+    sc.comment("a held reservation leaves no room for the later signals of its packet")
+    sc.sink(SINK_STALLED)
+    frames = [feed.frame(0, [pf.quote(a, rng)]) for _ in range(13)]
+    frames.append(feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(a, rng)]))
+    frames.append(feed.frame(0, [pf.quote(a, rng) for _ in range(4)], tuser=True,
+                             advance=False))
+    frames.append(feed.frame(0, [pf.quote(a, rng)]))
+    sc.send(frames)
+    release_sink(sc, "with a retract in the last entry")
+
+    sc.comment("the same bounds with packets sent in bursts")
+    sc.sink(SINK_STALLED)
+    frames = [feed.frame(0, [pf.quote(a, rng) for _ in range(3)], mode=MODE_BURST)
+              for _ in range(7)]
+    frames.append(feed.frame(0, [pf.quote(a, rng) for _ in range(3)], tuser=True,
+                             advance=False, mode=MODE_BURST))
+    frames.append(feed.frame(0, [pf.quote(a, rng) for _ in range(3)], mode=MODE_BURST))
+    sc.send(frames)
+    release_sink(sc, "after the burst")
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Gaps, failures and refreshes across partitions
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_gap_fail_snapshot_clear(sc):
+    rng = random.Random(403)
+    items = pf.instruments(6, sc.instruments)
+    a, b = items[0], items[3]
+    c, d = items[1], items[4]
+    feed = pf.Feed()
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, c, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)]),
+             feed.frame(1, [pf.quote(c, rng), pf.quote(d, rng)])])
+
+    sc.comment("gap on partition 0 while a packet of partition 1 fails, then a snapshot "
+               "in a failing frame")
+    feed.next[0] += 4
+    sc.send([
+        feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)]),
+        feed.frame(1, [pf.snapshot(c, rng), pf.quote(c, rng), pf.quote(d, rng)], tuser=True,
+                   advance=False),
+        feed.frame(1, [pf.quote(c, rng)]),
+        feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)], tuser=True, advance=False),
+        feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.snapshot(b, rng),
+                       pf.quote(b, rng)]),
+    ])
+    sc.wait_records()
+    sc.check_sequence((0, 1))
+    sc.check_state(a.symbol, "a stale after the failed snapshot")
+
+    sc.comment("a failing restart, then a packet that is a duplicate of the old sequence")
+    restart = feed.next[1] + 50
+    sc.send([
+        feed.frame(1, [pf.snapshot(d, rng), pf.quote(d, rng)], sequence=restart, reset=True,
+                   tuser=True, advance=False),
+        feed.frame(1, [pf.quote(c, rng)], sequence=feed.next[1] - 1, advance=False),
+        feed.frame(1, [pf.quote(c, rng), pf.quote(d, rng)]),
+    ])
+
+    sc.comment("a failing gapped packet with a snapshot and a partition mismatch")
+    feed.next[0] += 2
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(c, rng), pf.quote(a, rng)],
+                        count=4, advance=False)])
+    feed.next[0] -= 2
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+
+    sc.comment("host clear of the stale instrument, then traffic on both partitions")
+    sc.host_clear(a.symbol)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng), pf.quote(b, rng)]),
+             feed.frame(1, [pf.quote(d, rng)])])
+
+    sc.comment("gap on partition 1, then a host clear of one of its instruments")
+    feed.next[1] += 3
+    sc.send([feed.frame(1, [pf.quote(d, rng)])])
+    sc.host_clear(c.symbol)
+    sc.send([feed.frame(1, [pf.quote(c, rng), pf.quote(d, rng), pf.quote(c, rng)]),
+             feed.frame(0, [pf.quote(a, rng)])])
+    close_with_faults(sc, [a, b, c, d], (0, 1))
+
+
+# -----------------------------------------------------------------------------
+# Uncorrectable state row under speculation
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_state_error_abort(sc):
+    rng = random.Random(404)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    sc.comment("scrub stopped, so that only the lookups find the injected rows")
+    sc.write(regs.SCRUB_INTERVAL, 0)
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.set_enable(False)
+    sc.comment("double-bit error written into the state row of a by a host clear")
+    sc.write(regs.ECC_INJECT, regs.encode_inject(regs.ARR_STATE, 2, 7, True))
+    sc.host_clear(a.symbol)
+    sc.set_enable(True)
+
+    sc.comment("a failing packet finds the row, then refreshes a, and a good packet follows "
+               "at once")
+    sc.send([
+        feed.frame(0, [pf.quote(a, rng), pf.trade(a, rng), pf.snapshot(a, rng),
+                       pf.quote(a, rng), pf.quote(b, rng)], tuser=True, advance=False),
+        feed.frame(0, [pf.quote(a, rng), pf.trade(a, rng), pf.quote(b, rng)]),
+    ])
+    sc.wait_records()
+    sc.check_state(a.symbol, "a poisoned after the failed packet")
+    check_errors(sc, "after the failed packet", (regs.ARR_STATE,))
+
+    sc.comment("the same inside a gapped packet that fails")
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)])])
+    sc.set_enable(False)
+    sc.write(regs.ECC_INJECT, regs.encode_inject(regs.ARR_STATE, 11, 40, True))
+    sc.host_clear(a.symbol)
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.snapshot(a, rng), pf.quote(a, rng)],
+                        sequence=feed.next[0] + 5, tuser=True, advance=False),
+             feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.check_sequence((0,))
+    sc.check_state(a.symbol, "a poisoned by the gapped packet")
+
+    sc.comment("a snapshot in a good packet refreshes a")
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng), pf.quote(b, rng)])])
+    close_with_faults(sc, items, (0,), arrays=(regs.ARR_STATE,))
+
+
+# -----------------------------------------------------------------------------
+# Threshold registers during traffic
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_threshold_staging(sc):
+    rng = random.Random(405)
+    items = same_partition(sc, 3)
+    a, b, c = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, NEVER)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+
+    def traffic(count):
+        frames = [feed.frame(0, [pf.quote(a, rng), pf.trade(a, rng), pf.quote(a, rng)])
+                  for _ in range(count)]
+        frames[0].idle += 1000
+        batch = sc.send(frames, wait=False)
+        sc.wait_beat(frames[1], 0)
+        return batch
+
+    sc.comment("staging registers written while a signals, with no instrument write")
+    batch = traffic(6)
+    sc.write(regs.THR_UPPER, fp.POS_INF)
+    sc.write(regs.THR_LOWER, fp.from_float(1e30))
+    sc.read(regs.THR_UPPER, "THR_UPPER staged during traffic")
+    sc.write(regs.THR_INSTR, a.slot | 1 << 31)
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of a during traffic")
+    sc.read(regs.THR_READ_LOWER, "THR_READ_LOWER of a during traffic")
+    sc.wait_sent(batch)
+
+    sc.comment("the staged pair written to b and to c while a signals")
+    batch = traffic(6)
+    sc.write(regs.THR_INSTR, b.slot)
+    sc.write(regs.THR_UPPER, fp.from_float(-1e30))
+    sc.write(regs.THR_INSTR, c.slot)
+    sc.read(regs.THR_INSTR, "THR_INSTR after the write of c")
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of c")
+    sc.read(regs.THR_READ_LOWER, "THR_READ_LOWER of c")
+    sc.wait_sent(batch)
+    sc.wait_records()
+
+    sc.comment("b signals low and c high from the next packets on")
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(c, rng), pf.quote(a, rng)])
+             for _ in range(3)])
+    sc.write(regs.THR_INSTR, a.slot | 1 << 31)
+    sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of a at the end")
+    sc.read(regs.THR_UPPER, "THR_UPPER at the end")
+    sc.read(regs.THR_LOWER, "THR_LOWER at the end")
+    close(sc, items, partitions=(0,))
