@@ -8,7 +8,6 @@ from . import fp
 from . import profile as pf
 from . import regs
 from .error_tests import drain_faults
-from .frames import MODE_BURST
 from .scenario import SINK_READY, SINK_STALLED
 from .tests import ALWAYS_HIGH, NEVER, close, same_partition, test, thresholds
 
@@ -32,6 +31,16 @@ def release_sink(sc, label):
     sc.wait_records()
     sc.idle(200)
     out_status(sc, f"{label}, drained")
+
+
+def sparse(evaluating, other, rng, count):
+    """Each quote is followed by six 16-byte updates, so that the reduced tree array,
+    which issues one evaluation every 32 cycles, keeps up at line rate."""
+    messages = []
+    for _ in range(count):
+        messages.append(pf.quote(evaluating, rng))
+        messages += [pf.status(other, rng) for _ in range(6)]
+    return messages
 
 
 def check_errors(sc, label, arrays):
@@ -77,12 +86,12 @@ def test_cross_swap_stall_retract(sc):
     sc.load_model(0, pf.model_image(32))
     sc.verify(True)
 
-    sc.comment("four packets of six signals leave four entries of the stalled FIFO free")
+    sc.comment("28 records leave four entries of the stalled FIFO free")
     sc.sink(SINK_STALLED)
-    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(6)]) for _ in range(4)])
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(4)]) for _ in range(5)]
+            + [feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)])])
     sc.comment("activate in the middle of a failing packet that fills the FIFO")
-    failing = feed.frame(0, [pf.quote(a, rng) if k % 3 else pf.status(b, rng)
-                             for k in range(12)], tuser=True, advance=False)
+    failing = feed.frame(0, sparse(a, b, rng, 8), tuser=True, advance=False)
     batch = sc.send([failing], wait=False)
     sc.wait_beat(failing, 30)
     sc.activate()
@@ -99,9 +108,9 @@ def test_cross_swap_stall_retract(sc):
 
     sc.comment("revert in the middle of a failing packet whose signals are all dropped")
     sc.sink(SINK_STALLED)
-    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(7)]) for _ in range(3)]
-            + [feed.frame(0, [pf.quote(a, rng) for _ in range(6)])])
-    failing = feed.frame(0, [pf.quote(a, rng) for _ in range(12)], tuser=True, advance=False)
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(4)]) for _ in range(5)]
+            + [feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)]) for _ in range(2)])
+    failing = feed.frame(0, sparse(a, b, rng, 8), tuser=True, advance=False)
     batch = sc.send([failing], wait=False)
     sc.wait_beat(failing, 30)
     sc.model_command(regs.MCMD_REVERT)
@@ -114,6 +123,80 @@ def test_cross_swap_stall_retract(sc):
     sc.read(regs.MODEL_STATUS, "MODEL_STATUS at the end",
             mask=regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1)
     close_with_faults(sc, items, (0,))
+
+
+@test
+def test_cross_swap_next_frame_at_once(sc):
+    """The frame after the one in which the command was written follows it with no idle
+    time, so the swap takes place while the evaluations of that packet are still on
+    their way to the tree array."""
+    rng = random.Random(407)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items, seed=33)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.idle(500)
+    sc.load_model(0, pf.model_image(34))
+    sc.verify(True)
+
+    def swap(command, label, tuser=False):
+        sc.idle(2000)
+        sc.comment(f"{label} in the middle of a packet, the next frame at once")
+        messages = sparse(a, b, rng, 6) + [pf.quote(b, rng)]
+        packet = feed.frame(0, messages, tuser=tuser, advance=not tuser)
+        batch = sc.send([packet], wait=False)
+        sc.wait_beat(packet, 30)
+        sc.model_command(command)
+        sc.wait_sent(batch)
+        sc.spacing = False
+        sc.send([feed.frame(0, [pf.quote(b, rng), pf.status(a, rng), pf.quote(a, rng)])])
+        sc.spacing = True
+        sc.wait_records()
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after the {label}",
+                mask=regs.MST_ACTIVE_SLOT | regs.MST_ACTIVATE_PENDING)
+
+    swap(regs.MCMD_ACTIVATE, "activation")
+    swap(regs.MCMD_REVERT, "revert")
+    swap(regs.MCMD_ACTIVATE, "activation in a failing packet", tuser=True)
+    close(sc, items, partitions=(0,))
+
+
+@test
+def test_cross_swap_after_frame_start(sc):
+    """ACTIVATE or REVERT performed a few cycles after the first beat of a frame, while
+    its packet header is still arriving. A one-beat runt before each frame keeps the
+    testbench's beat count of the frame before it below the beat waited for."""
+    rng = random.Random(408)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items, seed=35)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.idle(500)
+    sc.load_model(0, pf.model_image(36))
+    sc.verify(True)
+    for k, beat in enumerate([1, 2, 3, 4, 5, 6, 8]):
+        command = regs.MCMD_REVERT if k % 2 else regs.MCMD_ACTIVATE
+        sc.comment(f"{'REVERT' if k % 2 else 'ACTIVATE'} after beat {beat} of a frame")
+        runt = feed.frame(0, [pf.quote(a, rng)], advance=False, truncate=8)
+        packet = feed.frame(0, [pf.quote(a, rng), pf.status(b, rng), pf.quote(b, rng)],
+                            idle=300)
+        batch = sc.send([runt, packet], wait=False)
+        sc.wait_beat(packet, beat)
+        sc.model_command(command)
+        sc.wait_sent(batch)
+        sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+        sc.wait_records()
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after the command at beat {beat}",
+                mask=regs.MST_ACTIVE_SLOT | regs.MST_ACTIVATE_PENDING)
+    close(sc, items, partitions=(0,))
 
 
 # -----------------------------------------------------------------------------
@@ -151,17 +234,16 @@ def test_cross_fifo_reservation_bounds(sc):
                              advance=False))
     frames.append(feed.frame(0, [pf.quote(a, rng)]))
     sc.send(frames)
-    release_sink(sc, "with a retract in the last entry")
+    release_sink(sc, "with a dropped signal before the retract")
 
-    sc.comment("the same bounds with packets sent in bursts")
+    sc.comment("a retract takes the last free entry")
     sc.sink(SINK_STALLED)
-    frames = [feed.frame(0, [pf.quote(a, rng) for _ in range(3)], mode=MODE_BURST)
-              for _ in range(7)]
+    frames = [feed.frame(0, [pf.quote(a, rng) for _ in range(3)]) for _ in range(7)]
     frames.append(feed.frame(0, [pf.quote(a, rng) for _ in range(3)], tuser=True,
-                             advance=False, mode=MODE_BURST))
-    frames.append(feed.frame(0, [pf.quote(a, rng) for _ in range(3)], mode=MODE_BURST))
+                             advance=False))
+    frames.append(feed.frame(0, [pf.quote(a, rng) for _ in range(3)]))
     sc.send(frames)
-    release_sink(sc, "after the burst")
+    release_sink(sc, "with a retract in the last entry")
     sc.send([feed.frame(0, [pf.quote(a, rng)])])
     close(sc, items, partitions=(0,))
 
@@ -268,7 +350,7 @@ def test_cross_state_error_abort(sc):
     sc.comment("the same inside a gapped packet that fails")
     sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng)])])
     sc.set_enable(False)
-    sc.write(regs.ECC_INJECT, regs.encode_inject(regs.ARR_STATE, 11, 40, True))
+    sc.write(regs.ECC_INJECT, regs.encode_inject(regs.ARR_STATE, 11, 30, True))
     sc.host_clear(a.symbol)
     sc.set_enable(True)
     sc.send([feed.frame(0, [pf.quote(a, rng), pf.snapshot(a, rng), pf.quote(a, rng)],
@@ -335,4 +417,56 @@ def test_cross_threshold_staging(sc):
     sc.read(regs.THR_READ_UPPER, "THR_READ_UPPER of a at the end")
     sc.read(regs.THR_UPPER, "THR_UPPER at the end")
     sc.read(regs.THR_LOWER, "THR_LOWER at the end")
+    close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Host state operations during failing packets
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_host_ops_failing_packet(sc):
+    """A never signals, so the records do not depend on the side of the failing packet
+    that each host operation falls on, and neither do the committed state and counts."""
+    rng = random.Random(406)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, NEVER)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.trade(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+
+    def failing():
+        messages = [pf.status(a, rng) if k % 8 else pf.trade(b, rng) for k in range(40)]
+        frame = feed.frame(0, messages, tuser=True, advance=False)
+        return frame, sc.send([frame], wait=False)
+
+    sc.comment("host read of a in the middle of a failing packet that updates a")
+    frame, batch = failing()
+    sc.wait_beat(frame, 40)
+    sc.check_state(a.symbol, "a read during the failing packet", settle=0)
+    sc.wait_sent(batch)
+
+    sc.comment("host clear of a in the middle of a failing packet, a good packet after it")
+    frame, batch = failing()
+    sc.wait_beat(frame, 40)
+    sc.host_clear(a.symbol, settle=0)
+    sc.wait_sent(batch)
+    sc.send([feed.frame(0, [pf.status(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    sc.check_state(a.symbol, "a after the clear and the good packet")
+
+    sc.comment("host read of b during a failing packet of a and b, 1,200 cycles after a good "
+               "one")
+    good = feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])
+    frame = feed.frame(0, [pf.snapshot(b, rng), pf.quote(b, rng), pf.quote(a, rng)],
+                       tuser=True, advance=False, idle=1200)
+    batch = sc.send([good, frame], wait=False)
+    sc.wait_beat(frame, 18)
+    sc.check_state(b.symbol, "b read during the failing packet", settle=0)
+    sc.wait_sent(batch)
     close(sc, items, partitions=(0,))
