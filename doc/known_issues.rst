@@ -85,3 +85,24 @@ failure, so it does not fail the run.
 |        | C++ compiler processes of that build keep running.           | process group. Seen while several builds       |
 |        |                                                              | shared one machine.                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K37    | The fault entries OUTPUT_FULL, OVERRUN and EVAL_QUEUE_FULL   | Found by the tests named. No earlier test      |
+|        | carry the id of the OUT_FIFO (13), INGRESS_BUF (1) and       | compared the ARRAY field of these three        |
+|        | EVAL_QUEUE (9) array in ARRAY, where the Interface           | faults. Records, counters and the other fields |
+|        | Specification, section 14.5, gives 0 for every fault that is | of the entries match the model.                |
+|        | not a memory fault (test:test_cross_swap_stall_retract,      |                                                |
+|        | test:test_cross_flow_fault_entries).                         |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K38    | The reference model takes an armed STATE flip only in a      | Found by reading the model and by a first      |
+|        | HOST_CLEAR, and it treats every armed double flip as         | draft of test_cross_state_error_abort, whose   |
+|        | uncorrectable. Section 14.6 of the specification also sends  | bit 40 lies beyond the codeword of state word  |
+|        | the flip into commit writes, and a bit position at or beyond | 0 and gave a correctable word in the RTL, as   |
+|        | the width of the codeword flips nothing.                     | specified. The tests keep both positions below |
+|        |                                                              | 32.                                            |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K39    | The testbench's wait for beat k of a frame ends at once when | Found while tracing a first draft of           |
+|        | the frame before it has more than k beats and the frame      | test_cross_swap_stall_retract, in which an     |
+|        | waits for its idle time, because the MAC model sets the      | ACTIVATE meant for the middle of a packet was  |
+|        | frame number before the idle time and keeps the old beat     | performed before its first beat. The new tests |
+|        | number.                                                      | keep the frame before a waited one shorter     |
+|        |                                                              | than the beat waited for.                      |
++--------+--------------------------------------------------------------+------------------------------------------------+

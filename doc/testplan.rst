@@ -150,8 +150,9 @@ built in the three configurations of the following table.
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
 |            |       |             | test_scrub_issue_load, test_no_array_access_timing,          |
-|            |       |             | test_host_command_before_init, test_err_model_write and the  |
-|            |       |             | random tests of seeds 4 and 7 to 10                          |
+|            |       |             | test_host_command_before_init, test_err_model_write, the     |
+|            |       |             | random tests of seeds 4 and 7 to 10, and every test_cross    |
+|            |       |             | test                                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
@@ -359,7 +360,7 @@ section 1.2, and in addition the points in the following table.
 |                                      | modelled (no signal, counters only reported). The         |
 |                                      | testbench polls SCRUB_PASSES and SCRUB_PASSES_ARRAY of    |
 |                                      | every scrubbed array and times each pass as the cycles    |
-|                                      | between the first two increments of its counter. A pass  |
+|                                      | between the first two increments of its counter. A pass   |
 |                                      | of STATE, THRESHOLD or MAP is multiplied by 1,024 over    |
 |                                      | INSTRUMENTS to scale it to the full configuration, and    |
 |                                      | every other array has the same words at both sizes. The   |
@@ -378,6 +379,64 @@ section 1.2, and in addition the points in the following table.
 |                                      | of test_scrub_line_rate, 32-byte evaluating messages at   |
 |                                      | line rate, which is the full evaluation load of the tree  |
 |                                      | array. Its longest scaled pass is the scrub figure.       |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_swap_stall_retract        | Reduced configuration, sink stalled. 28 records leave     |
+|                                      | four entries free, and ACTIVATE is written in the middle  |
+|                                      | of a failing packet that then queues three signals and    |
+|                                      | its retract with DROPPED. The next packet takes the new   |
+|                                      | slot and loses every signal, and the first record after   |
+|                                      | the drain carries DROPPED. Then REVERT in the middle of a |
+|                                      | failing packet that finds one entry free and queues       |
+|                                      | nothing. OUT_STATUS is read stalled and drained, and      |
+|                                      | every OUTPUT_FULL entry is compared.                      |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_swap_next_frame_at_once   | Reduced configuration. ACTIVATE, REVERT and ACTIVATE in a |
+|                                      | failing packet, each written in the middle of a packet    |
+|                                      | whose last message evaluates in its last beat, and the    |
+|                                      | next frame follows with no idle time, so the swap meets   |
+|                                      | evaluations of the packet still in flight.                |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_swap_after_frame_start    | Reduced configuration. ACTIVATE or REVERT performed after |
+|                                      | beat 1 to 8 of a frame, while its packet header arrives,  |
+|                                      | then a model write into the slot of a pending activation  |
+|                                      | (VERIFY refused, activation cancelled, no swap at the     |
+|                                      | next frame).                                              |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_fifo_reservation_bounds   | Reduced configuration, sink stalled, back-to-back         |
+|                                      | packets. One free entry refuses a first signal, a held    |
+|                                      | reservation leaves no room for the later signals of its   |
+|                                      | packet (retract with DROPPED and count 2), and a retract  |
+|                                      | takes the last free entry.                                |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_gap_fail_snapshot_clear   | A gap on partition 0 committed while a packet of          |
+|                                      | partition 1 fails, a snapshot in a failing frame (the     |
+|                                      | instrument stays stale), a failing RESET packet followed  |
+|                                      | by a duplicate of the old sequence, a failing gapped      |
+|                                      | packet with a snapshot and a partition mismatch, and host |
+|                                      | clears after gaps on both partitions. Every fault entry   |
+|                                      | is compared.                                              |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_state_error_abort         | Scrub stopped. An uncorrectable STATE row found by the    |
+|                                      | first message of a failing packet, which then refreshes   |
+|                                      | the instrument by a snapshot, with a good packet at once  |
+|                                      | after it. The row stays poisoned. The same in a failing   |
+|                                      | gapped packet, where the host read must give the          |
+|                                      | complement of EPOCH.                                      |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_threshold_staging         | THR_UPPER and THR_LOWER written and a THR_INSTR selection |
+|                                      | made while an instrument signals, then the staged pair    |
+|                                      | written to two other instruments during the same traffic. |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_host_ops_failing_packet   | HOST_READ and HOST_CLEAR of an instrument in the middle   |
+|                                      | of a failing packet that updates it, and a HOST_READ      |
+|                                      | during a failing packet that follows a good one by 1,200  |
+|                                      | cycles. The instrument never signals, so the records do   |
+|                                      | not depend on the side that the operation falls on.       |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_flow_fault_entries        | Reduced configuration. The oldest fault entry after an    |
+|                                      | ingress buffer overrun (OVERRUN) and after 16-byte        |
+|                                      | evaluating messages at line rate (EVAL_QUEUE_FULL) must   |
+|                                      | have ARRAY 0.                                             |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

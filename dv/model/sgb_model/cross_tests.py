@@ -8,6 +8,7 @@ from . import fp
 from . import profile as pf
 from . import regs
 from .error_tests import drain_faults
+from .frames import MODE_FLOOD
 from .scenario import SINK_READY, SINK_STALLED
 from .tests import ALWAYS_HIGH, NEVER, close, same_partition, test, thresholds
 
@@ -196,6 +197,27 @@ def test_cross_swap_after_frame_start(sc):
         sc.wait_records()
         sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after the command at beat {beat}",
                 mask=regs.MST_ACTIVE_SLOT | regs.MST_ACTIVATE_PENDING)
+
+    sc.comment("a model write cancels the activation that is pending in mid-packet")
+    inactive = 1 - sc.engine.active_slot
+    image = sc.engine.slots[inactive].image
+    runt = feed.frame(0, [pf.quote(a, rng)], advance=False, truncate=8)
+    packet = feed.frame(0, [pf.quote(a, rng), pf.status(b, rng), pf.quote(b, rng)], idle=300)
+    batch = sc.send([runt, packet], wait=False)
+    sc.wait_beat(packet, 3)
+    sc.model_command(regs.MCMD_ACTIVATE)
+    sc.write(regs.MODEL_CMD, regs.MCMD_VERIFY, expect=regs.SLVERR)
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(inactive, 7, 40, True))
+    sc.write(regs.MODEL_DATA0, image.leaf[7][40])
+    sc.model_command(regs.MCMD_WRITE)
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the write into the pending slot")
+    sc.wait_sent(batch)
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the cancelled activation")
+    sc.verify(True)
+    sc.activate()
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
     close(sc, items, partitions=(0,))
 
 
@@ -470,3 +492,49 @@ def test_cross_host_ops_failing_packet(sc):
     sc.check_state(b.symbol, "b read during the failing packet", settle=0)
     sc.wait_sent(batch)
     close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Flow-control faults in the fault queue
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_flow_fault_entries(sc):
+    """OVERRUN and EVAL_QUEUE_FULL are no memory faults, so their ARRAY field is 0. How
+    many of them occur depends on timing, so only the oldest entry is compared."""
+    rng = random.Random(409)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    sc.wait_init()
+    pf.configure(sc, items)
+    sc.set_enable(True)
+    sc.comment("16-byte messages at one beat per cycle overrun the ingress buffer")
+    flood = [feed.frame(0, [pf.status(a, rng) for _ in range(91)], mode=MODE_FLOOD)
+             for _ in range(8)]
+    sc.send(flood, process=False)
+    sc.idle(3000)
+    sc.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
+    sc.report(regs.counter_addr("PKT_OVERRUN"), "PKT_OVERRUN after the flood", check=1)
+    sc.read(regs.FAULT_LO, "oldest fault after the flood CODE and ARRAY", mask=0x0000FFFF,
+            value=regs.F_OVERRUN)
+    sc.report(regs.FAULT_HI, "oldest fault after the flood PACKET_ID")
+    sc.reset(20, 0)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG written by the first access")
+
+    sc.comment("16-byte evaluating messages at line rate fill the evaluation queue")
+    feed = pf.Feed(start=5000)
+    pf.bring_up(sc, items)
+    thresholds(sc, a, NEVER)
+    thresholds(sc, b, NEVER)
+    sc.spacing = False
+    sc.send([feed.frame(0, [pf.tick(a, rng) for _ in range(40)])])
+    sc.idle(3000)
+    sc.read(regs.FAULT_LO, "oldest fault after the ticks CODE, ARRAY and INDEX",
+            value=regs.F_EVAL_QUEUE_FULL | a.slot << 16)
+    sc.read(regs.FAULT_HI, "oldest fault after the ticks PACKET_ID", value=0)
+    sc.set_enable(False)
+    sc.check_counters(reported=("EVAL_DROPPED",))
+    sc.report(regs.counter_addr("EVAL_DROPPED"), "EVAL_DROPPED after the ticks", check=1)
+    sc.finish()
