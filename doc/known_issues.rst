@@ -106,3 +106,10 @@ failure, so it does not fail the run.
 |        | number.                                                      | keep the frame before a waited one shorter     |
 |        |                                                              | than the beat waited for.                      |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K40    | A frame that ends inside the 16-byte packet header, after    | Section 14.5 of the specification gives 0 for  |
+|        | its PARTITION byte, gives a FORMAT entry whose INDEX is that | a length error before the packet header, which |
+|        | byte, and the reference model expects 0                      | can mean before its first byte or before its   |
+|        | (test:test_cross_format_fault_fields).                       | end. A frame that ends before the first        |
+|        |                                                              | payload byte gives 0 in both. The              |
+|        |                                                              | specification must say which is meant.         |
++--------+--------------------------------------------------------------+------------------------------------------------+

@@ -405,16 +405,18 @@ section 1.2, and in addition the points in the following table.
 | test_cross_fifo_reservation_bounds   | Reduced configuration, sink stalled, back-to-back         |
 |                                      | packets. One free entry refuses a first signal, a held    |
 |                                      | reservation leaves no room for the later signals of its   |
-|                                      | packet (retract with DROPPED and count 2), and a retract  |
-|                                      | takes the last free entry.                                |
+|                                      | packet (retract with DROPPED and count 2), OUT_STATUS     |
+|                                      | shows the reservation of a packet that is still arriving, |
+|                                      | and a retract takes the last free entry.                  |
 +--------------------------------------+-----------------------------------------------------------+
 | test_cross_gap_fail_snapshot_clear   | A gap on partition 0 committed while a packet of          |
 |                                      | partition 1 fails, a snapshot in a failing frame (the     |
 |                                      | instrument stays stale), a failing RESET packet followed  |
 |                                      | by a duplicate of the old sequence, a failing gapped      |
-|                                      | packet with a snapshot and a partition mismatch, and host |
-|                                      | clears after gaps on both partitions. Every fault entry   |
-|                                      | is compared.                                              |
+|                                      | packet with a snapshot and a partition mismatch, host     |
+|                                      | clears after gaps on both partitions, and sequence        |
+|                                      | distances of -2^63 (a duplicate, with a snapshot inside)  |
+|                                      | and 2^63 - 1 (a gap). Every fault entry is compared.      |
 +--------------------------------------+-----------------------------------------------------------+
 | test_cross_state_error_abort         | Scrub stopped. An uncorrectable STATE row found by the    |
 |                                      | first message of a failing packet, which then refreshes   |
@@ -437,6 +439,12 @@ section 1.2, and in addition the points in the following table.
 |                                      | ingress buffer overrun (OVERRUN) and after 16-byte        |
 |                                      | evaluating messages at line rate (EVAL_QUEUE_FULL) must   |
 |                                      | have ARRAY 0.                                             |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_format_fault_fields       | Reduced configuration. FORMAT entries of a packet with    |
+|                                      | PARTITION 0x23, of frames that end inside the packet      |
+|                                      | header and at its first byte, of one that ends inside a   |
+|                                      | message and of a short message count, around the GAP      |
+|                                      | entry of another partition.                               |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

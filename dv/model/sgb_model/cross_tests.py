@@ -258,6 +258,16 @@ def test_cross_fifo_reservation_bounds(sc):
     sc.send(frames)
     release_sink(sc, "with a dropped signal before the retract")
 
+    sc.comment("a reservation seen in OUT_STATUS while its packet is still arriving")
+    sc.sink(SINK_STALLED)
+    short_packet = feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)])
+    long_packet = feed.frame(0, [pf.quote(a, rng)] + [pf.status(b, rng) for _ in range(80)])
+    batch = sc.send([short_packet, long_packet], wait=False)
+    sc.wait_beat(long_packet, 120)
+    sc.read(regs.OUT_STATUS, "OUT_STATUS in the middle of the long packet", value=4 | 1 << 8)
+    sc.wait_sent(batch)
+    release_sink(sc, "after the long packet")
+
     sc.comment("a retract takes the last free entry")
     sc.sink(SINK_STALLED)
     frames = [feed.frame(0, [pf.quote(a, rng) for _ in range(3)]) for _ in range(7)]
@@ -332,7 +342,22 @@ def test_cross_gap_fail_snapshot_clear(sc):
     sc.host_clear(c.symbol)
     sc.send([feed.frame(1, [pf.quote(c, rng), pf.quote(d, rng), pf.quote(c, rng)]),
              feed.frame(0, [pf.quote(a, rng)])])
-    close_with_faults(sc, [a, b, c, d], (0, 1))
+
+    sc.comment("distance -2^63 is a duplicate even with a snapshot inside, 2^63 - 1 a gap")
+    e = items[2]
+    thresholds(sc, e, ALWAYS_HIGH)
+    sc.send([feed.frame(2, [pf.quote(e, rng), pf.quote(e, rng)])])
+    base = feed.next[2]
+    sc.send([
+        feed.frame(2, [pf.snapshot(e, rng), pf.quote(e, rng)], sequence=base + 2**63,
+                   advance=False),
+        feed.frame(2, [pf.snapshot(e, rng), pf.quote(e, rng)], sequence=base + 2**63 - 1,
+                   tuser=True, advance=False),
+        feed.frame(2, [pf.quote(e, rng)]),
+        feed.frame(2, [pf.quote(e, rng), pf.snapshot(e, rng), pf.quote(e, rng)],
+                   sequence=base + 1 + 2**63 - 1),
+    ])
+    close_with_faults(sc, [a, b, c, d, e], (0, 1, 2))
 
 
 # -----------------------------------------------------------------------------
@@ -538,3 +563,37 @@ def test_cross_flow_fault_entries(sc):
     sc.check_counters(reported=("EVAL_DROPPED",))
     sc.report(regs.counter_addr("EVAL_DROPPED"), "EVAL_DROPPED after the ticks", check=1)
     sc.finish()
+
+
+@test
+def test_cross_format_fault_fields(sc):
+    """FORMAT entries of packets with an out-of-range partition, length errors inside and
+    before the packet header and after it, and a short message count, around the GAP
+    entry of another partition."""
+    rng = random.Random(410)
+    items = pf.instruments(6, sc.instruments)
+    a, c = items[0], items[1]
+    feed = pf.Feed()
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, c, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)]), feed.frame(1, [pf.quote(c, rng)])])
+
+    wrong_partition = feed.frame(0, [pf.quote(a, rng), pf.quote(a, rng)], advance=False)
+    offset = wrong_partition.payload_offset
+    wrong_partition.data = (wrong_partition.data[:offset] + bytes([0x23])
+                            + wrong_partition.data[offset + 1:])
+    in_header = feed.frame(1, [pf.quote(c, rng)], advance=False)
+    in_header.data = in_header.data[:in_header.payload_offset + 10]
+    no_payload = feed.frame(1, [pf.quote(c, rng)], advance=False)
+    no_payload.data = no_payload.data[:no_payload.payload_offset]
+    in_message = feed.frame(1, [pf.quote(c, rng), pf.quote(c, rng)], advance=False)
+    in_message.data = in_message.data[:in_message.payload_offset + 16 + 32 + 12]
+    feed.next[0] += 3
+    gapped = feed.frame(0, [pf.quote(a, rng)])
+    short_count = feed.frame(1, [pf.quote(c, rng)], count=3, advance=False)
+    sc.comment("FORMAT faults of five kinds around a gap on partition 0")
+    sc.send([wrong_partition, in_header, no_payload, gapped, in_message, short_count,
+             feed.frame(1, [pf.quote(c, rng)])])
+    close_with_faults(sc, [a, c], (0, 1))
