@@ -446,6 +446,18 @@ section 1.2, and in addition the points in the following table.
 |                                      | message and of a short message count, around the GAP      |
 |                                      | entry of another partition.                               |
 +--------------------------------------+-----------------------------------------------------------+
+| test_cross_host_ops_during_drain     | Reduced configuration. A packet updates 48 instruments,   |
+|                                      | and HOST_READ or HOST_CLEAR of the first or last of them  |
+|                                      | follows its last beat by 60 to 200 cycles, while its      |
+|                                      | versions may still be written to the state memory. The    |
+|                                      | read must return the packet's update and the clear must   |
+|                                      | stand, also for the next packet.                          |
++--------------------------------------+-----------------------------------------------------------+
+| test_cross_drop_flag_reset           | Reduced configuration. A stalled sink fills the FIFO and  |
+|                                      | a signal is dropped, then a reset. OUT_STATUS and         |
+|                                      | FAULT_COUNT read 0 after it, and the first record after   |
+|                                      | the new bring-up has DROPPED = 0.                         |
++--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
 ----------------------

@@ -597,3 +597,79 @@ def test_cross_format_fault_fields(sc):
     sc.send([wrong_partition, in_header, no_payload, gapped, in_message, short_count,
              feed.frame(1, [pf.quote(c, rng)])])
     close_with_faults(sc, [a, c], (0, 1))
+
+
+# -----------------------------------------------------------------------------
+# Host state operations against the commit drain
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_host_ops_during_drain(sc):
+    """A packet that updates 48 instruments commits, and a host operation follows it by
+    a few hundred cycles, while its versions may still be written to the state memory.
+    The packet is framed by then, so it comes before the operation."""
+    rng = random.Random(411)
+    group = same_partition(sc, 48)
+    first, last = group[0], group[-1]
+    feed = pf.Feed()
+    pf.bring_up(sc, group)
+
+    def updates(settle):
+        sc.send([feed.frame(0, [pf.status(item, rng) for item in group])])
+        sc.idle(settle)
+
+    sc.comment("host read of the last instrument of the drain")
+    updates(200)
+    sc.check_state(last.symbol, "last instrument read behind the drain", settle=0)
+    sc.comment("host clear of the last and the first instrument of the drain")
+    updates(150)
+    sc.host_clear(last.symbol, settle=0)
+    sc.host_clear(first.symbol, settle=0)
+    sc.check_state(last.symbol, "last instrument after its clear", settle=0)
+    sc.check_state(first.symbol, "first instrument after its clear", settle=0)
+    sc.comment("host read and clear 60 cycles after the last beat")
+    updates(60)
+    sc.check_state(last.symbol, "last instrument read 60 cycles behind", settle=0)
+    updates(60)
+    sc.host_clear(last.symbol, settle=0)
+    sc.check_state(last.symbol, "last instrument cleared 60 cycles behind", settle=0)
+    sc.comment("host clear behind a drain, then a packet that reads the cleared instrument")
+    updates(100)
+    sc.host_clear(last.symbol, settle=0)
+    sc.send([feed.frame(0, [pf.quote(last, rng), pf.status(first, rng), pf.quote(last, rng)])])
+    close(sc, [first, group[23], last], partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# DROPPED across a reset
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_cross_drop_flag_reset(sc):
+    rng = random.Random(412)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, NEVER)
+    sc.comment("a full FIFO drops signals, so DROPPED is owed to the next record")
+    sc.sink(SINK_STALLED)
+    sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(3)]) for _ in range(8)]
+            + [feed.frame(0, [pf.quote(a, rng)])])
+    sc.idle(3000)
+    out_status(sc, "full before the reset")
+    sc.comment("reset with the FIFO full, then the first record after it")
+    sc.reset(100, 0)
+    sc.sink(SINK_READY)
+    sc.read(regs.COMMAND_ARG, "COMMAND_ARG written by the first access")
+    sc.wait_init()
+    out_status(sc, "after the reset")
+    sc.read(regs.FAULT_COUNT, "FAULT_COUNT after the reset")
+    feed = pf.Feed(start=900)
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    close(sc, items, partitions=(0,))

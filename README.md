@@ -148,6 +148,6 @@ size. test_scrub_issue_load keeps the reduced tree array as busy as at full size
 evaluating messages of 80 per frame, and its longest scaled pass was 1,053,924 cycles (3.29
 ms, the symbol table).
 
-`make test` runs 15 unit tests and 77 top-level simulations (74 tests in three
+`make test` runs 15 unit tests and 79 top-level simulations (76 tests in three
 configurations, three of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 30 deliberate test bugs. The
 survivors and every other open point are listed in doc/known_issues.rst.
