@@ -129,7 +129,7 @@ def test_cross_swap_stall_retract(sc):
 @test
 def test_cross_swap_next_frame_at_once(sc):
     """The frame after the one in which the command was written follows it with no idle
-    time, so the swap takes place while the evaluations of that packet are still on
+    time, so the swap can take place while evaluations of that packet are still on
     their way to the tree array."""
     rng = random.Random(407)
     items = same_partition(sc, 2)
