@@ -1434,8 +1434,8 @@ The fault codes are listed in the following table.
 +======+=================+===============================================+===================================+
 | 0x01 | GAP             | partition                                     | the gapped packet                 |
 +------+-----------------+-----------------------------------------------+-----------------------------------+
-| 0x02 | FORMAT          | the packet's PARTITION byte, 0 for a length   | the packet                        |
-|      |                 | error before the packet header                |                                   |
+| 0x02 | FORMAT          | the packet's PARTITION byte, 0 when the       | the packet                        |
+|      |                 | payload ends before that byte                 |                                   |
 +------+-----------------+-----------------------------------------------+-----------------------------------+
 | 0x03 | OVERRUN         | 0                                             | the packet                        |
 +------+-----------------+-----------------------------------------------+-----------------------------------+

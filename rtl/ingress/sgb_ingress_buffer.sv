@@ -412,7 +412,6 @@ module sgb_ingress_buffer
       end else if (overrun_fault) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= FAULT_OVERRUN;
-        fault_q.array  <= 8'(ARR_INGRESS_BUF);
         fault_q.pkt_id <= loss ? candidate.pkt_id : overrun_fault_id_q;
       end
 

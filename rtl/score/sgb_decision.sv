@@ -501,7 +501,6 @@ module sgb_decision
     end else if (signal && !admit) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_OUTPUT_FULL;
-      fault_d.array  = 8'(ARR_OUT_FIFO);
       fault_d.index  = 16'(score_i.etag.instrument);
       fault_d.pkt_id = score_i.etag.tag.pkt_id;
     end else if (out_ue) begin

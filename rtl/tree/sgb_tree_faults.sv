@@ -254,7 +254,6 @@ module sgb_tree_faults
       PICK_DROP: begin
         fault_d.valid  = 1'b1;
         fault_d.code   = FAULT_EVAL_QUEUE_FULL;
-        fault_d.array  = 8'(ARR_EVAL_QUEUE);
         fault_d.index  = 16'(cand_q.drop_instrument);
         fault_d.pkt_id = cand_q.drop_pkt_id;
       end

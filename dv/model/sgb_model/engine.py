@@ -878,12 +878,13 @@ class Engine(errors.ErrorPaths):
         format_error = False
         gapped = False
         partition = payload[0] if payload else 0
+        if payload:
+            packet["partition_byte"] = True
 
         if len(payload) < 16:
             self._end_packet(packet, partition, False, None, False, tuser, length_error)
             return
         flags = payload[1]
-        packet["partition_byte"] = True
         count = struct.unpack("<H", payload[2:4])[0]
         sequence = struct.unpack("<Q", payload[8:16])[0]
 
