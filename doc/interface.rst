@@ -1465,14 +1465,73 @@ INGRESS_BUF, EVAL_QUEUE and OUT_FIFO. For NODE and LEAF, INDEX has the layout of
 --------------------
 
 ECC_INJECT (section 15.12) arms the flip of one or two bits of the next codeword written into
-one array, by any writer (initialization, host, commit, scrub write-back). The bit positions
-count from bit 0 of the stored codeword, which is data bit 0, and the check bits sit above the
-data. Where one entry is stored as several codewords, the positions refer to the codeword that
+one array, by any writer of that array. The writers of each array are given in the following
+table. Every writer marked yes takes an armed flip exactly as a host write does, and none
+marks a writer that the array does not have. The write-back column covers the corrected words
+written back after a use (a lookup, a message, an evaluation or a verify walk) or a host read,
+and the scrub column those written back after a scrub read (section 14.2).
+
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| Id | Array       | Initialization | Host write | Commit | Write-back | Scrub      | Other writers               |
+|    |             |                |            |        |            | write-back |                             |
++====+=============+================+============+========+============+============+=============================+
+| 0  | FILTER      | yes            | yes        | none   | yes        | yes        | none                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 1  | INGRESS_BUF | none           | none       | none   | none       | none       | every stored beat           |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 2  | TYPE        | none (reset)   | yes        | none   | yes        | yes        | none                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 3  | FIELD       | yes            | yes        | none   | yes        | yes        | none                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 4  | SYMBOL      | yes            | yes        | none   | yes        | yes        | rewrite of an uncorrectable |
+|    |             |                |            |        |            |            | entry                       |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 5  | STATE       | yes            | none       | yes    | yes        | yes        | poisoned rewrite            |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 6  | SCB         | none           | none       | none   | none       | none       | the version of every        |
+|    |             |                |            |        |            |            | message and host command    |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 7  | UPDATE      | yes            | yes        | none   | yes        | yes        | none                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 8  | FEATURE     | none (reset)   | yes        | none   | yes        | yes        | none                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 9  | EVAL_QUEUE  | none           | none       | none   | none       | none       | every stored request        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 10 | NODE        | yes            | yes        | none   | yes        | yes        | none                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 11 | LEAF        | yes            | yes        | none   | yes        | yes        | none                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 12 | THRESHOLD   | yes            | yes        | none   | yes        | yes        | rewrite of an uncorrectable |
+|    |             |                |            |        |            |            | pair                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 13 | OUT_FIFO    | none           | none       | none   | none       | none       | every stored record         |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 14 | FAULT_QUEUE | none           | none       | none   | none       | none       | every fault entry           |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+| 15 | MAP         | yes            | none       | none   | yes        | yes        | allocation by a lookup,     |
+|    |             |                |            |        |            |            | rewrite of an uncorrectable |
+|    |             |                |            |        |            |            | word                        |
++----+-------------+----------------+------------+--------+------------+------------+-----------------------------+
+
+The commit of the STATE array is the commit drain, which also performs HOST_CLEAR. The TYPE
+and FEATURE arrays are cleared by the reset itself and get no initialization write, so a flip
+armed for them waits for the next host write or write-back.
+
+The bit positions count from bit 0 of the stored codeword, which is data bit 0, and the check
+bits sit above the data. Where one entry is stored as several codewords, the positions refer to the codeword that
 holds data bit 0 of the entry. A position at or beyond the codeword's width flips nothing.
 A message that finds several correctable UPDATE or FEATURE words writes them all back in that
 cycle, and an armed flip lands in the lowest of them in its array (OP before COEF). The UPDATE
 array is initialized one type at a time after reset, and a flip armed before STATUS.INIT_DONE
 lands in UPDATE_OP[0][0].
+The FIELD array is initialized one type per cycle in the first 16 cycles after the internal
+reset ends, type 0 first. A flip armed while this runs lands in FIELD[t][0] of the type t
+initialized in the cycle in which the arming reaches the array. Which type that is depends on
+the cycles the arming takes through the register file, so it is not defined at the ports. A
+message that finds several correctable FIELD words writes them all back in one cycle, and an
+armed flip lands in the lowest of them. The write-back of the TYPE word that a message found
+and that of a TYPE word found by a host read or the scrub can fall in one cycle, and an armed
+flip then lands in the lower of the two words.
 An initialization write stores its word into many banks in one cycle, and the flip lands in
 one of them: in the NODE array the level 5 bank of slot 0 in lane 0, and in the LEAF array the
 bank of slot 0 in lane 0, each at the address initialized in that cycle. A NODE write-back to
