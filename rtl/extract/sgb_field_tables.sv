@@ -118,10 +118,6 @@ module sgb_field_tables
   logic        [FIELD_DATA_W-1:0] host_field_data;
   type_code_t                     host_type_code;
   field_code_t                    host_field_code;
-  type_code_t                     host_type_stored;
-  field_code_t                    host_field_stored;
-  logic                           inject_done_type;
-  logic                           inject_done_field;
 
   assign host_type_data  = {reg_req_i.wdata[11:4], reg_req_i.wdata[2:0]};
   assign host_field_data = reg_req_i.wdata[FIELD_DATA_W-1:0];
@@ -138,19 +134,6 @@ module sgb_field_tables
   ) u_host_field_enc (
     .data_i(host_field_data),
     .code_o(host_field_code)
-  );
-
-  sgb_ecc_inject #(
-    .CODE_W(TYPE_CODE_W),
-    .ARRAY (ARR_TYPE)
-  ) u_inject_type (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .inject_i(ecc_inject_i),
-    .write_i (host_write_type),
-    .code_i  (host_type_code),
-    .code_o  (host_type_stored),
-    .done_o  (inject_done_type)
   );
 
   // ===========================================================================
@@ -203,21 +186,58 @@ module sgb_field_tables
   // Type words, write-back and bad marks
   // ===========================================================================
 
+  // A host write, or the write-backs of a lookup and a side read, which can
+  // meet in one cycle. The two write-backs of one word carry the same code.
+  logic       [TYPES-1:0] type_write;
+  logic       [TYPES-1:0] type_write_first;
+  type_code_t [TYPES-1:0] type_write_code;
+  type_code_t             type_flip;
+  logic                   inject_done_type;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TYPES; t++) begin
+      type_write[t]      = 1'b0;
+      type_write_code[t] = side_type_fix;
+      if (host_write_type && (host_type_idx == TYPE_W'(t))) begin
+        type_write[t]      = 1'b1;
+        type_write_code[t] = host_type_code;
+      end else if (lookup_i && lookup_type_ce && (lookup_type_i == TYPE_W'(t))) begin
+        type_write[t]      = 1'b1;
+        type_write_code[t] = lookup_type_fix;
+      end else if (side_type_read && side_type_ce && (side_type_idx == TYPE_W'(t))) begin
+        type_write[t] = 1'b1;
+      end
+    end
+  end
+
+  // An armed flip lands in the lowest word written
+  assign type_write_first = type_write & ~(type_write - TYPES'(1));
+
+  sgb_ecc_inject #(
+    .CODE_W(TYPE_CODE_W),
+    .ARRAY (ARR_TYPE)
+  ) u_inject_type (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .inject_i(ecc_inject_i),
+    .write_i (|type_write),
+    .code_i  ('0),
+    .code_o  (type_flip),
+    .done_o  (inject_done_type)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       type_q     <= '0;
       type_bad_q <= '0;
     end else begin
       for (int unsigned t = 0; t < TYPES; t++) begin
+        if (type_write[t]) begin
+          type_q[t] <= type_write_code[t] ^ (type_write_first[t] ? type_flip : '0);
+        end
         if (host_write_type && (host_type_idx == TYPE_W'(t))) begin
-          type_q[t]     <= host_type_stored;
           type_bad_q[t] <= 1'b0;
         end else begin
-          if (lookup_i && lookup_type_ce && (lookup_type_i == TYPE_W'(t))) begin
-            type_q[t] <= lookup_type_fix;
-          end else if (side_type_read && side_type_ce && (side_type_idx == TYPE_W'(t))) begin
-            type_q[t] <= side_type_fix;
-          end
           if ((lookup_i && lookup_type_ue && (lookup_type_i == TYPE_W'(t)))
               || (side_type_read && side_type_ue && (side_type_idx == TYPE_W'(t)))) begin
             type_bad_q[t] <= 1'b1;
@@ -407,15 +427,19 @@ module sgb_field_tables
   // Field check and write-back
   // ===========================================================================
 
-  logic      [FIELDS-1:0][FIELD_DATA_W-1:0] row_data;
-  logic      [FIELDS-1:0]                   row_ce;
-  logic      [FIELDS-1:0]                   row_ue;
-  row_code_t                                row_fix;
-  logic      [FIELDS-1:0]                   field_checked;
-  logic      [FIELDS-1:0]                   field_ce;
-  logic      [FIELDS-1:0]                   field_ue;
-  logic      [FIELDS-1:0]                   field_new_ue;
-  logic      [FIELDS-1:0]                   field_host;
+  logic        [FIELDS-1:0][FIELD_DATA_W-1:0] row_data;
+  logic        [FIELDS-1:0]                   row_ce;
+  logic        [FIELDS-1:0]                   row_ue;
+  row_code_t                                  row_fix;
+  logic        [FIELDS-1:0]                   field_checked;
+  logic        [FIELDS-1:0]                   field_ce;
+  logic        [FIELDS-1:0]                   field_ue;
+  logic        [FIELDS-1:0]                   field_new_ue;
+  logic        [FIELDS-1:0]                   field_host;
+  logic        [FIELDS-1:0]                   field_write;
+  logic        [FIELDS-1:0]                   field_write_first;
+  field_code_t                                field_flip;
+  logic                                       inject_done_field;
 
   for (genvar f = 0; f < FIELDS; f++) begin : g_row_word
     sgb_secded_dec #(
@@ -440,10 +464,13 @@ module sgb_field_tables
     assign field_ue[f]      = field_checked[f] && row_ue[f];
     assign field_new_ue[f]  = field_ue[f] && !field_bad_q[{row_type_q, FIELD_W'(f)}];
     assign field_host[f]    = row_write_q && (row_field_q == FIELD_W'(f));
+    assign field_write[f]   = init_write || field_host[f] || field_ce[f];
   end
 
-  assign fields_valid_o = row_lookup_q;
-  assign fields_o       = row_data;
+  // An initialization row, a host word or the corrected words of a read. An
+  // armed flip lands in the lowest word written, so field 0 of an
+  // initialization row.
+  assign field_write_first = field_write & ~(field_write - FIELDS'(1));
 
   sgb_ecc_inject #(
     .CODE_W(FIELD_CODE_W),
@@ -452,28 +479,33 @@ module sgb_field_tables
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .inject_i(ecc_inject_i),
-    .write_i (row_write_q),
-    .code_i  (host_code_q),
-    .code_o  (host_field_stored),
+    .write_i (|field_write),
+    .code_i  ('0),
+    .code_o  (field_flip),
     .done_o  (inject_done_field)
   );
 
-  assign inject_done_o = inject_done_type | inject_done_field;
+  assign inject_done_o  = inject_done_type | inject_done_field;
+  assign fields_valid_o = row_lookup_q;
+  assign fields_o       = row_data;
 
   // Words not checked or not in error go back as they were read, so the
   // errors of other words stay for their own reads to find.
   always_comb begin
-    row_we    = init_write || row_write_q || (|field_ce);
+    row_we    = |field_write;
     row_waddr = ROW_ADDR_W'(init_write ? init_row_q : row_type_q);
     for (int unsigned f = 0; f < FIELDS; f++) begin
       if (init_write) begin
         row_wdata[f] = '0;
       end else if (field_host[f]) begin
-        row_wdata[f] = host_field_stored;
+        row_wdata[f] = host_code_q;
       end else if (field_ce[f]) begin
         row_wdata[f] = row_fix[f];
       end else begin
         row_wdata[f] = row_code[f];
+      end
+      if (field_write_first[f]) begin
+        row_wdata[f] = row_wdata[f] ^ field_flip;
       end
     end
   end
@@ -686,5 +718,34 @@ module sgb_field_tables
   `SGB_ASSERT(a_type_marked_bad,
               type_events_q.lookup_ue |-> type_bad_q[type_events_q.lookup_idx] || $past
               (host_write_type))
+  `SGB_ASSERT(a_type_flip_in_write, (type_flip != '0) |-> |type_write)
+  `SGB_ASSERT(a_field_flip_in_write, (field_flip != '0) |-> row_we)
+  `SGB_ASSERT(a_field_init_flip_first, init_write |-> field_write_first == FIELDS'(1))
+
+`ifndef SYNTHESIS
+  // Every writer takes an armed flip, and one arming is taken once
+  logic type_takes;
+  logic field_takes;
+  logic flip_taken_q;
+  logic flip_fresh;
+
+  assign type_takes  = ecc_inject_i.arm && (ecc_inject_i.array == ARR_TYPE) && (|type_write);
+  assign field_takes = ecc_inject_i.arm && (ecc_inject_i.array == ARR_FIELD) && row_we;
+  assign flip_fresh  = !flip_taken_q && (type_takes || field_takes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_taken_q <= 1'b0;
+    end else if (!ecc_inject_i.arm) begin
+      flip_taken_q <= 1'b0;
+    end else if (type_takes || field_takes) begin
+      flip_taken_q <= 1'b1;
+    end
+  end
+
+  `SGB_ASSERT(a_type_write_takes_flip, type_takes && !flip_taken_q |=> inject_done_type)
+  `SGB_ASSERT(a_field_write_takes_flip, field_takes && !flip_taken_q |=> inject_done_field)
+  `SGB_ASSERT(a_flip_taken_once, inject_done_o |-> $past(flip_fresh))
+`endif
 
 endmodule

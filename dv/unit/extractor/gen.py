@@ -495,6 +495,102 @@ def directed_races(out, rng, types, fields, pkt_id):
     return pkt_id
 
 
+def directed_writers(out, rng, types, fields, pkt_id):
+    """Armed flips taken by writers other than the host: a message's write-back, a scrub
+    write-back and an initialization write, each found by a later read."""
+    out.write_tables(rng, types, fields)
+    out.line("P 100 100 100 1")
+    out.line("S 0 0")
+    out.line("D")
+    out.line("K")
+
+    def field_addr(t, f):
+        return FIELD_BASE + 64 * t + 4 * f
+
+    def type_addr(t):
+        return TYPE_BASE + 4 * t
+
+    def corrupt_read(array, address, index):
+        out.fault(FAULT_TABLE_CORRUPT, array, index)
+        out.line(f"R {address:04x} 00000000 00000000")
+        out.line("D")
+
+    # A message finds FIELD words 9.2 and 9.7 correctable and writes both back.
+    # The double flip lands in the lower word only.
+    for f in (7, 2):
+        out.line(f"I {ARR_FIELD:x} {f + 3:x} 0 0")
+        out.line(f"W {field_addr(9, f):04x} {fields[9][f].word():08x}")
+    out.line(f"I {ARR_FIELD:x} 1 d 1")
+    out.fault_at_lookup(FAULT_ECC_CORRECTED, ARR_FIELD, 9 * 16 + 2, 9)
+    pkt_id = single_packet(out, rng, types, fields, 9, pkt_id, 1)
+    out.line("J 200")
+    out.line("D")
+    out.ecc(0, 0, 2, 0)
+    out.line(f"R {field_addr(9, 7):04x} {fields[9][7].word():08x} ffffffff")
+    corrupt_read(ARR_FIELD, field_addr(9, 2), 9 * 16 + 2)
+    out.ecc(0, 0, 0, 1)
+    out.line(f"W {field_addr(9, 2):04x} {fields[9][2].word():08x}")
+
+    # A message's write-back of its TYPE word
+    out.line(f"I {ARR_TYPE:x} 3 0 0")
+    out.line(f"W {type_addr(9):04x} {types[9].word():08x}")
+    out.line(f"I {ARR_TYPE:x} 0 c 1")
+    out.fault_at_lookup(FAULT_ECC_CORRECTED, ARR_TYPE, 9, 9)
+    pkt_id = single_packet(out, rng, types, fields, 9, pkt_id, 1)
+    out.line("J 200")
+    out.line("D")
+    out.ecc(1, 0, 0, 0)
+    corrupt_read(ARR_TYPE, type_addr(9), 9)
+    out.ecc(0, 1, 0, 0)
+    out.line(f"W {type_addr(9):04x} {types[9].word():08x}")
+
+    # Scrub write-backs of a FIELD and a TYPE word. The scrub stops once the flip
+    # has landed, so that only the host read finds it.
+    for array, address, index, word in ((ARR_FIELD, field_addr(5, 4), 5 * 16 + 4,
+                                         fields[5][4].word()),
+                                        (ARR_TYPE, type_addr(6), 6, types[6].word())):
+        out.line(f"I {array:x} 4 0 0")
+        out.line(f"W {address:04x} {word:08x}")
+        out.line(f"I {array:x} 2 b 1")
+        out.fault(FAULT_ECC_CORRECTED, array, index)
+        out.line("S 1 2")
+        out.line("J 4000")
+        out.line("S 0 0")
+        out.line("D")
+        out.ecc(*((0, 0, 1, 0) if array == ARR_FIELD else (1, 0, 0, 0)))
+        corrupt_read(array, address, index)
+        out.ecc(*((0, 0, 0, 1) if array == ARR_FIELD else (0, 1, 0, 0)))
+        out.line(f"W {address:04x} {word:08x}")
+
+    # Initialization: a flip armed 3 cycles after reset lands in FIELD word 3.0,
+    # which a message of the still unknown type 3 finds and writes back
+    out.checkpoint()
+    out.line(f"B 3 {ARR_FIELD:x} 9 0 0 1")
+    out.tokens = 0
+    empty_types = [Type(0, 0, 0, 0, 0)] * TYPES
+    empty_fields = [[Field(0, 4, 0, 0, 0, 0)] * FIELDS] * TYPES
+    out.fault_at_lookup(FAULT_ECC_CORRECTED, ARR_FIELD, 3 * 16, 3)
+    pkt_id = single_packet(out, rng, empty_types, empty_fields, 3, pkt_id, 1)
+    out.line("D")
+    out.ecc(0, 0, 1, 0)
+    pkt_id = single_packet(out, rng, empty_types, empty_fields, 3, pkt_id, 1)
+    out.line("D")
+    out.ecc(0, 0, 0, 0)
+    out.checkpoint()
+
+    # The TYPE array gets no initialization write, so the flip waits for the
+    # first host write
+    out.line(f"B 0 {ARR_TYPE:x} 3 0 0 0")
+    out.tokens = 0
+    out.line(f"W {type_addr(4):04x} {types[4].word():08x}")
+    out.fault(FAULT_ECC_CORRECTED, ARR_TYPE, 4)
+    out.line(f"R {type_addr(4):04x} {types[4].word():08x} ffffffff")
+    out.line("D")
+    out.ecc(1, 0, 0, 0)
+    out.write_tables(rng, types, fields)
+    return pkt_id
+
+
 def main():
     out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -578,6 +674,9 @@ def main():
 
     # A corrected word is written back once, whichever read finds it first
     pkt_id = directed_races(out, rng, types, fields, pkt_id)
+
+    # Flips taken by initialization and write-backs
+    pkt_id = directed_writers(out, rng, types, fields, pkt_id)
 
     # Reset in mid-traffic: outputs of the cut traffic are not checked, the
     # tables come back empty and a register access right after reset works

@@ -370,6 +370,49 @@ module tb_extractor;
     wait_init();
   endtask
 
+  // An armed flip that a writer other than the host must take within a limit
+  task automatic wait_injection(input int unsigned limit);
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (injections == 0 && wait_cycles < limit) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (injections == 0) begin
+      report($sformatf("injection not applied within %0d cycles", limit));
+    end
+    injections = 0;
+    ecc_inject <= '0;
+    @(negedge clk);
+  endtask
+
+  // Reset with no traffic, and an injection armed a number of cycles after it
+  // ends, while the field rows are initialized
+  task automatic reset_armed(input int unsigned delay, input ecc_inject_t armed,
+                             input bit applied);
+    @(negedge clk);
+    rst_n = 1'b0;
+    item_valid <= 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (delay) @(negedge clk);
+    injections = 0;
+    ecc_inject <= armed;
+    wait_init();
+    @(negedge clk);
+    if (applied && injections == 0) begin
+      report("injection not applied by the initialization");
+    end
+    if (!applied && injections != 0) begin
+      report("injection applied during the initialization");
+    end
+    if (applied) begin
+      injections = 0;
+      ecc_inject <= '0;
+      @(negedge clk);
+    end
+  endtask
+
   // ===========================================================================
   // Script
   // ===========================================================================
@@ -382,6 +425,8 @@ module tb_extractor;
     int unsigned         b;
     int unsigned         c;
     int unsigned         d;
+    int unsigned         e;
+    ecc_inject_t         armed;
     logic        [ 31:0] rdata;
     logic                error;
     stim_t               entry;
@@ -466,6 +511,21 @@ module tb_extractor;
         "Y": begin
           void'($fscanf(fd, "%d", a));
           repeat (a) @(negedge clk);
+        end
+        "J": begin
+          void'($fscanf(fd, "%d", a));
+          wait_injection(a);
+        end
+        "B": begin
+          void'($fscanf(fd, "%d %h %h %h %h %h", a, b, c, d, value, e));
+          armed = '{
+              arm: 1'b1,
+              array: array_e'(b),
+              bit_a: 8'(c),
+              bit_b: 8'(d),
+              double_bit: (value != 0)
+          };
+          reset_armed(a, armed, e != 0);
         end
         "D": begin
           drain();
