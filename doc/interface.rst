@@ -1521,17 +1521,19 @@ The bit positions count from bit 0 of the stored codeword, which is data bit 0, 
 bits sit above the data. Where one entry is stored as several codewords, the positions refer to the codeword that
 holds data bit 0 of the entry. A position at or beyond the codeword's width flips nothing.
 A message that finds several correctable UPDATE or FEATURE words writes them all back in that
-cycle, and an armed flip lands in the lowest of them in its array (OP before COEF). The UPDATE
-array is initialized one type at a time after reset, and a flip armed before STATUS.INIT_DONE
-lands in UPDATE_OP[0][0].
-The FIELD array is initialized one type per cycle in the first 16 cycles after the internal
-reset ends, type 0 first. A flip armed while this runs lands in FIELD[t][0] of the type t
-initialized in the cycle in which the arming reaches the array. Which type that is depends on
-the cycles the arming takes through the register file, so it is not defined at the ports. A
-message that finds several correctable FIELD words writes them all back in one cycle, and an
-armed flip lands in the lowest of them. The write-back of the TYPE word that a message found
-and that of a TYPE word found by a host read or the scrub can fall in one cycle, and an armed
-flip then lands in the lower of the two words.
+cycle, and an armed flip lands in the lowest of them in its array (OP before COEF). A message
+that finds several correctable FIELD words writes them all back in one cycle, and an armed flip
+lands in the lowest of them. The write-back of the TYPE word that a message found and that of a
+TYPE word found by a host read or the scrub can fall in one cycle, and an armed flip then lands
+in the lower of the two words.
+
+The UPDATE and FIELD arrays are initialized one type per cycle in the first 16 cycles after the
+internal reset ends, type 0 first. A flip armed while this runs lands in UPDATE_OP[t][0] or
+FIELD[t][0] of the type t initialized in the cycle in which the arming reaches the array.
+Which type that is depends on the cycles that the ECC_INJECT write takes through the register
+file, so it is not defined at the ports. A flip armed after these 16 cycles lands in the next
+host write or write-back of the array, even before STATUS.INIT_DONE.
+
 An initialization write stores its word into many banks in one cycle, and the flip lands in
 one of them: in the NODE array the level 5 bank of slot 0 in lane 0, and in the LEAF array the
 bank of slot 0 in lane 0, each at the address initialized in that cycle. A NODE write-back to

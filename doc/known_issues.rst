@@ -68,12 +68,6 @@ failure, so it does not fail the run.
 |        | finished, so no result exists for test_basic on the netlist  |                                                |
 |        | or for the reset from unknown state.                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K34    | Error injection into the TYPE and FIELD arrays flips bits    | The behaviour was kept when the field table    |
-|        | only in host writes. Section 14.6 of the specification says  | moved into a RAM row, and the reference model  |
-|        | that an armed flip lands in the next codeword written by any | and the tests follow it. Found by reading the  |
-|        | writer, and initialization writes and corrected write-backs  | extractor, not by a test.                      |
-|        | of these arrays never take it.                               |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K35    | SCRUB_BUBBLES is reported by the top-level tests but         | The counter depends on issue timing, so the    |
 |        | compared with nothing. In the last run it was 3,358 in       | reference model reports it instead of          |
 |        | test_scrub_line_rate and 4 in test_latency_16b_frames, and 0 | comparing it. Its increment is checked only in |

@@ -863,6 +863,12 @@ free.
 | tests with the scrub running             | IRQ_STATUS bits with a fixed outcome, check that no   |
 |                                          | uncorrectable word was found, and report the rest     |
 +------------------------------------------+-------------------------------------------------------+
+| The FIELD or UPDATE word that takes a     | the type initialized when the arming arrives depends  |
+| flip armed during initialization         | on the register path, which the specification leaves  |
+|                                          | open. The extractor unit test arms the flip a fixed   |
+|                                          | number of cycles after reset and finds it in          |
+|                                          | FIELD[3][0]                                           |
++------------------------------------------+-------------------------------------------------------+
 | The number of cycles to a response that  | no top-level test counts them. The 4-cycle bound is   |
 | the Interface Specification, section     | checked in the register file unit test with client    |
 | 2.5, gives at once                       | models that answer in one cycle, and the axil proof   |
