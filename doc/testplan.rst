@@ -359,7 +359,7 @@ section 1.2, and in addition the points in the following table.
 |                                      | modelled (no signal, counters only reported). The         |
 |                                      | testbench polls SCRUB_PASSES and SCRUB_PASSES_ARRAY of    |
 |                                      | every scrubbed array and times each pass as the cycles    |
-|                                      | between the first two increments of its counter. A pass  |
+|                                      | between the first two increments of its counter. A pass   |
 |                                      | of STATE, THRESHOLD or MAP is multiplied by 1,024 over    |
 |                                      | INSTRUMENTS to scale it to the full configuration, and    |
 |                                      | every other array has the same words at both sizes. The   |
@@ -863,7 +863,7 @@ free.
 | tests with the scrub running             | IRQ_STATUS bits with a fixed outcome, check that no   |
 |                                          | uncorrectable word was found, and report the rest     |
 +------------------------------------------+-------------------------------------------------------+
-| The FIELD or UPDATE word that takes a     | the type initialized when the arming arrives depends  |
+| The FIELD or UPDATE word that takes a    | the type initialized when the arming arrives depends  |
 | flip armed during initialization         | on the register path, which the specification leaves  |
 |                                          | open. The extractor unit test arms the flip a fixed   |
 |                                          | number of cycles after reset and finds it in          |
