@@ -29,7 +29,6 @@ package sgb_pkg;
   localparam int unsigned SYMBOLS = 16384;
   localparam int unsigned SYMBOL_IDX_W = 14;
   localparam int unsigned SYMBOL_W = 32;
-  localparam int unsigned MAX_INSTRUMENTS = 1024;
   localparam int unsigned INSTR_W = 10;
 
   localparam int unsigned TREES = 128;
@@ -48,7 +47,6 @@ package sgb_pkg;
 
   localparam int unsigned MSG_MIN_BYTES = 16;
   localparam int unsigned MSG_MAX_BYTES = 64;
-  localparam int unsigned MSG_BEATS_MAX = MSG_MAX_BYTES / KEEP_W;
   localparam int unsigned PKT_HDR_BYTES = 16;
   localparam int unsigned MSG_HDR_BYTES = 4;
   localparam int unsigned IP_TOTAL_MAX = 1500;
@@ -145,11 +143,6 @@ package sgb_pkg;
   // ===========================================================================
   // Control, commands and status
   // ===========================================================================
-
-  typedef struct packed {
-    logic enable;     // CTRL.ENABLE
-    logic init_done;  // every array initialized
-  } ctrl_t;
 
   typedef enum logic [1:0] {
     HOST_OP_NONE  = 2'd0,
@@ -290,7 +283,6 @@ package sgb_pkg;
   endfunction
 
   typedef enum logic [7:0] {
-    FAULT_NONE            = 8'h00,
     FAULT_GAP             = 8'h01,
     FAULT_FORMAT          = 8'h02,
     FAULT_OVERRUN         = 8'h03,

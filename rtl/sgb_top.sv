@@ -84,9 +84,7 @@ module sgb_top
   count_inc_t                                         count_context;
   count_inc_t                                         count_feature;
   count_inc_t                                         count_tree;
-  count_inc_t                                         count_leaf;
   count_inc_t                                         count_decision;
-  count_inc_t                                         count_model;
   count_inc_t                                         count_all;
 
   fault_t         [FAULT_SOURCES-1:0]                 fault;
@@ -308,7 +306,6 @@ module sgb_top
     .leaf_ue_pkt_id_i(leaf_ue_pkt_id),
     .retired_event_o (retired_event),
     .verify_done_o   (verify_done_event),
-    .count_inc_o     (count_model),
     .fault_o         (fault[FSRC_MODEL])
   );
 
@@ -536,7 +533,6 @@ module sgb_top
     .ue_slot_o       (leaf_ue_slot),
     .ue_pkt_id_o     (leaf_ue_pkt_id),
     .busy_o          (busy_leaf),
-    .count_inc_o     (count_leaf),
     .fault_o         (fault[FSRC_LEAF]),
     .ecc_count_o     (ecc_count[FSRC_LEAF]),
     .scrub_cfg_i     (scrub_cfg),
@@ -576,8 +572,7 @@ module sgb_top
   // ===========================================================================
 
   assign count_all = count_parser | count_buffer | count_framer | count_extractor
-                   | count_context | count_feature | count_tree | count_leaf
-                   | count_decision | count_model;
+                   | count_context | count_feature | count_tree | count_decision;
 
   assign inject_done = inject_done_parser | inject_done_buffer | inject_done_extractor
                      | inject_done_context | inject_done_feature | inject_done_tree

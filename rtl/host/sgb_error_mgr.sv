@@ -39,7 +39,7 @@ module sgb_error_mgr
   localparam int unsigned EVENT_W = ECC_COUNT_W + $clog2(FAULT_SOURCES + 1);
 
   // Interleaved banks, one write port each, so the faults of one cycle land in
-  // distinct banks at consecutive positions
+  // distinct banks at consecutive positions.
   localparam int unsigned BANKS = 16;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned BANK_DEPTH = FAULT_QUEUE_DEPTH / BANKS;
@@ -287,7 +287,7 @@ module sgb_error_mgr
   // ===========================================================================
 
   // Events of one cycle are summed over the sources first and added to the
-  // counters a cycle later
+  // counters a cycle later.
   logic [ARRAYS-1:0][EVENT_W-1:0] corrected_events_q;
   logic [ARRAYS-1:0][EVENT_W-1:0] uncorrected_events_q;
   logic [ARRAYS-1:0][       31:0] corrected_q;

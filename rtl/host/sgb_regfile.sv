@@ -81,9 +81,21 @@ module sgb_regfile
   localparam logic [7:0] OFF_MODEL_CMD = 8'h0C;
   localparam logic [7:0] OFF_THR_INSTR = 8'h08;
 
+  // Window pages. The field and update windows span four and eight pages.
+  localparam logic [7:0] PAGE_GLOBAL = REG_BASE_GLOBAL[15:8];
+  localparam logic [7:0] PAGE_COUNTERS = REG_BASE_COUNTERS[15:8];
+  localparam logic [7:0] PAGE_FILTER = REG_BASE_FILTER[15:8];
+  localparam logic [7:0] PAGE_SEQUENCE = REG_BASE_SEQUENCE[15:8];
+  localparam logic [7:0] PAGE_TYPE = REG_BASE_TYPE[15:8];
+  localparam logic [5:0] PAGES_FIELD = REG_BASE_FIELD[15:10];
+  localparam logic [7:0] PAGE_CONTEXT = REG_BASE_CONTEXT[15:8];
+  localparam logic [4:0] PAGES_UPDATE = REG_BASE_UPDATE[15:11];
+  localparam logic [7:0] PAGE_FEATURE = REG_BASE_FEATURE[15:8];
+  localparam logic [7:0] PAGE_MODEL = REG_BASE_MODEL[15:8];
+  localparam logic [7:0] PAGE_DECISION = REG_BASE_DECISION[15:8];
+  localparam logic [7:0] PAGE_ERROR = REG_BASE_ERROR[15:8];
+
   // Used part of the filter and type windows
-  localparam logic [7:0] PAGE_FILTER = 8'h02;
-  localparam logic [7:0] PAGE_TYPE = 8'h04;
   localparam logic [7:0] FILTER_USED = 8'h80;
   localparam logic [7:0] TYPE_USED = 8'h40;
 
@@ -117,19 +129,19 @@ module sgb_regfile
     result.target = TARGET_CLIENT;
     result.client = '0;
     unique casez (page)
-      8'h00:        result.target = TARGET_GLOBAL;
-      8'h01:        result.target = TARGET_COUNTER;
-      8'h02:        result.client = CLIENT_W'(REG_CLIENT_PARSER);
-      8'h03:        result.client = CLIENT_W'(REG_CLIENT_FRAMER);
-      8'h04:        result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
-      8'b0000_10??: result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
-      8'h0C:        result.client = CLIENT_W'(REG_CLIENT_CONTEXT);
-      8'b0001_0???: result.client = CLIENT_W'(REG_CLIENT_FEATURE);
-      8'h18:        result.client = CLIENT_W'(REG_CLIENT_FEATURE);
-      8'h20:        result.client = CLIENT_W'(REG_CLIENT_MODEL);
-      8'h21:        result.client = CLIENT_W'(REG_CLIENT_DECISION);
-      8'h22:        result.client = CLIENT_W'(REG_CLIENT_ERROR);
-      default:      result.target = TARGET_NONE;
+      PAGE_GLOBAL:   result.target = TARGET_GLOBAL;
+      PAGE_COUNTERS: result.target = TARGET_COUNTER;
+      PAGE_FILTER:   result.client = CLIENT_W'(REG_CLIENT_PARSER);
+      PAGE_SEQUENCE: result.client = CLIENT_W'(REG_CLIENT_FRAMER);
+      PAGE_TYPE:     result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
+      8'b0000_10??:  result.client = CLIENT_W'(REG_CLIENT_EXTRACTOR);
+      PAGE_CONTEXT:  result.client = CLIENT_W'(REG_CLIENT_CONTEXT);
+      8'b0001_0???:  result.client = CLIENT_W'(REG_CLIENT_FEATURE);
+      PAGE_FEATURE:  result.client = CLIENT_W'(REG_CLIENT_FEATURE);
+      PAGE_MODEL:    result.client = CLIENT_W'(REG_CLIENT_MODEL);
+      PAGE_DECISION: result.client = CLIENT_W'(REG_CLIENT_DECISION);
+      PAGE_ERROR:    result.client = CLIENT_W'(REG_CLIENT_ERROR);
+      default:       result.target = TARGET_NONE;
     endcase
     return result;
   endfunction
@@ -180,8 +192,8 @@ module sgb_regfile
 
   // Type, field, update program and feature program windows
   function automatic logic is_table(logic [7:0] page);
-    return (page == 8'h04) || (page[7:2] == 6'b0000_10) || (page[7:3] == 5'b0001_0)
-        || (page == 8'h18);
+    return (page == PAGE_TYPE) || (page[7:2] == PAGES_FIELD) || (page[7:3] == PAGES_UPDATE)
+        || (page == PAGE_FEATURE);
   endfunction
 
   // ===========================================================================
@@ -633,7 +645,7 @@ module sgb_regfile
   `SGB_ASSERT_KNOWN(rvalid_known, s_axil_rvalid_o)
   `SGB_ASSERT_KNOWN(irq_known, irq_o)
 
-  // Protection bits carry no meaning, and ids past HOST_OPS have no source
+  // Protection bits carry no meaning, and ids past SCRUB_BUBBLES have no source
   logic unused_inputs;
   assign unused_inputs = ^{s_axil_awprot_i, s_axil_arprot_i, count_inc_i[COUNTERS-1:USED_COUNTERS]};
 

@@ -6,10 +6,7 @@ module sgb_ingress_buffer
   import sgb_pkg::*;
 (
   input logic clk_i,
-  // The assertion disable counts as a synchronous reset use in lint
-  /* verilator lint_off SYNCASYNCNET */
   input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
 
   input pay_beat_t beat_i,
   input logic      beat_valid_i,

@@ -200,7 +200,7 @@ module sgb_ingress_filter
   end
 
   // One fault entry per cycle: a newly bad word before a correctable one,
-  // then the lowest word
+  // then the lowest word.
   logic                  check_ce;
   logic                  check_ue;
   logic [WORD_IDX_W-1:0] ce_word;

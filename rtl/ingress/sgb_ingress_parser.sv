@@ -6,10 +6,7 @@ module sgb_ingress_parser
   import sgb_pkg::*;
 (
   input logic clk_i,
-  // The assertion disable counts as a synchronous reset use in lint
-  /* verilator lint_off SYNCASYNCNET */
   input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
   input logic active_i,
 
   input  logic [DATA_W-1:0] s_axis_tdata_i,

@@ -6,10 +6,7 @@ module sgb_msg_framer
   import sgb_pkg::*;
 (
   input logic clk_i,
-  // The assertion disable counts as a synchronous reset use in lint
-  /* verilator lint_off SYNCASYNCNET */
   input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
 
   input  pay_beat_t beat_i,
   input  logic      beat_valid_i,
@@ -160,7 +157,7 @@ module sgb_msg_framer
   assign is_beat = stage_valid_q && !stage_host_q;
   assign is_eop = is_beat && stage_eop_q;
   // An uncorrectable buffer word aborts the packet at its end, like tuser,
-  // and the messages go on from the words as read
+  // and the messages go on from the words as read.
   assign fail_now = is_beat && stage_eop_q
                  && (stage_status_q.overrun || stage_status_q.length_error);
   assign beat_ok = is_beat && !fail_now && !failed_q;
@@ -243,7 +240,7 @@ module sgb_msg_framer
   logic             last_of_count;
 
   // A length that arrived in the good beat before a failing one is still
-  // checked and counted, though no beat of its message leaves
+  // checked and counted, though no beat of its message leaves.
   assign msg_open = is_beat && !failed_q && classified_q && !dup_q && !format_q && !done_q;
   assign msg_en = msg_open && !fail_now;
   assign skipped = msg_count_q < skip_q;
@@ -307,7 +304,7 @@ module sgb_msg_framer
   assign done_after = done_q || (msg_end && next_done_q);
 
   // A good last beat must close the structure. Anything still open is a
-  // format error, and a message already begun gets a closing beat
+  // format error, and a message already begun gets a closing beat.
   assign incomplete  = is_eop && !fail_now && !failed_q && classified_q && !dup_q && !format_q
                     && !done_after && !(msg_end && next_bad_q);
   assign header_open = is_eop && !classified_q && !format_q && !fail_now && !failed_q
@@ -602,7 +599,7 @@ module sgb_msg_framer
       end
 
       // Classification loads in the beat's first cycle, because a token in
-      // the same beat waits for it
+      // the same beat waits for it.
       if (classify_now) begin
         classified_q    <= 1'b1;
         dup_q           <= class_dup;
@@ -728,8 +725,8 @@ module sgb_msg_framer
       count_q                            <= '0;
       count_q[CNT_PKT_TUSER_ERROR]       <= token_out && stage_status_q.tuser_error;
       count_q[CNT_PKT_FORMAT_ERROR]      <= format_set;
-      count_q[CNT_PKT_DUPLICATE]         <= classify_now && !classified_q && class_dup;
-      count_q[CNT_PKT_PARTIAL_DUPLICATE] <= classify_now && !classified_q && class_partial;
+      count_q[CNT_PKT_DUPLICATE]         <= classify_now && class_dup;
+      count_q[CNT_PKT_PARTIAL_DUPLICATE] <= classify_now && class_partial;
       count_q[CNT_MSG_DUPLICATE]         <= beat_done && len_new && !len_bad && skipped;
       count_q[CNT_GAPS]                  <= (seq_commit && gapped_q) || declare_go;
       count_q[CNT_MESSAGES]              <= beat_done && len_new && !len_bad && !skipped;

@@ -6,10 +6,7 @@ module sgb_msg_sequence
   import sgb_pkg::*;
 (
   input logic clk_i,
-  // The assertion disable counts as a synchronous reset use in lint
-  /* verilator lint_off SYNCASYNCNET */
   input logic rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
 
   input  logic [PART_W-1:0] sel_partition_i,
   output logic [ SEQ_W-1:0] sel_expected_o,

@@ -33,10 +33,9 @@ module sgb_model_store
   input logic          leaf_ue_slot_i,
   input pkt_id_t       leaf_ue_pkt_id_i,
 
-  output logic       retired_event_o,
-  output logic       verify_done_o,
-  output count_inc_t count_inc_o,
-  output fault_t     fault_o
+  output logic   retired_event_o,
+  output logic   verify_done_o,
+  output fault_t fault_o
 );
 
   `include "sgb_assert.svh"
@@ -632,8 +631,6 @@ module sgb_model_store
       verify_done_o   <= walk_finish || walk_cancel;
     end
   end
-
-  assign count_inc_o = '0;
 
   // ===========================================================================
   // Assertions

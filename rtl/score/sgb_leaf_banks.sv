@@ -120,7 +120,7 @@ module sgb_leaf_banks
   );
 
   // Bubble request toward the tree array: a host access, a write-back or a
-  // late scrub read that finds its slot's banks taken by evaluation
+  // late scrub read that finds its slot's banks taken by evaluation.
   logic [16:0] scrub_age_q;
   logic        scrub_late;
 

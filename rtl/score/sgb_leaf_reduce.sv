@@ -25,7 +25,6 @@ module sgb_leaf_reduce
   output pkt_id_t        ue_pkt_id_o,
 
   output logic                     busy_o,
-  output count_inc_t               count_inc_o,
   output fault_t                   fault_o,
   output ecc_counts_t              ecc_count_o,
   input  scrub_cfg_t               scrub_cfg_i,
@@ -91,8 +90,6 @@ module sgb_leaf_reduce
     scrub_wrap_o                 = '0;
     scrub_wrap_o[int'(ARR_LEAF)] = scrub_wrap;
   end
-
-  assign count_inc_o = '0;
 
   // ===========================================================================
   // Spatial levels

@@ -75,7 +75,7 @@ module sgb_output_fifo
   assign out_free = !out_valid_q || last_beat_done;
   assign staged_to_out = out_free && staged_valid_q;
   // While an injection is armed for this array every record is stored, so
-  // that one takes the flip
+  // that one takes the flip.
   assign inject_armed = ecc_inject_i.arm && (ecc_inject_i.array == ARR_OUT_FIFO);
   assign in_to_out      = record_valid_i && out_free && !staged_valid_q && !land_q
                           && (ram_count_q == '0) && !write_valid_q && !inject_armed;
@@ -113,7 +113,7 @@ module sgb_output_fifo
       end
 
       // A record that passes by the RAM still takes its entry number, so a
-      // record's entry is its position in the order of records modulo 32
+      // record's entry is its position in the order of records modulo 32.
       if (record_valid_i) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end

@@ -82,7 +82,6 @@ module tb_model_store;
   pkt_id_t        eval_leaf_pkt_id = '0;
   logic           retired_event;
   logic           verify_done;
-  count_inc_t     count_inc;
   fault_t         fault;
 
   sgb_model_store #(
@@ -111,7 +110,6 @@ module tb_model_store;
     .leaf_ue_pkt_id_i(leaf_ue_pkt_id),
     .retired_event_o (retired_event),
     .verify_done_o   (verify_done),
-    .count_inc_o     (count_inc),
     .fault_o         (fault)
   );
 

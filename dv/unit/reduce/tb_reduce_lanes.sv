@@ -34,7 +34,6 @@ module tb_reduce_lanes
   logic                             ue_event;
   logic                             ue_slot;
   logic                             busy;
-  count_inc_t                       count_inc;
   fault_t                           fault;
   ecc_counts_t                      ecc_count;
   scrub_cfg_t                       scrub_cfg;
@@ -60,7 +59,6 @@ module tb_reduce_lanes
     .ue_event_o       (ue_event),
     .ue_slot_o        (ue_slot),
     .busy_o           (busy),
-    .count_inc_o      (count_inc),
     .fault_o          (fault),
     .ecc_count_o      (ecc_count),
     .scrub_cfg_i      (scrub_cfg),
@@ -277,10 +275,6 @@ module tb_reduce_lanes
           errors_o++;
         end
       end
-    end
-    if (rst_n && count_inc != '0) begin
-      $display("ERROR: " , "LANES=%0d unit drives a counter", LANES);
-      errors_o++;
     end
   end
 
