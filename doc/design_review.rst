@@ -122,14 +122,19 @@ The findings on limits, errors and mode changes are listed in the following tabl
 |    | versions.                      |            | snapshot with no       |                                |
 |    |                                |            | updates.               |                                |
 +----+--------------------------------+------------+------------------------+--------------------------------+
-| E5 | A scrub or lookup reads a      | data       | A write-back or        | test_ecc_writeback_cancel      |
-|    | symbol entry with a single-bit | corruption | rewrite is cancelled   | (planned), one case per array  |
-|    | error, the host then remaps    |            | when any other write   |                                |
-|    | the symbol, and the corrected  |            | reached the word in    |                                |
-|    | old entry is written back over |            | between, on every      |                                |
-|    | the new one. Thresholds and    |            | array.                 |                                |
-|    | model words fail in the same   |            |                        |                                |
-|    | way.                           |            |                        |                                |
+| E5 | A scrub or lookup reads a      | data       | A write-back or        | tree array unit test (NODE     |
+|    | symbol entry with a single-bit | corruption | rewrite is cancelled   | words, a host write in the     |
+|    | error, the host then remaps    |            | when any other write   | cycle of the corrected read    |
+|    | the symbol, and the corrected  |            | reached the word in    | and while its write-back       |
+|    | old entry is written back over |            | between, on every      | waits), reduction unit test    |
+|    | the new one. Thresholds and    |            | array.                 | (LEAF words, cancelled         |
+|    | model words fail in the same   |            |                        | write-backs counted), feature  |
+|    | way.                           |            |                        | unit test                      |
+|    |                                |            |                        | (test_host_meets_write_back,   |
+|    |                                |            |                        | UPDATE and FEATURE words). No  |
+|    |                                |            |                        | test found for FILTER, TYPE,   |
+|    |                                |            |                        | FIELD, SYMBOL, STATE, MAP and  |
+|    |                                |            |                        | THRESHOLD words (uncovered).   |
 +----+--------------------------------+------------+------------------------+--------------------------------+
 
 4. Budgets
@@ -158,13 +163,17 @@ The findings on the budgets are listed in the following table.
 |    | cycles by the fifth 16-byte      |            | changed.                      |                       |
 |    | message).                        |            |                               |                       |
 +----+----------------------------------+------------+-------------------------------+-----------------------+
-| B3 | At reduced size the level-2 node | wrong      | Every array word carries      | test_scrub_all_arrays |
-|    | bank exceeds 4,096 bits,         | figure     | SECDED and is scrubbed, in    | (planned)             |
-|    | flop-based banks had no check    |            | flops or in a macro. Small    |                       |
-|    | bits, and the evaluation queue   |            | banks may use macros. The     |                       |
-|    | and the feature vectors in       |            | storage table lists the queue |                       |
-|    | flight were missing from the     |            | and the vectors in flight.    |                       |
-|    | storage table.                   |            |                               |                       |
+| B3 | At reduced size the level-2 node | wrong      | Every array word carries      | test_scrub_line_rate, |
+|    | bank exceeds 4,096 bits,         | figure     | SECDED and is scrubbed, in    | test_scrub_issue_load |
+|    | flop-based banks had no check    |            | flops or in a macro. Small    | (every scrubbed array |
+|    | bits, and the evaluation queue   |            | banks may use macros. The     | completes passes at   |
+|    | and the feature vectors in       |            | storage table lists the queue | reduced size), and    |
+|    | flight were missing from the     |            | and the vectors in flight.    | the test_err tests,   |
+|    | storage table.                   |            |                               | which inject into     |
+|    |                                  |            |                               | every array (the four |
+|    |                                  |            |                               | program tables in one |
+|    |                                  |            |                               | test, NODE and LEAF   |
+|    |                                  |            |                               | in test_err_node)     |
 +----+----------------------------------+------------+-------------------------------+-----------------------+
 | B4 | A 2-byte symbol field lets one   | wrong      | Every field, the symbol       | extractor unit test   |
 |    | beat complete fields of two      | figure     | included, is 4 or 8 bytes     | (dv/unit/extractor),  |
