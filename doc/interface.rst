@@ -1486,7 +1486,9 @@ the frame's beats from the one with the first payload byte to the last, and an I
 codeword holds byte k of its beat at bits 8k to 8k + 7, with the beat's control bits above
 bit 63. Of the faults written into the FAULT_QUEUE in
 one cycle, the first in source order takes the flip.
-ARM clears itself when the flip has been applied.
+ARM clears itself when the flip has been applied. A write of ECC_INJECT replaces the arming
+even in the cycle in which the previous arming's flip is applied or reported, and the new
+arming then lands in a later codeword.
 
 15. Registers
 =============

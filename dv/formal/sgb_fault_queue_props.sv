@@ -25,6 +25,7 @@ module sgb_fault_queue_props
   input logic                            fault_pending_o,
   input logic                            fault_overflow_o,
   input ecc_inject_t                     ecc_inject_o,
+  input logic                            inject_rearm_q,
 
   // Queue registers
   input logic [        OCC_W-1:0]             count_q,
@@ -157,7 +158,8 @@ module sgb_fault_queue_props
   // ===========================================================================
 
   // An injection armed for the queue flips the next entry written on purpose,
-  // so a fault that meets one is not watched
+  // so a fault that meets one is not watched. An arming held low for a cycle
+  // counts as armed.
   logic                  watching_q;
   logic                  watched_before_q;
   logic                  watched_behind_q;
@@ -174,7 +176,8 @@ module sgb_fault_queue_props
   fault_t                chosen;
 
   assign chosen = fault_i[watch_source];
-  assign inject_armed = ecc_inject_o.arm && (ecc_inject_o.array == ARR_FAULT_QUEUE);
+  assign inject_armed = (ecc_inject_o.arm || inject_rearm_q)
+                     && (ecc_inject_o.array == ARR_FAULT_QUEUE);
   assign inject_written = reg_req_i.valid && reg_req_i.write
                        && (reg_req_i.addr[7:0] == OFF_ECC_INJECT);
   assign watch_start = !watching_q && watch && (32'(watch_source) < FAULT_SOURCES)

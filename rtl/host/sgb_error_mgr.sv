@@ -364,6 +364,9 @@ module sgb_error_mgr
   logic        overflow_q;
   logic        overflow_pulse_q;
   logic [15:0] scrub_interval_q;
+  logic        inject_written_q;
+  logic        inject_rearm_q;
+  logic        flip_done;
 
   assign init_done_o          = init_done_q;
   assign fault_pending_o      = count_q != '0;
@@ -371,6 +374,7 @@ module sgb_error_mgr
   assign scrub_cfg_o.enable   = init_done_q && (scrub_interval_q != '0);
   assign scrub_cfg_o.interval = scrub_interval_q;
   assign ecc_inject_o         = inject_q;
+  assign flip_done            = inject_done_i || own_inject_done;
 
   // ===========================================================================
   // Register window
@@ -422,7 +426,12 @@ module sgb_error_mgr
         OFF_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_q};
         OFF_ECC_INJECT:
         read_data = {
-          9'd0, inject_q.double_bit, inject_q.bit_b, inject_q.bit_a, inject_q.array, inject_q.arm
+          9'd0,
+          inject_q.double_bit,
+          inject_q.bit_b,
+          inject_q.bit_a,
+          inject_q.array,
+          inject_q.arm || inject_rearm_q
         };
         OFF_SCRUB_ROUNDS: read_data = rounds_q;
         default: read_data = '0;
@@ -443,6 +452,8 @@ module sgb_error_mgr
       overflow_pulse_q <= 1'b0;
       scrub_interval_q <= SCRUB_INTERVAL_RESET;
       inject_q         <= '0;
+      inject_written_q <= 1'b0;
+      inject_rearm_q   <= 1'b0;
     end else begin
       rsp_q <= '0;
       if (access) begin
@@ -466,15 +477,23 @@ module sgb_error_mgr
         scrub_interval_q <= reg_req_i.wdata[15:0];
       end
 
-      if (inject_done_i || own_inject_done) begin
-        inject_q.arm <= 1'b0;
-      end
+      // A unit that has applied a flip ignores ARM until it sees it low. A new
+      // arming written beside a flip, including one reported in the cycle after
+      // the write, is therefore held low for one cycle and reads as armed.
+      inject_written_q <= write_inject;
       if (write_inject) begin
-        inject_q.arm        <= reg_req_i.wdata[0];
+        inject_q.arm        <= reg_req_i.wdata[0] && !flip_done;
+        inject_rearm_q      <= reg_req_i.wdata[0] && flip_done;
         inject_q.array      <= array_e'(reg_req_i.wdata[5:1]);
         inject_q.bit_a      <= reg_req_i.wdata[13:6];
         inject_q.bit_b      <= reg_req_i.wdata[21:14];
         inject_q.double_bit <= reg_req_i.wdata[22];
+      end else if (flip_done) begin
+        inject_q.arm   <= 1'b0;
+        inject_rearm_q <= inject_written_q && (inject_q.arm || inject_rearm_q);
+      end else if (inject_rearm_q) begin
+        inject_q.arm   <= 1'b1;
+        inject_rearm_q <= 1'b0;
       end
     end
   end
@@ -510,6 +529,7 @@ module sgb_error_mgr
               reg_req_i.valid && access_wait && !rsp_q.ready |=> reg_req_i.valid && $stable
               (reg_req_i))
   `SGB_ASSERT(request_window, reg_req_i.valid |-> (reg_req_i.addr[15:8] == REG_BASE_ERROR[15:8]))
+  `SGB_ASSERT(rearm_while_low, inject_rearm_q |-> !inject_q.arm)
   `SGB_ASSERT_KNOWN(fault_valid_known, fault_valid)
   `SGB_ASSERT_KNOWN(request_valid_known, reg_req_i.valid)
 

@@ -522,6 +522,42 @@ module tb_error_mgr;
                 "no flip in that entry");
   endtask
 
+  // A new arming written in the cycle of a flip, or in the cycle the flip is
+  // reported, is kept and lands in the next entry
+  task automatic test_rearm_beside_flip();
+    logic [REG_DATA_W-1:0] first_word;
+    logic [REG_DATA_W-1:0] second_word;
+    logic [REG_DATA_W-1:0] corrected_before;
+    logic [REG_DATA_W-1:0] corrected_after;
+
+    first_word  = {9'd0, 1'b0, 8'd0, 8'd5, 5'(ARR_FAULT_QUEUE), 1'b1};
+    second_word = {9'd0, 1'b0, 8'd0, 8'd9, 5'(ARR_FAULT_QUEUE), 1'b1};
+
+    for (int unsigned delay = 0; delay < 2; delay++) begin
+      reg_read(ECC_COUNTERS + 16'(8 * ARR_FAULT_QUEUE), corrected_before);
+      reg_write(ECC_INJECT, first_word, 1'b0, "arm the first flip");
+
+      // The fault is taken at the next edge and written with the flip one cycle
+      // later. The flip is reported in the cycle after that.
+      fire(10'b00_0000_0001);
+      repeat (delay) @(negedge clk);
+      reg_write(ECC_INJECT, second_word, 1'b0,
+                $sformatf("re-arm %0d cycles after the flip", delay));
+      read_expect(ECC_INJECT, second_word, $sformatf("re-arming %0d kept", delay));
+
+      fire(10'b00_0000_0100);
+      settle();
+      read_expect(ECC_INJECT, second_word & ~32'h1,
+                  $sformatf("re-arming %0d clears after its flip", delay));
+      pop_expect("entry of the first flip");
+      pop_expect("entry of the second flip");
+      reg_read(ECC_COUNTERS + 16'(8 * ARR_FAULT_QUEUE), corrected_after);
+      check(corrected_after == corrected_before + 2,
+            $sformatf("re-arming %0d: %0d corrected queue words, expected 2", delay,
+                      corrected_after - corrected_before));
+    end
+  endtask
+
   // Random faults and reads in parallel, checked against the reference queue
   task automatic test_random();
     bit done = 1'b0;
@@ -612,6 +648,7 @@ module tb_error_mgr;
     test_pending_level();
     test_ecc_counters();
     test_queue_injection();
+    test_rearm_beside_flip();
     test_random();
     test_reset_mid_traffic();
 
