@@ -53,9 +53,9 @@ module sgb_error_mgr
   localparam logic [7:0] OFF_FAULT_FLAGS = 8'h0C;
   localparam logic [7:0] OFF_SCRUB_INTERVAL = 8'h10;
   localparam logic [7:0] OFF_ECC_INJECT = 8'h14;
-  localparam logic [7:0] OFF_SCRUB_ROUNDS = 8'h20;
+  localparam logic [7:0] OFF_SCRUB_PASSES = 8'h20;
   localparam logic [7:0] OFF_ECC_COUNTERS = 8'h40;
-  localparam logic [7:0] OFF_SCRUB_PASSES = 8'hC0;
+  localparam logic [7:0] OFF_SCRUB_PASSES_ARRAY = 8'hC0;
 
   localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd64;
 
@@ -405,9 +405,9 @@ module sgb_error_mgr
   assign counter_offset = (offset >= OFF_ECC_COUNTERS)
                        && (32'(offset[7:3] - OFF_ECC_COUNTERS[7:3]) < ARRAYS);
   assign counter_array = ARRAY_W'(offset[7:3] - OFF_ECC_COUNTERS[7:3]);
-  assign passes_offset  = (offset >= OFF_SCRUB_PASSES)
-                       && (32'(offset[7:2] - OFF_SCRUB_PASSES[7:2]) < ARRAYS);
-  assign passes_array = ARRAY_W'(offset[7:2] - OFF_SCRUB_PASSES[7:2]);
+  assign passes_offset  = (offset >= OFF_SCRUB_PASSES_ARRAY)
+                       && (32'(offset[7:2] - OFF_SCRUB_PASSES_ARRAY[7:2]) < ARRAYS);
+  assign passes_array = ARRAY_W'(offset[7:2] - OFF_SCRUB_PASSES_ARRAY[7:2]);
 
   assign pop = access && !reg_req_i.write && (offset == OFF_FAULT_HI) && head_valid_q;
 
@@ -433,7 +433,7 @@ module sgb_error_mgr
           inject_q.array,
           inject_q.arm || inject_rearm_q
         };
-        OFF_SCRUB_ROUNDS: read_data = rounds_q;
+        OFF_SCRUB_PASSES: read_data = rounds_q;
         default: read_data = '0;
       endcase
     end
