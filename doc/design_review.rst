@@ -265,7 +265,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | the feature unit's    |          | the feature is missing when |                                      |
 |    | 7-cycle latency       |          | the sum is zero, subnormal, |                                      |
 |    | share.                |          | infinite or NaN.            |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D2 | The suggested EWMA    | missed   | The EWMA is fma(BETA, s,    | test_single_instrument_16b_line_rate |
 |    | form fma(ALPHA, x,    | target   | ALPHA times x), so the      | (passes),  FP32 unit test            |
 |    | BETA times s) puts a  |          | loop-carried path is one    | (dv/unit/fp)                         |
@@ -273,14 +273,14 @@ The design departs from the plan in the ways listed in the following table.
 |    | in the loop-carried   |          | formed before it. The       |                                      |
 |    | path of one           |          | formula is fixed in the     |                                      |
 |    | instrument's state.   |          | specification.              |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D3 | Frames up to the      | hang     | Frames with an IPv4 total   | test_long_frame_drop (passes),       |
 |    | Ethernet maximum      |          | length above 1,500 bytes    | test_drop_reasons (passes)           |
 |    | could carry more      |          | are dropped as DROP_LENGTH. |                                      |
 |    | messages than the     |          |                             |                                      |
 |    | speculative context   |          |                             |                                      |
 |    | buffer holds (S1).    |          |                             |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D4 | Every array over      | area     | The evaluation queue (4     | make synth (macro count by unit)     |
 |    | 4,096 bits maps to    |          | entries of 2,196 bits) is   |                                      |
 |    | PDK macros, the       |          | stored in flops as column   |                                      |
@@ -290,7 +290,7 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | 48 macros would stand 87%   |                                      |
 |    |                       |          | empty. Its words keep       |                                      |
 |    |                       |          | SECDED.                     |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D5 | The input ports are   | timing   | The synchronized reset      | make synth, test_reset_first_cycle,  |
 |    | ready while the block |          | reaches about 36,000 reset  | test_reset_mid_traffic               |
 |    | is out of reset,      |          | pins, and before placement  |                                      |
@@ -303,7 +303,7 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | held inverted so that       |                                      |
 |    |                       |          | synthesis keeps it apart.   |                                      |
 |    |                       |          | The ports behave as before. |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D6 | The feature unit      | timing   | Decode, pick, re-encode and | make synth, feature unit test        |
 |    | corrects the program  |          | write in one cycle missed   | (test_host_meets_write_back),        |
 |    | words a message reads |          | 320 MHz by 959 ps. The      | test_err_program_tables              |
@@ -311,7 +311,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | in the same cycle.    |          | back in the next cycle, and |                                      |
 |    |                       |          | host accesses and the scrub |                                      |
 |    |                       |          | wait for that cycle.        |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D7 | The update program    | area,    | The update program is one   | feature unit test with               |
 |    | (256 entries of an OP | timing   | RAM row per message type,   | test_same_type_back_to_back and      |
 |    | and a COEF word,      |          | its 16 entries side by side | test_port_under_traffic (passes),    |
@@ -333,7 +333,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | landed would count    |          | The feature program (1,280  |                                      |
 |    | the corrected words   |          | bits) stays in flops.       |                                      |
 |    | again.                |          |                             |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D8 | The field table (256  | area     | Each type's 16 FIELD words  | extractor unit test (passes), with   |
 |    | words of 23 bits) is  |          | form one 368-bit row of a   | host reads just before and after the |
 |    | a flop array outside  |          | one-read one-write RAM of   | first lookup of the row,             |
@@ -360,7 +360,7 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | written row. The TYPE table |                                      |
 |    |                       |          | (16 words of 16 bits) stays |                                      |
 |    |                       |          | in flops.                   |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D9 | The scrub and host    | missed   | A bubble is left after 512  | test_scrub_line_rate (passes),       |
 |    | accesses of the       | target   | cycles of waiting. One      | test_scrub_issue_load (passes),      |
 |    | active slot's banks   |          | bubble serves a node step,  | test_throughput_20000 (passes), tree |
@@ -374,7 +374,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | completed no pass in  |          | many bubbles as a leaf bank |                                      |
 |    | 6.4 ms.               |          | has words, so it is bounded |                                      |
 |    |                       |          | at both sizes.              |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D10| The output FIFO       | timing   | The path from score_i       | make pnr (sgb_decision), make formal |
 |    | encodes a record for  |          | through the threshold       | (output_fifo, decision), decision    |
 |    | its RAM in the cycle  |          | compare, the admission, the | unit test,                           |
@@ -390,7 +390,7 @@ The design departs from the plan in the ways listed in the following table.
 |    |                       |          | delayed, and one that goes  |                                      |
 |    |                       |          | through it takes one more   |                                      |
 |    |                       |          | cycle.                      |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D11| A MODEL_CMD WRITE of  | data     | The sibling is stored as    | model store unit test                |
 |    | one node or leaf into | error    | its empty value with valid  | (test_write_into_uncorrectable,      |
 |    | a pair word that      |          | check bits, and the read is | passes)                              |
@@ -401,7 +401,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | unreadable data was   |          |                             |                                      |
 |    | stored as a good      |          |                             |                                      |
 |    | word.                 |          |                             |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D12| Whether a HOST_CLEAR  | open     | The write is held without a | register file unit test              |
 |    | or HOST_READ written  | rule     | response until INIT_DONE is | (test_command_before_init, passes)   |
 |    | before                |          | 1, then BUSY is set, the    |                                      |
@@ -409,7 +409,7 @@ The design departs from the plan in the ways listed in the following table.
 |    | held or answered at   |          | operation is performed      |                                      |
 |    | once with BUSY set    |          | (sections 2.5 and 15.3).    |                                      |
 |    | was not settled.      |          |                             |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+
 | D13| Unused addresses of   | open     | They are answered at once,  | register file unit test              |
 |    | the filter and type   | rule     | within 4 cycles, before     | (test_at_once_before_init, passes),  |
 |    | windows and refusals  |          | INIT_DONE as after it. The  | axil proof (write_once_bound and     |
@@ -419,4 +419,4 @@ The design departs from the plan in the ways listed in the following table.
 |    | or refused model      |          | which commands would reach  |                                      |
 |    | commands) waited for  |          | a bank.                     |                                      |
 |    | initialization.       |          |                             |                                      |
-+====+=======================+==========+=============================+======================================+
++----+-----------------------+----------+-----------------------------+--------------------------------------+

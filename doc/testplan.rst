@@ -359,7 +359,7 @@ section 1.2, and in addition the points in the following table.
 |                                      | modelled (no signal, counters only reported). The         |
 |                                      | testbench polls SCRUB_PASSES and SCRUB_PASSES_ARRAY of    |
 |                                      | every scrubbed array and times each pass as the cycles    |
-|                                      | between the first two increments of its counter. A pass  |
+|                                      | between the first two increments of its counter. A pass   |
 |                                      | of STATE, THRESHOLD or MAP is multiplied by 1,024 over    |
 |                                      | INSTRUMENTS to scale it to the full configuration, and    |
 |                                      | every other array has the same words at both sizes. The   |
@@ -1227,9 +1227,10 @@ The assumptions of each harness are given in the following table.
 +-------------+----------------------------------------------------------------------------------------+
 | fault_queue | a register request stays valid and unchanged up to its ready cycle and lies in the     |
 |             | error window. Fault entries and ECC_INJECT writes are free, but a fault that meets an  |
-|             | injection armed for the queue, or an ECC_INJECT write in its own cycle, is not chosen  |
-|             | as the watched fault, because the injection corrupts its entry on purpose. The ECC     |
-|             | counts and scrub wraps, which feed only the counters, are tied to 0 in the .sby script |
+|             | injection armed for the queue (as ECC_INJECT reads it), or an ECC_INJECT write in its  |
+|             | own cycle, is not chosen as the watched fault, because the injection corrupts its      |
+|             | entry on purpose. The ECC counts and scrub wraps, which feed only the counters, are    |
+|             | tied to 0 in the .sby script                                                           |
 +-------------+----------------------------------------------------------------------------------------+
 | output_fifo | a record is offered only while occupancy_o is below 32, which the decision harness     |
 |             | proves, and an ECC injection flips one bit, because a double flip corrupts the record  |
