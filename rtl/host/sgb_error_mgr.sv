@@ -39,7 +39,7 @@ module sgb_error_mgr
   localparam int unsigned EVENT_W = ECC_COUNT_W + $clog2(FAULT_SOURCES + 1);
 
   // Interleaved banks, one write port each, so the faults of one cycle land in
-  // distinct banks at consecutive positions
+  // distinct banks at consecutive positions.
   localparam int unsigned BANKS = 16;
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned BANK_DEPTH = FAULT_QUEUE_DEPTH / BANKS;
@@ -53,9 +53,9 @@ module sgb_error_mgr
   localparam logic [7:0] OFF_FAULT_FLAGS = 8'h0C;
   localparam logic [7:0] OFF_SCRUB_INTERVAL = 8'h10;
   localparam logic [7:0] OFF_ECC_INJECT = 8'h14;
-  localparam logic [7:0] OFF_SCRUB_ROUNDS = 8'h20;
+  localparam logic [7:0] OFF_SCRUB_PASSES = 8'h20;
   localparam logic [7:0] OFF_ECC_COUNTERS = 8'h40;
-  localparam logic [7:0] OFF_SCRUB_PASSES = 8'hC0;
+  localparam logic [7:0] OFF_SCRUB_PASSES_ARRAY = 8'hC0;
 
   localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd64;
 
@@ -287,7 +287,7 @@ module sgb_error_mgr
   // ===========================================================================
 
   // Events of one cycle are summed over the sources first and added to the
-  // counters a cycle later
+  // counters a cycle later.
   logic [ARRAYS-1:0][EVENT_W-1:0] corrected_events_q;
   logic [ARRAYS-1:0][EVENT_W-1:0] uncorrected_events_q;
   logic [ARRAYS-1:0][       31:0] corrected_q;
@@ -364,6 +364,9 @@ module sgb_error_mgr
   logic        overflow_q;
   logic        overflow_pulse_q;
   logic [15:0] scrub_interval_q;
+  logic        inject_written_q;
+  logic        inject_rearm_q;
+  logic        flip_done;
 
   assign init_done_o          = init_done_q;
   assign fault_pending_o      = count_q != '0;
@@ -371,6 +374,7 @@ module sgb_error_mgr
   assign scrub_cfg_o.enable   = init_done_q && (scrub_interval_q != '0);
   assign scrub_cfg_o.interval = scrub_interval_q;
   assign ecc_inject_o         = inject_q;
+  assign flip_done            = inject_done_i || own_inject_done;
 
   // ===========================================================================
   // Register window
@@ -401,9 +405,9 @@ module sgb_error_mgr
   assign counter_offset = (offset >= OFF_ECC_COUNTERS)
                        && (32'(offset[7:3] - OFF_ECC_COUNTERS[7:3]) < ARRAYS);
   assign counter_array = ARRAY_W'(offset[7:3] - OFF_ECC_COUNTERS[7:3]);
-  assign passes_offset  = (offset >= OFF_SCRUB_PASSES)
-                       && (32'(offset[7:2] - OFF_SCRUB_PASSES[7:2]) < ARRAYS);
-  assign passes_array = ARRAY_W'(offset[7:2] - OFF_SCRUB_PASSES[7:2]);
+  assign passes_offset  = (offset >= OFF_SCRUB_PASSES_ARRAY)
+                       && (32'(offset[7:2] - OFF_SCRUB_PASSES_ARRAY[7:2]) < ARRAYS);
+  assign passes_array = ARRAY_W'(offset[7:2] - OFF_SCRUB_PASSES_ARRAY[7:2]);
 
   assign pop = access && !reg_req_i.write && (offset == OFF_FAULT_HI) && head_valid_q;
 
@@ -422,9 +426,14 @@ module sgb_error_mgr
         OFF_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_q};
         OFF_ECC_INJECT:
         read_data = {
-          9'd0, inject_q.double_bit, inject_q.bit_b, inject_q.bit_a, inject_q.array, inject_q.arm
+          9'd0,
+          inject_q.double_bit,
+          inject_q.bit_b,
+          inject_q.bit_a,
+          inject_q.array,
+          inject_q.arm || inject_rearm_q
         };
-        OFF_SCRUB_ROUNDS: read_data = rounds_q;
+        OFF_SCRUB_PASSES: read_data = rounds_q;
         default: read_data = '0;
       endcase
     end
@@ -443,6 +452,8 @@ module sgb_error_mgr
       overflow_pulse_q <= 1'b0;
       scrub_interval_q <= SCRUB_INTERVAL_RESET;
       inject_q         <= '0;
+      inject_written_q <= 1'b0;
+      inject_rearm_q   <= 1'b0;
     end else begin
       rsp_q <= '0;
       if (access) begin
@@ -466,15 +477,23 @@ module sgb_error_mgr
         scrub_interval_q <= reg_req_i.wdata[15:0];
       end
 
-      if (inject_done_i || own_inject_done) begin
-        inject_q.arm <= 1'b0;
-      end
+      // A unit that has applied a flip ignores ARM until it sees it low. A new
+      // arming written beside a flip, including one reported in the cycle after
+      // the write, is therefore held low for one cycle and reads as armed.
+      inject_written_q <= write_inject;
       if (write_inject) begin
-        inject_q.arm        <= reg_req_i.wdata[0];
+        inject_q.arm        <= reg_req_i.wdata[0] && !flip_done;
+        inject_rearm_q      <= reg_req_i.wdata[0] && flip_done;
         inject_q.array      <= array_e'(reg_req_i.wdata[5:1]);
         inject_q.bit_a      <= reg_req_i.wdata[13:6];
         inject_q.bit_b      <= reg_req_i.wdata[21:14];
         inject_q.double_bit <= reg_req_i.wdata[22];
+      end else if (flip_done) begin
+        inject_q.arm   <= 1'b0;
+        inject_rearm_q <= inject_written_q && (inject_q.arm || inject_rearm_q);
+      end else if (inject_rearm_q) begin
+        inject_q.arm   <= 1'b1;
+        inject_rearm_q <= 1'b0;
       end
     end
   end
@@ -510,6 +529,7 @@ module sgb_error_mgr
               reg_req_i.valid && access_wait && !rsp_q.ready |=> reg_req_i.valid && $stable
               (reg_req_i))
   `SGB_ASSERT(request_window, reg_req_i.valid |-> (reg_req_i.addr[15:8] == REG_BASE_ERROR[15:8]))
+  `SGB_ASSERT(rearm_while_low, inject_rearm_q |-> !inject_q.arm)
   `SGB_ASSERT_KNOWN(fault_valid_known, fault_valid)
   `SGB_ASSERT_KNOWN(request_valid_known, reg_req_i.valid)
 
