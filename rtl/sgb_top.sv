@@ -421,7 +421,8 @@ module sgb_top
   // ===========================================================================
 
   sgb_context_mgr #(
-    .INSTRUMENTS(INSTRUMENTS)
+    .INSTRUMENTS (INSTRUMENTS),
+    .SYMTAB_DEPTH(SYMBOLS)
   ) u_context_mgr (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),

@@ -6,8 +6,9 @@ module sgb_context_lookup
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 #(
-  parameter  int unsigned INSTRUMENTS = 1024,
-  localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
+  parameter  int unsigned INSTRUMENTS  = 1024,
+  parameter  int unsigned SYMTAB_DEPTH = SYMBOLS,
+  localparam int unsigned ROW_ADDR_W   = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -106,7 +107,7 @@ module sgb_context_lookup
 
   assign sym_ready_o    = init_done_i && !a_valid_q && (!b_valid_q || b_leave);
   assign accept         = sym_valid_i && sym_ready_o;
-  assign symtab_read_o  = accept && (sym_i.symbol < SYMBOL_W'(SYMBOLS));
+  assign symtab_read_o  = accept && (sym_i.symbol < SYMBOL_W'(SYMTAB_DEPTH));
   assign symtab_index_o = sym_i.symbol[SYMBOL_IDX_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,7 +117,7 @@ module sgb_context_lookup
     end else begin
       a_valid_q <= accept;
       if (accept) begin
-        a_known_q <= sym_i.symbol < SYMBOL_W'(SYMBOLS);
+        a_known_q <= sym_i.symbol < SYMBOL_W'(SYMTAB_DEPTH);
       end
     end
   end

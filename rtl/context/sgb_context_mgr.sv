@@ -6,8 +6,9 @@ module sgb_context_mgr
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 #(
-  parameter  int unsigned INSTRUMENTS = 1024,
-  localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
+  parameter  int unsigned INSTRUMENTS  = 1024,
+  parameter  int unsigned SYMTAB_DEPTH = SYMBOLS,
+  localparam int unsigned ROW_ADDR_W   = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
 ) (
   input logic clk_i,
   // The assertions sample the reset too, which Verilator counts as a synchronous use
@@ -163,7 +164,8 @@ module sgb_context_mgr
   // ===========================================================================
 
   sgb_context_lookup #(
-    .INSTRUMENTS(INSTRUMENTS)
+    .INSTRUMENTS (INSTRUMENTS),
+    .SYMTAB_DEPTH(SYMTAB_DEPTH)
   ) u_lookup (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -233,7 +235,9 @@ module sgb_context_mgr
   // Arrays
   // ===========================================================================
 
-  sgb_context_symtab u_symtab (
+  sgb_context_symtab #(
+    .SYMTAB_DEPTH(SYMTAB_DEPTH)
+  ) u_symtab (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .lookup_i       (symtab_lookup),
@@ -376,7 +380,8 @@ module sgb_context_mgr
   end
 
   sgb_context_regs #(
-    .INSTRUMENTS(INSTRUMENTS)
+    .INSTRUMENTS (INSTRUMENTS),
+    .SYMTAB_DEPTH(SYMTAB_DEPTH)
   ) u_regs (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

@@ -6,7 +6,8 @@ module sgb_context_regs
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 #(
-  parameter int unsigned INSTRUMENTS = 1024
+  parameter int unsigned INSTRUMENTS  = 1024,
+  parameter int unsigned SYMTAB_DEPTH = SYMBOLS
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -41,6 +42,7 @@ module sgb_context_regs
   logic     [             7:0] offset;
   logic                        symtab_access;
   logic                        slot_refused;
+  logic                        index_refused;
   logic                        answer;
   reg_rsp_t                    rsp_q;
   reg_rsp_t                    rsp_next;
@@ -52,12 +54,15 @@ module sgb_context_regs
   // Symbol table access
   // ===========================================================================
 
-  // An entry whose slot lies beyond the instruments is refused
+  // An entry whose slot lies beyond the instruments is refused. An index past
+  // the table exists only in a reduced build, where it writes nothing and
+  // reads as an invalid entry.
   assign offset = reg_req_i.addr[7:0];
   assign slot_refused   = reg_req_i.write && reg_req_i.wdata[31]
                        && (32'(reg_req_i.wdata[INSTR_W-1:0]) >= INSTRUMENTS);
+  assign index_refused = 32'(symbol_index_q) >= SYMTAB_DEPTH;
   assign symtab_access  = reg_req_i.valid && !rsp_q.ready && (offset == OFF_SYMBOL_ENTRY)
-                       && !slot_refused;
+                       && !slot_refused && !index_refused;
 
   assign symtab_write_o = symtab_access && reg_req_i.write;
   assign symtab_read_o = symtab_access && !reg_req_i.write;
@@ -81,7 +86,7 @@ module sgb_context_regs
     end else begin
       if (offset == OFF_SYMBOL_INDEX) begin
         rsp_next.rdata = 32'(symbol_index_q);
-      end else if (offset == OFF_SYMBOL_ENTRY) begin
+      end else if (offset == OFF_SYMBOL_ENTRY && !index_refused) begin
         answer = symtab_access && symtab_done_i;
         rsp_next.rdata = {
           symtab_rdata_i.valid, 17'd0, symtab_rdata_i.partition, symtab_rdata_i.slot

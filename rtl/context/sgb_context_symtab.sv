@@ -5,7 +5,10 @@
 module sgb_context_symtab
   import sgb_pkg::*;
   import sgb_context_pkg::*;
-(
+#(
+  parameter  int unsigned SYMTAB_DEPTH = SYMBOLS,
+  localparam int unsigned TABLE_ADDR_W = (SYMTAB_DEPTH > 1) ? $clog2(SYMTAB_DEPTH) : 1
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -50,7 +53,7 @@ module sgb_context_symtab
   logic                            fix_go;
   logic                            scrub_idle;
   logic                            scrub_req;
-  logic         [SYMBOL_IDX_W-1:0] scrub_index;
+  logic         [TABLE_ADDR_W-1:0] scrub_index;
 
   logic                            ram_req;
   logic                            ram_we;
@@ -71,7 +74,7 @@ module sgb_context_symtab
                    && !((host_write_i || host_read_i) && !host_pending_q);
 
   sgb_scrub_walker #(
-    .DEPTH(SYMBOLS)
+    .DEPTH(SYMTAB_DEPTH)
   ) u_scrub (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
@@ -105,7 +108,7 @@ module sgb_context_symtab
       ram_wentry = host_wdata_i;
     end else if (scrub_req) begin
       ram_req  = 1'b1;
-      ram_addr = scrub_index;
+      ram_addr = SYMBOL_IDX_W'(scrub_index);
     end
   end
 
@@ -132,12 +135,12 @@ module sgb_context_symtab
 
   sgb_ram_1rw #(
     .WIDTH(SYM_CODE_W),
-    .DEPTH(SYMBOLS)
+    .DEPTH(SYMTAB_DEPTH)
   ) u_ram (
     .clk_i  (clk_i),
     .req_i  (ram_req),
     .we_i   (ram_we),
-    .addr_i (ram_addr),
+    .addr_i (ram_addr[TABLE_ADDR_W-1:0]),
     .wdata_i(ram_wcode_injected),
     .rdata_o(ram_rcode)
   );
@@ -152,7 +155,7 @@ module sgb_context_symtab
       init_index_q <= '0;
     end else if (!init_done_q) begin
       init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == SYMBOL_IDX_W'(SYMBOLS - 1)) begin
+      if (init_index_q == SYMBOL_IDX_W'(SYMTAB_DEPTH - 1)) begin
         init_done_q <= 1'b1;
       end
     end
