@@ -48,12 +48,14 @@ failure, so it does not fail the run.
 |        | sgb_regfile (13,377 cells from synthesis) and 3,727 in       |                                                |
 |        | sgb_msg_framer.                                              |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K3     | proof:ctx, the context manager proof of make formal, does    | The induction still fails on an invariant of   |
-|        | not close. Its k-induction ends UNKNOWN, so its speculation  | the extractor model (Test Plan, section 5.4),  |
-|        | properties are checked only in its Verilator run and in      | and no bounded run from reset reaches a        |
-|        | every top-level test. It also leaves out the words a lookup  | lookup, because the symbol table takes 16,384  |
-|        | returns, the lost map word path and any bound on the cycles  | cycles to initialize. make formal reports the  |
-|        | of a lookup, commit or drain. The instrument map is proved.  | proof as a known failure, not as a pass.       |
+| K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
+|        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
+|        | and it injects no ECC error, so the lost map word path,      | words needs an exact SCB and a model of the    |
+|        | where a second speculative version is allowed, is checked    | data that the feature unit writes back, which  |
+|        | only in simulation. It runs at four ring entries, not the    | were not built. The ring is reduced so that a  |
+|        | 128 of the shipped ring.                                     | run from reset reaches its wrap, and the ring  |
+|        |                                                              | harness proves the 128-entry ring alone (Test  |
+|        |                                                              | Plan, section 5.4).                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K13    | make gls completes neither gate-level run of the reduced     | Earlier runs, with a module per cell, were     |
 |        | netlist (1,503,420 cells and 146,480 flops in the earlier    | stopped at 7 to 15 GB while the simulators     |

@@ -915,26 +915,35 @@ it on the error manager of sgb_top. A gate-level build leaves it unbound, becaus
 names each module after its instance.
 
 The ctx harness proves the context manager as a whole (lookup, symbol table, map, state RAM,
-ring and drain) with its own RAM models. The map RAM of four words is kept as built
+ring and drain) with its own RAM models, at four instruments, four symbol table words
+(SYMTAB_DEPTH) and four ring entries (RING_ENTRIES). Both depths are parameters of
+sgb_context_mgr, which every shipped build leaves at 16,384 and 128. At this size
+initialization ends four cycles after reset, so a run from reset reaches lookups, commits,
+aborts, drains and the ring wrap. The map RAM of four words is kept as built
 (sgb_ram_1r1w_small.sv), and the symbol table, state and SCB RAMs return free data
 (sgb_ram_1r1w_small.sv and sgb_ram_1rw_free.sv), so a symbol resolves to any slot and no
-property reads the words of a version. The properties compare the version that a lookup
-resolves with a shadow of the watched instrument, which holds its speculative entry and its
-youngest committed entry not yet drained, updated from the allocations, tokens, host clear
-commits and drain steps. These two harnesses reach the map RAM words and the internal signals of
-the units by hierarchical reference, which the present Yosys and Verilator both accept.
+property reads the words of a version. The decoders of these RAMs are cut, so their error flags
+are free too, and the logic that only drives the outputs is removed before the proof. The
+properties compare the version that a lookup resolves with a shadow of the watched instrument,
+which holds its speculative entry and its youngest committed entry not yet drained, updated
+from the allocations, tokens, host clear commits and drain steps. The bounds count the cycles
+that a lookup and a drain spend, leaving out the cycles in which a neighbour holds them
+(section 5.2). The cover task of the harness runs from reset and must reach every cover
+property of the module (section 5.2). It proves nothing, so make formal reports it as REACHED.
+These two harnesses reach the map RAM words and the internal signals of the units by
+hierarchical reference, which the present Yosys and Verilator both accept.
 
 The map and ctx property modules are also bound into every top-level test through
 dv/tb/files.f, at the shipped sizes. There the environment rules that model the extractor
 and the proof-only invariants that name the map RAM words are left out, and the watched
 instrument is redrawn from the allocations into an empty ring.
 
-The harnesses are listed in the following table with their run times. The times come from
-the runs made on a shared machine with a load average of 20 to 40 while the fault queue,
-map and ctx harnesses were built, so they are longer than on an idle machine. The fault
-queue proof took 513 s of a 652 s make formal run on two jobs (282 s of processor time), and
-the ctx proof ended UNKNOWN after 797 s of a 1,353 s run. Both run beside the other proofs
-and the simulations.
+The harnesses are listed in the following table with their run times. The times of the fault
+queue, ring, map and ctx harnesses come from one run of make formal (bash dv/formal/run.sh) on
+a shared 8-core machine with a load average of about 14, which took 1,823 s. In it the fault
+queue proof took 1,049 s, and the ctx induction (89 s) and its cover task (115 s) ran one after
+the other beside it. The other times come from earlier runs, made with a load average of 20 to
+40, so all of them are longer than on an idle machine.
 
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | Harness     | Module           | Size                             | Engine          | Kind                   | Run time |
@@ -945,7 +954,7 @@ and the simulations.
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | axil        | sgb_regfile      | as built                         | abc pdr         | unbounded              | 8 s      |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| fault_queue | sgb_error_mgr    | as built (64 entries), each of   | smtbmc bitwuzla | unbounded, k-induction | 513 s    |
+| fault_queue | sgb_error_mgr    | as built (64 entries), each of   | smtbmc bitwuzla | unbounded, k-induction | 1,049 s  |
 |             |                  | the 16 banks replaced by the     |                 | at depth 2             |          |
 |             |                  | one-word model                   |                 |                        |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
@@ -956,26 +965,25 @@ and the simulations.
 | decision    | sgb_decision     | INSTRUMENTS 2, record RAM        | smtbmc bitwuzla | unbounded, k-induction | 39 s     |
 |             |                  | replaced by the one-word model   |                 | at depth 2             |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| ring        | sgb_context_ring | as built (128 entries),          | smtbmc bitwuzla | unbounded, k-induction | 52 s     |
+| ring        | sgb_context_ring | as built (128 entries),          | smtbmc bitwuzla | unbounded, k-induction | 372 s    |
 |             |                  | INSTRUMENTS 2, SCB RAM replaced  |                 | at depth 3             |          |
 |             |                  | by the one-word model            |                 |                        |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| map         | sgb_context_map  | INSTRUMENTS 4, map RAM as built  | smtbmc bitwuzla | unbounded, k-induction | 7 to 33 s|
+| map         | sgb_context_map  | INSTRUMENTS 4, map RAM as built  | smtbmc bitwuzla | unbounded, k-induction | 34 s     |
 |             |                  |                                  |                 | at depth 4             |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| ctx         | sgb_context_mgr  | INSTRUMENTS 4, ring as built     | smtbmc bitwuzla | k-induction at depth 3 | 4 to 13  |
-|             |                  | (128 entries), map RAM as built, |                 | does not close         | min      |
-|             |                  | other RAMs and row decoders free |                 | (UNKNOWN)              |          |
+| ctx         | sgb_context_mgr  | INSTRUMENTS 4, SYMTAB_DEPTH 4,   | smtbmc bitwuzla | unbounded, k-induction | 89 s,    |
+|             |                  | RING_ENTRIES 4, map RAM as       |                 | at depth 3, and cover  | cover    |
+|             |                  | built, other RAMs and row        |                 | to depth 30 (REACHED)  | 115 s    |
+|             |                  | decoders free                    |                 |                        |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 
 5.2 Properties
 --------------
 
-The properties are given in the following table. Every one of the harnesses other than ctx
-was proved as the table above states, and every one but those that exist only in the proof
-passed its Verilator run. The ctx properties are not proved, because the induction of that
-harness does not close (section 5.4). They are checked in its Verilator run and in every
-top-level test.
+The properties are given in the following table. Every harness was proved as the table above
+states, and every property but those that exist only in the proof passed its Verilator run. The
+ctx properties are also checked in every top-level test.
 
 +-------------+----------------------------+----------------------------------------------------------------------+
 | Harness     | Property                   | Statement                                                            |
@@ -1183,6 +1191,24 @@ top-level test.
 |             | ring_bound,                | only while committed entries wait                                    |
 |             | drain_only_committed       |                                                                      |
 |             +----------------------------+----------------------------------------------------------------------+
+|             | lookup_bound,              | a lookup spends at most 3 cycles between stage B and the load of its |
+|             | lookup_cycles_by_phase,    | response (1 for a skipped request), not counting the cycles in which |
+|             | lookup_idle_uncounted      | it waits for room in the ring or the tracker, reads the map word     |
+|             |                            | again, waits for the response register or waits for a write-back     |
+|             |                            | still in flight                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | drain_bound,               | a committed entry at the ring head spends at most 3 cycles on its    |
+|             | drain_cycles_by_phase      | way to the state RAM (1 for an entry no write-back modified, which   |
+|             |                            | is passed over), not counting the cycles in which the lookup holds   |
+|             |                            | the SCB read port or the state port, or a corrected write-back holds |
+|             |                            | the state port                                                       |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | scb_port_shared,           | the lookup never takes the SCB read port or the state port in two    |
+|             | state_port_shared          | cycles running. With drain_bound, an entry at the ring head without  |
+|             |                            | a corrected write-back pending reaches the state RAM within 5        |
+|             |                            | cycles, and with token_ends_speculation a commit or abort ends in    |
+|             |                            | the cycle after its token                                            |
+|             +----------------------------+----------------------------------------------------------------------+
 |             | tracker_mirrors_owed,      | the write-back tracker holds exactly the write-backs owed for the    |
 |             | owed_speculative,          | responses given, in order, each for a speculative entry of its own   |
 |             | lookup_entry_speculative   | instrument                                                           |
@@ -1195,8 +1221,11 @@ top-level test.
 |             +----------------------------+----------------------------------------------------------------------+
 |             | shadow and map invariants  | in the proof only: the shadow entries are live and owned, the map    |
 |             | (shadow_*, map_*,          | word of each instrument names its speculative entry, its youngest    |
-|             | requests_*,                | committed entry or nothing live, the map words stay clean, and the   |
-|             | idle_before_init and       | requests in flight match the extractor model                         |
+|             | requests_*,                | committed entry or nothing live within the ring, the map words stay  |
+|             | messages_counted,          | clean, the requests in flight match the extractor model, and no      |
+|             | open_packet_quiet,         |                                                                      |
+|             | host_request_first,        | entry is speculative before the first message of the open packet or  |
+|             | idle_before_init and       | ahead of one of its host requests                                    |
 |             | others)                    |                                                                      |
 +-------------+----------------------------+----------------------------------------------------------------------+
 
@@ -1206,6 +1235,13 @@ The fault queue harness also carries four cover properties, which the cover task
 ahead of it (step 9). That run was made with the banks as built and took 15 minutes on a
 shared machine. The cover task has not been run again since the banks were replaced by the
 one-word model, and make formal leaves it out.
+
+The ctx harness carries eight cover properties, which its cover task reached from reset in
+115 s: a lookup resolved to a speculative entry (step 13) and to a committed entry (step
+14), a response that forwards a write-back in flight (step 12), a commit (step 13) and an abort
+(step 13) of a packet with entries, a drain write (step 15), the drain of a whole commit of two
+entries or more (step 19) and an allocation past the ring wrap (step 20). make formal runs this
+task after the induction and fails if a cover is not reached.
 
 5.3 Environment
 ---------------
@@ -1251,7 +1287,8 @@ The assumptions of each harness are given in the following table.
 |             | and instrument, and passes a token only after every response of its packet is taken    |
 |             | and written back. No ECC error is injected and the register port is idle. The response |
 |             | ready, the request contents, the token fields, the write-back data and the scrub       |
-|             | setting are free. In simulation only the feature unit rules are checked                |
+|             | setting are free, and the watched ring entries are any two of the four. In simulation  |
+|             | only the feature unit rules are checked                                                |
 +-------------+----------------------------------------------------------------------------------------+
 | ring        | the lookup allocates only into a ring with room, after initialization, never beside a  |
 |             | token and never while a host clear is pending, and a host clear opens its own packet   |
@@ -1286,33 +1323,24 @@ The ring harness checks the SCB ring alone, with the rules of the lookup assumed
 does not check the contents of drained rows, ECC counts, epochs, gap declarations or the
 packet IDs of drain faults.
 
-The ctx proof does not close, so make formal reports it as UNKNOWN and fails. The base case is
-empty, because the symbol table takes 16,384 cycles to initialize and no bounded run from reset
-reaches a lookup, so only the induction can decide it. In its last run the induction at depth 3
-failed on host_request_between_packets, one of the invariants that tie the requests in flight
-to the extractor model. The model counts the messages of the open packet but not those still in
-stage A or B, so the induction can start from a state with speculative entries and no message
-past stage B. The invariants added before it each removed such an unreachable start state, and
-no counterexample so far has been a reachable fault of the RTL. Until the proof closes,
-one_speculative_version, lookup_finds_youngest, token_ends_speculation and row_rewrite_current
-are checked only in simulation: by tb_context_props on its seed and in every top-level test. In
-the last runs of the bound property modules, test_basic (both configurations),
-test_aba_min_spacing, test_abca_min_spacing, test_back_to_back_packets_abort,
-test_gap_host_clear and test_scb_full_ring passed, and test_random_1 and tb_context_props
-stopped on clear_pending_owed, an invariant that reads the extractor model, which only the
-proof keeps. That invariant now exists only in the proof. tb_context_props then passed, and
-test_random_1 has not been repeated since.
+The ctx harness runs at four ring entries, not the 128 of the shipped ring, because the ring
+depth sets how far a run from reset must go to wrap, and every entry adds its metadata to each
+induction step. The 128-entry ring is proved alone by the ring harness, with the rules of the
+lookup assumed, and the ctx property module runs at 128 entries in every top-level test. The
+same induction at 128 entries passed its base case and was stopped after 13 minutes in its
+first induction step.
 
-The ctx harness checks which version a lookup resolves, not the words it returns. The
-response stage that follows (the forward of a write-back still in flight, the SCB read and
-the same_as_prev flag that sends the feature unit to its active context) carries no
-property, and neither do epochs, staleness, counts and faults. The proof injects no ECC
-error, so the lost map word path, where a second speculative version is allowed, is checked
-only in simulation, and the state and SCB data are free. Its extractor model keeps at most
-one closed packet waiting for its token. No property bounds the cycles that a lookup, a
-commit or a drain takes, because the bound depends on the feature unit's response ready and
-write-back latency and was not written. In the top-level tests the shadow watches one
-instrument at a time, drawn from the allocations into an empty ring.
+The ctx harness checks which version a lookup resolves and how many cycles it takes, not the
+words it returns (Sutherlin-GBDT Known Issues, K3). The response data (the forward of a
+write-back still in flight, the SCB read and the same_as_prev flag that sends the feature unit
+to its active context) carries no property, and neither do epochs, staleness, counts and
+faults. The proof injects no ECC error, so the lost map word path, where a second speculative
+version is allowed, is checked only in simulation, and the state and SCB data are free. Its
+extractor model keeps at most one closed packet waiting for its token. The bounds leave out the
+cycles in which the feature unit holds the response or owes a write-back, and those in which
+the ring waits for a token or a drain, because no property of the context manager bounds them.
+In the top-level tests the shadow watches one instrument at a time, drawn from the allocations
+into an empty ring.
 
 The axil harness checks the handshakes, ownership, response bound and address decode, not
 the register contents or the behaviour behind the client windows. Its response bound counts

@@ -89,15 +89,18 @@ done
 
 # The fault queue runs its prove task, the other harnesses all of theirs
 prove() {
-  local harness=$1 task=$2 start=$SECONDS
+  local harness=$1 task=$2 start=$SECONDS log="$build/$1.log"
+  if [ "$task" = cover ]; then
+    log="$build/${harness}_cover.log"
+  fi
   # shellcheck disable=SC2086
-  if sby -f --prefix "$build/$harness" "dv/formal/$harness.sby" $task > "$build/$harness.log" 2>&1; then
+  if sby -f --prefix "$build/$harness" "dv/formal/$harness.sby" $task > "$log" 2>&1; then
     echo "proof $harness${task:+ $task}: PASS ($((SECONDS - start)) s)"
   else
     # An undecided induction ends as UNKNOWN, which is no pass either
     local result
-    result=$(grep -ao "DONE ([A-Z]*" "$build/$harness.log" | tail -1 | cut -c7-)
-    echo "proof $harness${task:+ $task}: FAIL ${result:-ERROR} ($((SECONDS - start)) s, $build/$harness.log)"
+    result=$(grep -ao "DONE ([A-Z]*" "$log" | tail -1 | cut -c7-)
+    echo "proof $harness${task:+ $task}: FAIL ${result:-ERROR} ($((SECONDS - start)) s, $log)"
     return 1
   fi
 }
@@ -138,11 +141,13 @@ prove_queue() {
   fi
 }
 
-# The context manager proof is listed as a known issue while its induction does
-# not close. It is reported as KNOWN, never as a pass, and a pass is reported too.
+# The context manager induction is listed as a known issue while it does not
+# close. It is reported as KNOWN, never as a pass, and a pass is reported too.
+# Its pass must come from k-induction.
 prove_known() {
   local harness=$1 line
-  if line="$(prove "$harness" "")"; then
+  if line="$(prove "$harness" prove)" && grep -q "successful proof by k-induction" "$build/$harness.log"; then
+    line="${line/PASS/PASS, unbounded}"
     if grep -q "proof:$harness\b" doc/known_issues.rst; then
       echo "$line (listed as known issue, now passes)"
     else
@@ -151,9 +156,22 @@ prove_known() {
   elif grep -q "proof:$harness\b" doc/known_issues.rst; then
     echo "${line/FAIL/KNOWN} (known issue, not a pass)"
   else
-    echo "$line"
+    echo "${line/PASS/FAIL, not proved unbounded}"
     return 1
   fi
+}
+
+# The cover run shows that a run from reset reaches the states the properties
+# are about. It proves nothing, so it is reported as REACHED, never as a pass.
+reach() {
+  local harness=$1 line depth covers
+  depth=$(sed -n 's/^cover: depth \([0-9]*\)$/\1/p' "dv/formal/$harness.sby")
+  line="$(prove "$harness" cover)" || {
+    echo "$line"
+    return 1
+  }
+  covers=$(grep -ac "Reached cover statement" "$build/${harness}_cover.log")
+  echo "${line/PASS/REACHED $covers covers within depth $depth, not a proof}"
 }
 
 start=$SECONDS
@@ -174,6 +192,10 @@ wait "$queue_job" || status=1
 cat "$build/fault_queue.status"
 wait "$ctx_job" || status=1
 cat "$build/ctx.status"
+
+# The cover run follows the induction, so that at most two proofs run
+reach ctx > "$build/ctx_cover.status" || status=1
+cat "$build/ctx_cover.status"
 
 known=$(cat "$build"/*.status | grep -c KNOWN)
 echo "formal: $([ $status -eq 0 ] && echo PASS || echo FAIL), $known known failures ($((SECONDS - start)) s)"

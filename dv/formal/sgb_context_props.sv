@@ -6,8 +6,10 @@ module sgb_context_props
   import sgb_pkg::*;
   import sgb_context_pkg::*;
 #(
-  parameter  int unsigned INSTRUMENTS = 1024,
-  localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
+  parameter  int unsigned INSTRUMENTS  = 1024,
+  parameter  int unsigned RING_ENTRIES = SCB_ENTRIES,
+  localparam int unsigned ROW_ADDR_W   = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1,
+  localparam int unsigned ENTRY_W      = (RING_ENTRIES > 1) ? $clog2(RING_ENTRIES) : 1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -61,12 +63,15 @@ module sgb_context_props
   // Design state
   // ===========================================================================
 
-  ring_ptr_t                    head_q;
-  ring_ptr_t                    commit_q;
-  ring_ptr_t                    tail_q;
-  logic         [SCB_IDX_W-1:0] head_index;
-  ring_ptr_t                    committed_len;
-  ring_ptr_t                    ring_len;
+  typedef logic [ENTRY_W:0] pointer_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  pointer_t                     head_q;
+  pointer_t                     commit_q;
+  pointer_t                     tail_q;
+  entry_t                       head_index;
+  pointer_t                     committed_len;
+  pointer_t                     ring_len;
   logic                         drain_step;
   logic                         clear_commit;
   look_phase_e                  look_phase;
@@ -99,15 +104,24 @@ module sgb_context_props
   // The response in the register owes a write-back unless skipped or a host read
   assign rsp_push        = u_lookup.look_push_q && !u_lookup.look_skip_q;
 
-  function automatic logic speculative(logic [SCB_IDX_W-1:0] index);
-    logic [SCB_IDX_W-1:0] offset;
-    offset = index - head_index;
+  // Entry names carry SCB_IDX_W bits, of which the ring uses the low ENTRY_W
+  function automatic entry_t entry(logic [SCB_IDX_W-1:0] name);
+    return name[ENTRY_W-1:0];
+  endfunction
+
+  function automatic instr_t owner(logic [SCB_IDX_W-1:0] name);
+    return u_ring.meta_slot_q[entry(name)];
+  endfunction
+
+  function automatic logic speculative(logic [SCB_IDX_W-1:0] name);
+    entry_t offset;
+    offset = entry(name) - head_index;
     return ({1'b0, offset} >= committed_len) && ({1'b0, offset} < ring_len);
   endfunction
 
-  function automatic logic committed(logic [SCB_IDX_W-1:0] index);
-    logic [SCB_IDX_W-1:0] offset;
-    offset = index - head_index;
+  function automatic logic committed(logic [SCB_IDX_W-1:0] name);
+    entry_t offset;
+    offset = entry(name) - head_index;
     return {1'b0, offset} < committed_len;
   endfunction
 
@@ -232,6 +246,7 @@ module sgb_context_props
   // The proof starts these registers free and holds them, so every pair of
   // entries and every instrument is watched
   logic [1:0][SCB_IDX_W-1:0] watch_entry_q;
+
   instr_t                    watch_slot_q;
 
   // A simulation watches an instrument that is allocated into an empty ring,
@@ -245,8 +260,8 @@ module sgb_context_props
     watch_slot_q  <= watch_slot_q;
 `else
     if (!rst_ni) begin
-      watch_entry_q[0] <= SCB_IDX_W'($urandom);
-      watch_entry_q[1] <= SCB_IDX_W'($urandom);
+      watch_entry_q[0] <= SCB_IDX_W'($urandom_range(0, RING_ENTRIES - 1));
+      watch_entry_q[1] <= SCB_IDX_W'($urandom_range(0, RING_ENTRIES - 1));
       watch_slot_q     <= instr_t'($urandom_range(0, INSTRUMENTS - 1));
     end else begin
       watch_slot_q <= watch_slot;
@@ -278,7 +293,7 @@ module sgb_context_props
 
   for (genvar k = 0; k < 2; k++) begin : g_watch
     assign watch_spec[k]  = speculative(watch_entry_q[k]);
-    assign watch_owner[k] = u_ring.meta_slot_q[watch_entry_q[k]];
+    assign watch_owner[k] = owner(watch_entry_q[k]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -314,7 +329,7 @@ module sgb_context_props
 
   `SGB_PROVE(token_ends_speculation, !(token_q || clear_commit_q) || (commit_q == tail_q))
   `SGB_PROVE(no_allocation_at_token, !(token_valid_i && alloc))
-  `SGB_PROVE(ring_bound, (32'(ring_len) <= SCB_ENTRIES) && (committed_len <= ring_len))
+  `SGB_PROVE(ring_bound, (32'(ring_len) <= RING_ENTRIES) && (committed_len <= ring_len))
 
   // ===========================================================================
   // Youngest version of the watched instrument
@@ -393,6 +408,126 @@ module sgb_context_props
              !state_write || (state_write_index == u_ring.meta_slot_q[head_index][ROW_ADDR_W-1:0]))
 
   // ===========================================================================
+  // Bounds
+  // ===========================================================================
+
+  // A lookup takes at most LOOK_BOUND cycles of its own from stage B to its
+  // response. Cycles spent waiting for room in the ring or the tracker, for a
+  // map retry, for the response register or for a write-back still in flight
+  // are not counted, because the neighbours decide them.
+  localparam int unsigned LOOK_BOUND = 3;
+  localparam int unsigned DRAIN_BOUND = 3;
+  localparam int unsigned BOUND_W = 4;
+
+  logic               look_held;
+  logic               look_counted;
+  logic [BOUND_W-1:0] look_cycles_q;
+  logic [BOUND_W-1:0] look_cycles;
+
+  assign look_held    = (look_phase == LOOK_READ)
+                     || ((look_phase == LOOK_RESOLVE) && !look_skip && !u_lookup.can_proceed)
+                     || ((look_phase == LOOK_DATA) && !u_lookup.rsp_free)
+                     || ((look_phase == LOOK_DATA) && (u_lookup.look_source_q == SRC_SPEC)
+                         && !look_skip && !u_lookup.look_same_q && u_lookup.wait_writeback
+                         && !u_lookup.forward);
+  assign look_counted = (look_phase != LOOK_IDLE) && !look_held;
+  assign look_cycles  = look_cycles_q + BOUND_W'(look_counted);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_cycles_q <= '0;
+    end else if (rsp_load) begin
+      look_cycles_q <= '0;
+    end else begin
+      look_cycles_q <= look_cycles;
+    end
+  end
+
+  `SGB_PROVE(lookup_bound, 32'(look_cycles) <= LOOK_BOUND)
+  `SGB_PROVE(lookup_idle_uncounted, (look_phase != LOOK_IDLE) || (look_cycles_q == '0))
+
+  `SGB_PROVE(lookup_cycles_by_phase,
+             (((look_phase != LOOK_IDLE) && (look_phase != LOOK_READ)
+               && (look_phase != LOOK_RESOLVE)) || (look_cycles_q == '0))
+             && ((look_phase != LOOK_DATA) || (look_cycles_q == BOUND_W'(!look_skip)))
+             && ((look_phase != LOOK_SCB) || (look_cycles_q == BOUND_W'(2))))
+
+  // A committed entry at the ring head takes at most DRAIN_BOUND cycles of its
+  // own to reach the state RAM. Cycles in which the lookup holds the SCB read
+  // port or the state RAM port, or a corrected write-back holds the state RAM
+  // port, are not counted. The lookup never takes either port in two cycles
+  // running, so without corrected write-backs each port costs at most one
+  // cycle more.
+  logic               drain_held;
+  logic               drain_counted;
+  logic               scb_read_q;
+  logic               row_read_q;
+  logic [BOUND_W-1:0] drain_cycles_q;
+  logic [BOUND_W-1:0] drain_cycles;
+  drain_phase_e       drain_phase;
+
+  assign drain_phase   = u_ring.u_drain.phase_q;
+  assign drain_held    = ((drain_phase == DRAIN_IDLE) && u_ring.u_drain.port_busy_i
+                          && u_ring.u_drain.modified_i)
+                      || ((drain_phase == DRAIN_WRITE) && !state_write_grant);
+  assign drain_counted = (committed_len != '0) && !drain_held;
+  assign drain_cycles  = drain_cycles_q + BOUND_W'(drain_counted);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scb_read_q     <= 1'b0;
+      row_read_q     <= 1'b0;
+      drain_cycles_q <= '0;
+    end else begin
+      scb_read_q <= scb_read;
+      row_read_q <= u_lookup.ram_read_o;
+      if (drain_step || (committed_len == '0)) begin
+        drain_cycles_q <= '0;
+      end else begin
+        drain_cycles_q <= drain_cycles;
+      end
+    end
+  end
+
+  `SGB_PROVE(drain_bound, 32'(drain_cycles) <= DRAIN_BOUND)
+  `SGB_PROVE(drain_cycles_by_phase,
+             ((drain_phase != DRAIN_IDLE) || (drain_cycles_q == '0))
+             && ((drain_phase != DRAIN_CAPTURE) || (drain_cycles_q == BOUND_W'(1)))
+             && ((drain_phase != DRAIN_WRITE) || (drain_cycles_q == BOUND_W'(2))))
+  `SGB_PROVE(scb_port_shared, !(scb_read_q && scb_read))
+  `SGB_PROVE(state_port_shared, !(row_read_q && u_lookup.ram_read_o))
+  `SGB_PROVE(scb_read_then_word, !scb_read_q || (look_phase == LOOK_SCB))
+  `SGB_PROVE(row_read_then_resolve, !row_read_q || (look_phase == LOOK_RESOLVE))
+
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  `SGB_REACH(reach_resolve_speculative,
+             resolve_ok && !look_skip && (resolved_source == SRC_SPEC) && !u_lookup.same_now)
+  `SGB_REACH(reach_resolve_committed, resolve_ok && !look_skip && (resolved_source == SRC_COM))
+  `SGB_REACH(reach_forward, rsp_load && u_lookup.forward)
+  `SGB_REACH(reach_commit, token_valid_i && token_i.commit && (tail_q != commit_q))
+  `SGB_REACH(reach_abort, token_valid_i && !token_i.commit && (tail_q != commit_q))
+  `SGB_REACH(reach_drain_write, drain_done)
+
+  // A wrap of the ring and the drain of a whole commit of two entries or more
+  pointer_t commit_size_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_size_q <= '0;
+    end else if (token_valid_i && token_i.commit) begin
+      commit_size_q <= pointer_t'(tail_q - commit_q);
+    end
+  end
+
+  `SGB_REACH(reach_ring_wrap, alloc && (32'(tail_q) == RING_ENTRIES))
+  `SGB_REACH(reach_commit_drained,
+             drain_done && (committed_len == pointer_t'(1)) && (head_q != commit_q)
+             && (commit_size_q >= pointer_t'(2)) && (tail_q == commit_q))
+
+  // ===========================================================================
   // Inductive strengthening
   // ===========================================================================
 
@@ -414,7 +549,7 @@ module sgb_context_props
 
   always_comb begin
     open_clear_entry = 1'b0;
-    for (int unsigned e = 0; e < SCB_ENTRIES; e++) begin
+    for (int unsigned e = 0; e < RING_ENTRIES; e++) begin
       if (u_ring.meta_host_q[e] && speculative(SCB_IDX_W'(e))) begin
         open_clear_entry = 1'b1;
       end
@@ -439,13 +574,13 @@ module sgb_context_props
   assign pending_rsp  = rsp_valid_o && rsp_push_q;
 
   `SGB_PROVE(clear_alone_in_ring,
-             !clear_pending || ((ring_ptr_t'(tail_q - commit_q) == ring_ptr_t'(1))
-                                && u_ring.meta_host_q[commit_q[SCB_IDX_W-1:0]]))
+             !clear_pending || ((pointer_t'(tail_q - commit_q) == pointer_t'(1))
+                                && u_ring.meta_host_q[commit_q[ENTRY_W-1:0]]))
   `SGB_PROVE(clear_one_writeback,
              !clear_pending
              || (((32'(owed_count_q) + 32'(pending_rsp) + 32'(pending_look)) == 1)
-                 && (!pending_rsp || u_ring.meta_host_q[rsp_o.ctx_id])
-                 && ((owed_count_q == '0) || u_ring.meta_host_q[owed_entry_q[0]])))
+                 && (!pending_rsp || u_ring.meta_host_q[entry(rsp_o.ctx_id)])
+                 && ((owed_count_q == '0) || u_ring.meta_host_q[entry(owed_entry_q[0])])))
   // A host operation finds no speculative entry and no write-back on its way
   `SGB_PROVE(host_lookup_between_packets,
              !(((look_phase == LOOK_READ) || (look_phase == LOOK_RESOLVE)) && !look_skip
@@ -470,20 +605,25 @@ module sgb_context_props
   for (genvar k = 0; k < OWED_DEPTH; k++) begin : g_owed_live
     assign owed_live[k] = (OWED_W'(k) >= owed_count_q)
                        || (speculative(owed_entry_q[k])
-                           && (u_ring.meta_slot_q[owed_entry_q[k]] == owed_slot_q[k]));
+                           && (owner(owed_entry_q[k]) == owed_slot_q[k]));
   end
 
   `SGB_PROVE(owed_speculative,
              (&owed_live)
              && (!(rsp_valid_o && rsp_push_q) || (speculative(rsp_o.ctx_id)
-                                                  && (u_ring.meta_slot_q[rsp_o.ctx_id]
+                                                  && (owner(rsp_o.ctx_id)
                                                       == rsp_o.instrument))))
   `SGB_PROVE(lookup_entry_speculative,
              !(((look_phase == LOOK_DATA) || (look_phase == LOOK_SCB)) && !look_skip
                && u_lookup.look_push_q)
              || (speculative(u_lookup.look_ctx_id_q)
-                 && (u_ring.meta_slot_q[u_lookup.look_ctx_id_q] == look_slot)))
+                 && (owner(u_lookup.look_ctx_id_q) == look_slot)))
   `SGB_PROVE(drain_phase_known, u_ring.u_drain.phase_q != 2'd3)
+  `SGB_PROVE(skip_never_resolves,
+             !look_skip || ((look_phase != LOOK_READ) && (look_phase != LOOK_RESOLVE)))
+  `SGB_PROVE(lookup_source_known,
+             !(((look_phase == LOOK_DATA) || (look_phase == LOOK_SCB)) && !look_skip)
+             || (u_lookup.look_source_q != 2'd3))
 
   `SGB_PROVE(tracker_mirrors_owed,
              (u_lookup.track_count_q == (owed_count_q + OWED_W'(rsp_valid_o && rsp_push_q)))
@@ -526,6 +666,32 @@ module sgb_context_props
              !(u_lookup.b_valid_q && !u_lookup.b_skip_q && u_lookup.b_req_q.host
                && (u_lookup.b_req_q.token_seq == tokens_done) && !clear_pending)
              || ((tail_q == commit_q) && (owed_count_q == '0) && !pending_rsp && !pending_look))
+  // Nothing of the open packet runs ahead of its host operations, so until
+  // its first message and behind a host request no entry is speculative
+  logic ahead_quiet;
+  logic open_quiet;
+  logic a_message_new;
+  logic b_message_new;
+  logic a_host_old;
+  logic b_host_old;
+
+  assign ahead_quiet   = (tail_q == commit_q) && (owed_count_q == '0) && !pending_rsp
+                      && !pending_look && !(look_active && !u_lookup.look_req_q.host);
+  assign open_quiet    = (seq_q == tokens_done) && !messages_q;
+  assign a_message_new = u_lookup.a_valid_q && !u_lookup.a_req_q.host
+                      && (u_lookup.a_req_q.token_seq == seq_q);
+  assign b_message_new = u_lookup.b_valid_q && !u_lookup.b_req_q.host
+                      && (u_lookup.b_req_q.token_seq == seq_q);
+  assign a_host_old    = a_old && u_lookup.a_req_q.host;
+  assign b_host_old    = b_old && u_lookup.b_req_q.host;
+
+  `SGB_PROVE(messages_counted, messages_q || (!a_message_new && !b_message_new))
+  `SGB_PROVE(host_before_messages,
+             !(u_lookup.a_valid_q && u_lookup.a_req_q.host && u_lookup.b_valid_q
+               && !u_lookup.b_req_q.host
+               && (u_lookup.a_req_q.token_seq == u_lookup.b_req_q.token_seq)))
+  `SGB_PROVE(open_packet_quiet, !open_quiet || clear_pending || ahead_quiet)
+  `SGB_PROVE(host_request_first, !(a_host_old || b_host_old) || clear_pending || ahead_quiet)
   `SGB_PROVE(owed_bound, 32'(owed_count_q) <= OWED_DEPTH)
   `SGB_PROVE(track_bound, (32'(u_lookup.track_count_q) + 32'(pending_look)) <= OWED_DEPTH)
 `endif
@@ -564,6 +730,17 @@ module sgb_context_props
 
   `SGB_PROVE(map_words_clean, ((map_clean | ~map_written) == '1) && !u_map.fix_valid_q)
 
+  // Map words name entries of the ring only
+  logic [INSTRUMENTS-1:0] map_in_ring;
+
+  for (genvar i = 0; i < INSTRUMENTS; i++) begin : g_in_ring
+    assign map_in_ring[i] = !map_written[i]
+                         || ((32'(map_word[i].newest) < RING_ENTRIES)
+                             && (32'(map_word[i].committed) < RING_ENTRIES));
+  end
+
+  `SGB_PROVE(map_names_in_ring, &map_in_ring)
+
   for (genvar k = 0; k < 2; k++) begin : g_map_names
     map_entry_t owner_word;
     assign owner_word = map_word[watch_owner[k][ROW_ADDR_W-1:0]];
@@ -581,34 +758,35 @@ module sgb_context_props
 `ifdef FORMAL
   // The shadow agrees with the ring and the map word of the instrument
   map_entry_t           watch_word;
-  logic [SCB_IDX_W-1:0] spec_offset;
-  logic [SCB_IDX_W-1:0] com_offset;
+  entry_t               com_offset;
   logic                 newest_live;
   logic                 older_live;
 
   function automatic logic live_for(logic [SCB_IDX_W-1:0] index, instr_t slot);
-    return (speculative(index) || committed(index)) && (u_ring.meta_slot_q[index] == slot);
+    return (speculative(index) || committed(index)) && (owner(index) == slot);
   endfunction
 
   assign watch_word  = map_word[watch_slot_q[ROW_ADDR_W-1:0]];
-  assign com_offset  = com_entry_q - head_index;
+  assign com_offset  = entry(com_entry_q) - head_index;
   assign newest_live = watch_word.newest_valid && live_for(watch_word.newest, watch_slot_q);
   assign older_live  = watch_word.committed_valid && committed(watch_word.committed)
-                    && (u_ring.meta_slot_q[watch_word.committed] == watch_slot_q);
+                    && (owner(watch_word.committed) == watch_slot_q);
 
   `SGB_ENV(env_watch_in_range, 32'(watch_slot_q) < INSTRUMENTS)
+  `SGB_ENV(env_watch_in_ring,
+           (32'(watch_entry_q[0]) < RING_ENTRIES) && (32'(watch_entry_q[1]) < RING_ENTRIES))
 
   `SGB_PROVE(shadow_speculative,
              !spec_valid_q || (speculative(spec_entry_q)
-                               && (u_ring.meta_slot_q[spec_entry_q] == watch_slot_q)
+                               && (owner(spec_entry_q) == watch_slot_q)
                                && watch_word.newest_valid && (watch_word.newest == spec_entry_q)))
   `SGB_PROVE(shadow_committed,
              !com_valid_q || (committed(com_entry_q)
-                              && (u_ring.meta_slot_q[com_entry_q] == watch_slot_q)))
+                              && (owner(com_entry_q) == watch_slot_q)))
 
   for (genvar k = 0; k < 2; k++) begin : g_shadow
-    logic [SCB_IDX_W-1:0] offset;
-    assign offset = watch_entry_q[k] - head_index;
+    entry_t offset;
+    assign offset = entry(watch_entry_q[k]) - head_index;
     `SGB_PROVE(shadow_has_speculative,
                !(watch_spec[k] && (watch_owner[k] == watch_slot_q))
                || (spec_valid_q && (spec_entry_q == watch_entry_q[k])))
@@ -639,21 +817,22 @@ module sgb_context_props
              || (com_valid_q && (com_entry_q == watch_word.committed)))
   `SGB_PROVE(map_older_not_speculative,
              !(watch_word.committed_valid && speculative(watch_word.committed)
-               && (u_ring.meta_slot_q[watch_word.committed] == watch_slot_q)))
+               && (owner(watch_word.committed) == watch_slot_q)))
   `SGB_PROVE(map_names_distinct,
              !map_written[watch_slot_q[ROW_ADDR_W-1:0]]
              || !(watch_word.newest_valid && watch_word.committed_valid
                && (watch_word.newest == watch_word.committed)))
   `SGB_PROVE(map_older_first,
              !(newest_live && older_live)
-             || (SCB_IDX_W'(watch_word.committed - head_index)
-                 < SCB_IDX_W'(watch_word.newest - head_index)))
+             || (entry_t'(entry(watch_word.committed) - head_index)
+                 < entry_t'(entry(watch_word.newest) - head_index)))
 `endif
 
 endmodule
 
 bind sgb_context_mgr sgb_context_props #(
-  .INSTRUMENTS(INSTRUMENTS)
+  .INSTRUMENTS (INSTRUMENTS),
+  .RING_ENTRIES(RING_ENTRIES)
 ) u_context_props (
   .close_i(),
   .*

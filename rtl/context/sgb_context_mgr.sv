@@ -8,6 +8,7 @@ module sgb_context_mgr
 #(
   parameter  int unsigned INSTRUMENTS  = 1024,
   parameter  int unsigned SYMTAB_DEPTH = SYMBOLS,
+  parameter  int unsigned RING_ENTRIES = SCB_ENTRIES,
   localparam int unsigned ROW_ADDR_W   = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
 ) (
   input logic clk_i,
@@ -316,7 +317,8 @@ module sgb_context_mgr
   // ===========================================================================
 
   sgb_context_ring #(
-    .INSTRUMENTS(INSTRUMENTS)
+    .INSTRUMENTS(INSTRUMENTS),
+    .ENTRIES    (RING_ENTRIES)
   ) u_ring (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),

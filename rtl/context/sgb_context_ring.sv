@@ -7,7 +7,9 @@ module sgb_context_ring
   import sgb_context_pkg::*;
 #(
   parameter  int unsigned INSTRUMENTS = 1024,
-  localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1
+  parameter  int unsigned ENTRIES     = SCB_ENTRIES,
+  localparam int unsigned ROW_ADDR_W  = (INSTRUMENTS > 1) ? $clog2(INSTRUMENTS) : 1,
+  localparam int unsigned ENTRY_W     = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -77,17 +79,26 @@ module sgb_context_ring
   // Pointers and metadata
   // ===========================================================================
 
-  ring_ptr_t                                   head_q;
-  ring_ptr_t                                   commit_q;
-  ring_ptr_t                                   tail_q;
-  ring_ptr_t                                   committed_len;
-  ring_ptr_t                                   ring_len;
-  logic         [  SCB_IDX_W-1:0]              head_index;
-  logic         [  SCB_IDX_W-1:0]              tail_index;
-  instr_t       [SCB_ENTRIES-1:0]              meta_slot_q;
-  logic         [SCB_ENTRIES-1:0]              meta_modified_q;
-  logic         [SCB_ENTRIES-1:0]              meta_host_q;
-  logic         [SCB_ENTRIES-1:0]              meta_poison_q;
+  // Entries are named by SCB_IDX_W bits outside the ring, of which a reduced
+  // ring uses the low ENTRY_W
+  typedef logic [ENTRY_W:0] pointer_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  pointer_t                                    head_q;
+  pointer_t                                    commit_q;
+  pointer_t                                    tail_q;
+  pointer_t                                    committed_len;
+  pointer_t                                    ring_len;
+  entry_t                                      head_index;
+  entry_t                                      tail_index;
+  entry_t                                      wb_entry;
+  entry_t                                      read_entry;
+  entry_t                                      probe_newest;
+  entry_t                                      probe_committed;
+  instr_t       [    ENTRIES-1:0]              meta_slot_q;
+  logic         [    ENTRIES-1:0]              meta_modified_q;
+  logic         [    ENTRIES-1:0]              meta_host_q;
+  logic         [    ENTRIES-1:0]              meta_poison_q;
   logic         [ PARTITIONS-1:0][EPOCH_W-1:0] epoch_q;
   logic         [TOKEN_SEQ_W-1:0]              tokens_done_q;
   logic                                        clear_pending_q;
@@ -104,30 +115,32 @@ module sgb_context_ring
   logic                                        group_open_q;
   logic                                        groups_full;
   pkt_id_t      [ PKT_GROUPS-1:0]              group_pkt_q;
-  group_ptr_t   [SCB_ENTRIES-1:0]              meta_group_q;
+  group_ptr_t   [    ENTRIES-1:0]              meta_group_q;
 
-  assign head_index    = head_q[SCB_IDX_W-1:0];
-  assign tail_index    = tail_q[SCB_IDX_W-1:0];
-  assign committed_len = commit_q - head_q;
-  assign ring_len      = tail_q - head_q;
-  assign tail_index_o  = tail_index;
-  assign group_head    = (head_q == tail_q) ? group_tail_q : meta_group_q[head_index];
-  assign groups_full   = 32'(group_ptr_t'(group_tail_q - group_head)) >= PKT_GROUPS;
-  assign alloc_group   = group_open_q ? group_ptr_t'(group_tail_q - 1'b1) : group_tail_q;
-  assign full_o        = (32'(ring_len) >= SCB_ENTRIES) || (!group_open_q && groups_full);
-  assign drained_o     = committed_len == '0;
+  assign head_index      = head_q[ENTRY_W-1:0];
+  assign tail_index      = tail_q[ENTRY_W-1:0];
+  assign wb_entry        = wb_i.ctx_id[ENTRY_W-1:0];
+  assign read_entry      = read_entry_i[ENTRY_W-1:0];
+  assign probe_newest    = probe_i.newest[ENTRY_W-1:0];
+  assign probe_committed = probe_i.committed[ENTRY_W-1:0];
+  assign committed_len   = commit_q - head_q;
+  assign ring_len        = tail_q - head_q;
+  assign tail_index_o    = SCB_IDX_W'(tail_index);
+  assign group_head      = (head_q == tail_q) ? group_tail_q : meta_group_q[head_index];
+  assign groups_full     = 32'(group_ptr_t'(group_tail_q - group_head)) >= PKT_GROUPS;
+  assign alloc_group     = group_open_q ? group_ptr_t'(group_tail_q - 1'b1) : group_tail_q;
+  assign full_o          = (32'(ring_len) >= ENTRIES) || (!group_open_q && groups_full);
+  assign drained_o       = committed_len == '0;
 
-  function automatic logic entry_committed(logic [SCB_IDX_W-1:0] index, logic [SCB_IDX_W-1:0] head,
-                                           ring_ptr_t committed);
-    logic [SCB_IDX_W-1:0] offset;
+  function automatic logic entry_committed(entry_t index, entry_t head, pointer_t committed);
+    entry_t offset;
     offset = index - head;
     return {1'b0, offset} < committed;
   endfunction
 
-  function automatic logic entry_speculative(logic [SCB_IDX_W-1:0] index,
-                                             logic [SCB_IDX_W-1:0] head, ring_ptr_t committed,
-                                             ring_ptr_t length);
-    logic [SCB_IDX_W-1:0] offset;
+  function automatic logic entry_speculative(entry_t index, entry_t head, pointer_t committed,
+                                             pointer_t length);
+    entry_t offset;
     offset = index - head;
     return ({1'b0, offset} >= committed) && ({1'b0, offset} < length);
   endfunction
@@ -135,32 +148,31 @@ module sgb_context_ring
   // A map word names live entries only while they still hold the instrument
   always_comb begin
     newest_spec_o = probe_i.newest_valid &&
-      entry_speculative(probe_i.newest, head_index, committed_len, ring_len) &&
-      (meta_slot_q[probe_i.newest] == probe_slot_i);
+      entry_speculative(probe_newest, head_index, committed_len, ring_len) &&
+      (meta_slot_q[probe_newest] == probe_slot_i);
     newest_com_o = probe_i.newest_valid && entry_committed(
-      probe_i.newest, head_index, committed_len) && (meta_slot_q[probe_i.newest] == probe_slot_i);
-    older_com_o = probe_i.committed_valid &&
-      entry_committed(probe_i.committed, head_index, committed_len) &&
-      (meta_slot_q[probe_i.committed] == probe_slot_i);
+      probe_newest, head_index, committed_len) && (meta_slot_q[probe_newest] == probe_slot_i);
+    older_com_o = probe_i.committed_valid && entry_committed(
+      probe_committed, head_index, committed_len) && (meta_slot_q[probe_committed] == probe_slot_i);
   end
 
   // ===========================================================================
   // SCB RAM
   // ===========================================================================
 
-  logic [        ROW_W-1:0] scb_wcode;
-  logic [        ROW_W-1:0] scb_wcode_injected;
-  logic [  WORD_CODE_W-1:0] scb_word0_injected;
-  logic                     scb_re;
-  logic [    SCB_IDX_W-1:0] scb_raddr;
-  logic [        ROW_W-1:0] scb_rcode;
-  logic                     wb_poison;
-  logic [ROW_CODEWORDS-1:0] read_word_ce;
-  logic [ROW_CODEWORDS-1:0] read_word_ue;
-  logic                     read_q;
+  logic   [        ROW_W-1:0] scb_wcode;
+  logic   [        ROW_W-1:0] scb_wcode_injected;
+  logic   [  WORD_CODE_W-1:0] scb_word0_injected;
+  logic                       scb_re;
+  entry_t                     scb_raddr;
+  logic   [        ROW_W-1:0] scb_rcode;
+  logic                       wb_poison;
+  logic   [ROW_CODEWORDS-1:0] read_word_ce;
+  logic   [ROW_CODEWORDS-1:0] read_word_ue;
+  logic                       read_q;
 
   // An entry opened on a bad map word stays poisoned until a write-back modifies it
-  assign wb_poison = meta_poison_q[wb_i.ctx_id] && !wb_i.modified;
+  assign wb_poison = meta_poison_q[wb_entry] && !wb_i.modified;
 
   sgb_context_row_enc u_enc (
     .ctx_i   (wb_i.ctx),
@@ -183,15 +195,15 @@ module sgb_context_ring
 
   assign scb_wcode_injected = {scb_wcode[ROW_W-1:WORD_CODE_W], scb_word0_injected};
   assign scb_re             = read_i || drain_read;
-  assign scb_raddr          = read_i ? read_entry_i : head_index;
+  assign scb_raddr          = read_i ? read_entry : head_index;
 
   sgb_ram_1r1w #(
     .WIDTH(ROW_W),
-    .DEPTH(SCB_ENTRIES)
+    .DEPTH(ENTRIES)
   ) u_ram (
     .clk_i  (clk_i),
     .we_i   (wb_valid_i),
-    .waddr_i(wb_i.ctx_id),
+    .waddr_i(wb_entry),
     .wdata_i(scb_wcode_injected),
     .re_i   (scb_re),
     .raddr_i(scb_raddr),
@@ -224,7 +236,7 @@ module sgb_context_ring
   // ===========================================================================
 
   assign token_ready_o   = init_done_i;
-  assign clear_commit    = wb_valid_i && meta_host_q[wb_i.ctx_id];
+  assign clear_commit    = wb_valid_i && meta_host_q[wb_entry];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,9 +308,9 @@ module sgb_context_ring
       meta_group_q    <= '0;
     end else begin
       if (wb_valid_i) begin
-        meta_modified_q[wb_i.ctx_id] <= meta_modified_q[wb_i.ctx_id] | wb_i.modified;
+        meta_modified_q[wb_entry] <= meta_modified_q[wb_entry] | wb_i.modified;
         if (wb_i.modified) begin
-          meta_poison_q[wb_i.ctx_id] <= 1'b0;
+          meta_poison_q[wb_entry] <= 1'b0;
         end
       end
       if (alloc_i) begin
@@ -374,13 +386,13 @@ module sgb_context_ring
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(writeback_instrument, wb_valid_i |-> meta_slot_q[wb_i.ctx_id] == wb_i.instrument)
-  `SGB_ASSERT(writeback_speculative, wb_valid_i |-> entry_speculative(wb_i.ctx_id, head_index,
+  `SGB_ASSERT(writeback_instrument, wb_valid_i |-> meta_slot_q[wb_entry] == wb_i.instrument)
+  `SGB_ASSERT(writeback_speculative, wb_valid_i |-> entry_speculative(wb_entry, head_index,
                                                                       committed_len, ring_len))
   `SGB_ASSERT(token_after_clear, token_valid_i |-> !clear_pending_q)
   `SGB_ASSERT(token_between_lookups, token_valid_i |-> !alloc_i)
   `SGB_ASSERT(alloc_with_room, alloc_i |-> !full_o)
-  `SGB_ASSERT(ring_bound, 32'(ring_len) <= SCB_ENTRIES && committed_len <= ring_len)
+  `SGB_ASSERT(ring_bound, 32'(ring_len) <= ENTRIES && committed_len <= ring_len)
   `SGB_ASSERT(group_bound, 32'(group_ptr_t'(group_tail_q - group_head)) <= PKT_GROUPS)
   `SGB_ASSERT(group_closed_between_packets, alloc_i && alloc_clear_i |-> !group_open_q)
   `SGB_ASSERT(lost_only_on_abort, token_valid_i && token_i.lost |-> !token_i.commit)
@@ -396,9 +408,9 @@ module sgb_context_ring
   always_comb begin
     spec_duplicate = 1'b0;
     if (alloc_i && !alloc_lost_i) begin
-      for (int unsigned e = 0; e < SCB_ENTRIES; e++) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (entry_speculative(
-            SCB_IDX_W'(e), head_index, committed_len, ring_len
+            ENTRY_W'(e), head_index, committed_len, ring_len
           ) && meta_slot_q[e] == alloc_slot_i) begin
           spec_duplicate = 1'b1;
         end
