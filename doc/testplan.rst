@@ -1328,7 +1328,9 @@ depth sets how far a run from reset must go to wrap, and every entry adds its me
 induction step. The 128-entry ring is proved alone by the ring harness, with the rules of the
 lookup assumed, and the ctx property module runs at 128 entries in every top-level test. The
 same induction at 128 entries passed its base case and was stopped after 13 minutes in its
-first induction step.
+first induction step. With the present property module, test_basic (both configurations),
+test_err_symbol, test_scb_full_ring, test_random_1, test_back_to_back_packets_abort,
+test_gap_host_clear and test_aba_min_spacing passed, built at -O1 outside dv/run_tests.py.
 
 The ctx harness checks which version a lookup resolves and how many cycles it takes, not the
 words it returns (Sutherlin-GBDT Known Issues, K3). The response data (the forward of a
