@@ -1179,6 +1179,12 @@ ctx properties are also checked in every top-level test.
 |             |                            | to the youngest committed entry not yet drained, else to the state   |
 |             |                            | row (section 18 of the specification)                                |
 |             +----------------------------+----------------------------------------------------------------------+
+|             | read_after_writebacks,     | a speculative version is read from the SCB only when no write-back   |
+|             | forward_last_writeback     | to its entry is owed for a response already given, and a response    |
+|             |                            | that takes a speculative version without that read takes it from the |
+|             |                            | write-back arriving in the same cycle, which is the last one owed to |
+|             |                            | the entry                                                            |
+|             +----------------------------+----------------------------------------------------------------------+
 |             | token_ends_speculation,    | in the cycle after a token or a host clear commit no speculative     |
 |             | no_allocation_at_token     | entry is left, so a commit commits every entry of the packet and an  |
 |             |                            | abort releases every one, and no allocation meets a token            |
@@ -1332,17 +1338,17 @@ first induction step. With the present property module, test_basic (both configu
 test_err_symbol, test_scb_full_ring, test_random_1, test_back_to_back_packets_abort,
 test_gap_host_clear and test_aba_min_spacing passed, built at -O1 outside dv/run_tests.py.
 
-The ctx harness checks which version a lookup resolves and how many cycles it takes, not the
-words it returns (Sutherlin-GBDT Known Issues, K3). The response data (the forward of a
-write-back still in flight, the SCB read and the same_as_prev flag that sends the feature unit
-to its active context) carries no property, and neither do epochs, staleness, counts and
-faults. The proof injects no ECC error, so the lost map word path, where a second speculative
-version is allowed, is checked only in simulation, and the state and SCB data are free. Its
-extractor model keeps at most one closed packet waiting for its token. The bounds leave out the
-cycles in which the feature unit holds the response or owes a write-back, and those in which
-the ring waits for a token or a drain, because no property of the context manager bounds them.
-In the top-level tests the shadow watches one instrument at a time, drawn from the allocations
-into an empty ring.
+The ctx harness checks which version a lookup resolves, from which write-back or SCB read its
+response takes it, and how many cycles it takes, not the words it returns (Sutherlin-GBDT Known
+Issues, K3). The data of the response (the words, epochs and staleness) carries no property,
+and neither do the same_as_prev flag that sends the feature unit to its active context, counts
+and faults. The proof injects no ECC error, so the lost map word path, where a second
+speculative version is allowed, is checked only in simulation, and the state and SCB data are
+free. Its extractor model keeps at most one closed packet waiting for its token. The bounds
+leave out the cycles in which the feature unit holds the response or owes a write-back, and
+those in which the ring waits for a token or a drain, because no property of the context
+manager bounds them. In the top-level tests the shadow watches one instrument at a time, drawn
+from the allocations into an empty ring.
 
 The axil harness checks the handshakes, ownership, response bound and address decode, not
 the register contents or the behaviour behind the client windows. Its response bound counts

@@ -383,6 +383,34 @@ module sgb_context_props
                                   && ((expected_source == SRC_RAM)
                                       || (resolved_entry == expected_entry))))
 
+  // A speculative version still owed by the feature unit is taken from its
+  // last write-back as it arrives, never read early from the SCB
+  logic [SCB_IDX_W-1:0] look_entry;
+  logic [ OWED_DEPTH:0] owed_for_look;
+  logic [   OWED_W-1:0] owed_for_look_count;
+
+  assign look_entry = u_lookup.look_entry_q;
+
+  always_comb begin
+    owed_for_look = '0;
+    for (int unsigned k = 0; k < OWED_DEPTH; k++) begin
+      owed_for_look[k] = (OWED_W'(k) < owed_count_q) && (owed_entry_q[k] == look_entry);
+    end
+    owed_for_look[OWED_DEPTH] = rsp_valid_o && rsp_push_q && (rsp_o.ctx_id == look_entry);
+    owed_for_look_count = '0;
+    for (int unsigned k = 0; k <= OWED_DEPTH; k++) begin
+      owed_for_look_count = owed_for_look_count + OWED_W'(owed_for_look[k]);
+    end
+  end
+
+  `SGB_PROVE(read_after_writebacks,
+             !(scb_read && (u_lookup.look_source_q == SRC_SPEC)) || (owed_for_look == '0))
+  `SGB_PROVE(forward_last_writeback,
+             !(rsp_load && (look_phase == LOOK_DATA) && !look_skip && !u_lookup.look_same_q
+               && (u_lookup.look_source_q == SRC_SPEC))
+             || (wb_valid_i && (wb_i.ctx_id == look_entry) && (owed_for_look_count == OWED_W'(1))
+                 && owed_for_look[0]))
+
 
   // ===========================================================================
   // State rows
