@@ -141,9 +141,9 @@ prove_queue() {
   fi
 }
 
-# The context manager induction is listed as a known issue while it does not
-# close. It is reported as KNOWN, never as a pass, and a pass is reported too.
-# Its pass must come from k-induction.
+# The context manager proof must pass by k-induction. While a known issue lists
+# it (proof:ctx), a failure is reported as KNOWN, never as a pass, and a pass is
+# reported too.
 prove_known() {
   local harness=$1 line
   if line="$(prove "$harness" prove)" && grep -q "successful proof by k-induction" "$build/$harness.log"; then
