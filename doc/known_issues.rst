@@ -99,13 +99,6 @@ failure, so it does not fail the run.
 |        | the width of the codeword flips nothing.                     | specified. The tests keep both positions below |
 |        |                                                              | 32.                                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K39    | The testbench's wait for beat k of a frame ends at once when | Found while tracing a first draft of           |
-|        | the frame before it has more than k beats and the frame      | test_cross_swap_stall_retract, in which an     |
-|        | waits for its idle time, because the MAC model sets the      | ACTIVATE meant for the middle of a packet was  |
-|        | frame number before the idle time and keeps the old beat     | performed before its first beat. The new tests |
-|        | number.                                                      | keep the frame before a waited one shorter     |
-|        |                                                              | than the beat waited for.                      |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K40    | A frame that ends inside the 16-byte packet header, after    | Section 14.5 of the specification gives 0 for  |
 |        | its PARTITION byte, gives a FORMAT entry whose INDEX is that | a length error before the packet header, which |
 |        | byte, and the reference model expects 0                      | can mean before its first byte or before its   |

@@ -108,11 +108,11 @@ directory.
 |              | cycles before them, and the beats whose time the latency needs                    |
 +--------------+-----------------------------------------------------------------------------------+
 | host.txt     | host program: writes with expected response, reads with expected value and mask,  |
-|              | polls, idle cycles, batch release and wait, sink mode, waits for the expected     |
-|              | records, resets, reported registers, the scrub pass watch with its scaling and    |
-|              | limit, fault read-outs matched in any order, checks of the irq_o level, accesses  |
-|              | timed against a bound, a write left waiting while the program goes on and the     |
-|              | check of its response, and the end                                                |
+|              | polls, idle cycles, batch release and wait, waits for a beat of a frame, sink     |
+|              | mode, waits for the expected records, resets, reported registers, the scrub pass  |
+|              | watch with its scaling and limit, fault read-outs matched in any order, checks of |
+|              | the irq_o level, accesses timed against a bound, a write left waiting while the   |
+|              | program goes on and the check of its response, and the end                        |
 +--------------+-----------------------------------------------------------------------------------+
 | records.txt  | expected records per reset phase, with the beat that carried the handover byte    |
 |              | and the latency group                                                             |
@@ -126,9 +126,11 @@ directory.
 +--------------+-----------------------------------------------------------------------------------+
 
 Counters, sequence state and committed state are expected reads in host.txt, labelled with
-the register they check. The simulation takes two plusargs for reading a failure: +trace prints
-every host command as it starts, and +max_errors=N raises the number of errors printed (20
-by default).
+the register they check. A wait for beat k of frame f ends at the rising edge that takes that
+beat, or at once when that beat or a later one has already been presented, so the next host
+command starts after the beat. The idle cycles before frame f never end it. The simulation
+takes two plusargs for reading a failure: +trace prints every host command as it starts, and
++max_errors=N raises the number of errors printed (20 by default).
 
 2. Tests
 ========

@@ -126,7 +126,6 @@ module tb_mac_source (
 
   task automatic send_frame(input int f);
     int beat;
-    current_frame = f;
     repeat (frame_idle[f]) next_cycle();
     while (credit < CREDIT_PER_BEAT) begin
       next_cycle();
@@ -138,7 +137,10 @@ module tb_mac_source (
           next_cycle();
         end
       end
+      // Frame and beat number change together with the beat, so a wait for a
+      // beat never ends in the idle time before its frame
       beat          = frame_first[f] + k;
+      current_frame = f;
       current_beat  = k;
       tdata_o       = beat_data[beat];
       tkeep_o       = beat_keep[beat];
