@@ -132,11 +132,11 @@ scaled to full size by its number of words: STATE, THRESHOLD and MAP hold four t
 words at full size, and every other array holds the same number (the node and leaf arrays
 hold 128 trees in every configuration). The testbench converts the longest scaled pass at
 320 MHz and fails the test above 10 ms. In test_scrub_full_rate the passes were 1,050,948
-cycles for SYMBOL, 38,562 for LEAF, 19,278 for NODE, 16,644 for STATE (66,576 scaled),
-16,416 for THRESHOLD and MAP (65,664 scaled) and at most 33,240 for the tables. Messages 32
-bytes long arrive about 8.2 cycles apart and the tree array issues one evaluation every 8
-cycles, so the node and leaf steps of the active slot found free issue cycles and no bubble
-was taken (SCRUB_BUBBLES 0).
+cycles for SYMBOL, 38,556 for LEAF, 19,272 for NODE, 16,638 for STATE (66,552 scaled),
+16,416 for THRESHOLD and 16,422 for MAP (65,664 and 65,688 scaled) and at most 33,234 for
+the tables. Messages 32 bytes long arrive about 8.2 cycles apart and the tree array issues
+one evaluation every 8 cycles, so the node and leaf steps of the active slot found free
+issue cycles and no bubble was taken (SCRUB_BUBBLES 0).
 
 In the reduced configuration the tree array issues one evaluation every 32 cycles, so the
 same traffic overloads it four times (172,160 of 235,966 evaluations were dropped in
