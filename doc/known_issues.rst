@@ -57,18 +57,19 @@ failure, so it does not fail the run.
 |        |                                                              | harness proves the 128-entry ring alone (Test  |
 |        |                                                              | Plan, section 5.4).                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K13    | make gls completes neither gate-level run of the reduced     | Earlier runs, with a module per cell, were     |
-|        | netlist (1,503,420 cells and 146,480 flops in the earlier    | stopped at 7 to 15 GB while the simulators     |
-|        | make synth). The runs now take the netlist flattened into    | were still reading the netlist. The tree array |
-|        | one module of gate primitives. On the register file's        | (570,015 cells) and the feature unit (547,343  |
-|        | netlist (13,377 cells) this gave 32,406 gates, which Icarus  | cells) make up three quarters of it. In this   |
-|        | compiled in 27 s with 65 MB above its base, so about 3.6     | revision the shared machine had no free memory |
-|        | million gates, 7 GB and an hour of compiling are expected    | for about an hour, and the synthesis was held  |
-|        | for the whole netlist. That is an estimate, not a            | for that time. Each step of make gls is        |
-|        | measurement. The synthesis of the reduced netlist for make   | limited to 12 GB (SGB_GLS_LIMIT_GB).           |
-|        | gls was started in this revision and was stopped before it   |                                                |
-|        | finished, so no result exists for test_basic on the netlist  |                                                |
-|        | or for the reset from unknown state.                         |                                                |
+| K13    | make gls completes neither gate-level run of the reduced     | The flat netlist is estimated at 3.6 million   |
+|        | netlist. make synth at reduced size (4 lanes, 256            | gates, and Yosys holds all of them with their  |
+|        | instruments) now finishes: 1,345,068 cells, 131,155 flops    | hierarchical names at once. The tree array     |
+|        | and 165 macros in 1 h 54 min, worst setup slack 323.7 ps at  | (570,439 cells) and the feature unit (447,613  |
+|        | the slow corner before placement, with the port delays of    | cells) are three quarters of the netlist.      |
+|        | the earlier SDC. The next step of make gls, which flattens   | Flattening each unit module in its own         |
+|        | that netlist into one module of gate primitives in one Yosys | process, and keeping the units as modules of   |
+|        | process, crashed at the 12 GB step limit after about 4       | the simulated netlist, would bound one step by |
+|        | minutes in the flatten pass. A second run with a 20 GB limit | the largest unit. That was not tried. The      |
+|        | held 16.9 GB after 8 minutes, still in the flatten pass, and | machine has 24 GB.                             |
+|        | was stopped before the machine ran out of memory. So no      |                                                |
+|        | result exists for test_basic on the netlist or for the reset |                                                |
+|        | from unknown state.                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K35    | SCRUB_BUBBLES is reported by the top-level tests but         | The counter depends on issue timing, so the    |
 |        | compared with nothing. In the last run it was 3,358 in       | reference model reports it instead of          |
