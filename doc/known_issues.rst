@@ -68,20 +68,11 @@ failure, so it does not fail the run.
 |        | finished, so no result exists for test_basic on the netlist  |                                                |
 |        | or for the reset from unknown state.                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K34    | Error injection into the TYPE and FIELD arrays flips bits    | The behaviour was kept when the field table    |
-|        | only in host writes. Section 14.6 of the specification says  | moved into a RAM row, and the reference model  |
-|        | that an armed flip lands in the next codeword written by any | and the tests follow it. Found by reading the  |
-|        | writer, and initialization writes and corrected write-backs  | extractor, not by a test.                      |
-|        | of these arrays never take it.                               |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K35    | SCRUB_BUBBLES is reported by the top-level tests but         | The counter depends on issue timing, so the    |
-|        | compared with nothing. In the last run it was 3,358 in       | reference model reports it instead of          |
-|        | test_scrub_line_rate and 4 in test_latency_16b_frames, and 0 | comparing it. Its increment is checked only in |
-|        | in test_scrub_full_rate and test_throughput_20000, where     | the tree lane unit test.                       |
-|        | 32-byte messages leave the full tree array free issue        |                                                |
-|        | cycles.                                                      |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K36    | When dv/run_tests.py stops a build at its time limit, the    | The runner ends the make process but not its   |
-|        | C++ compiler processes of that build keep running.           | process group. Seen while several builds       |
-|        |                                                              | shared one machine.                            |
+| K34    | test:test_err_inject_writeback fails. The TYPE and FIELD     | The behaviour was kept when the field table    |
+|        | arrays take an armed ECC flip only in host writes, while     | moved into a RAM row. The reference model now  |
+|        | section 14.6 of the specification says that an armed flip    | follows the specification, and the test stays  |
+|        | lands in the next codeword written by any writer. The        | in the suite as a known failure until the RTL  |
+|        | write-back after a host read of a TYPE word and after a      | takes the flip in these writers.               |
+|        | scrub read of a FIELD word leave ECC_INJECT.ARM set, so the  |                                                |
+|        | test's poll of ARM times out.                                |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -77,8 +77,8 @@ At the end of each test the host clears CTRL.ENABLE, waits for STATUS.IDLE, issu
 STATS_SNAPSHOT and reads all 40 counters, the sequence state of the partitions in use, and
 the committed state of every instrument of the test through HOST_READ (valid bits, epoch and
 all 16 words). The state memory access counts are checked through STATE_READS and
-STATE_WRITES. SCRUB_BUBBLES depends on the timing of the tree array's issue, so it is
-reported and not compared. A test passes when the simulation ends with exit code 0 and prints TEST PASSED.
+STATE_WRITES. SCRUB_BUBBLES is checked as section 1.5 describes. A test passes when the
+simulation ends with exit code 0 and prints TEST PASSED.
 A cycle watchdog, set from the test's own length, ends a hung run with $fatal.
 
 1.3 Latency measurement
@@ -109,10 +109,10 @@ directory.
 +--------------+-----------------------------------------------------------------------------------+
 | host.txt     | host program: writes with expected response, reads with expected value and mask,  |
 |              | polls, idle cycles, batch release and wait, sink mode, waits for the expected     |
-|              | records, resets, reported registers, the scrub pass watch with its scaling and    |
-|              | limit, fault read-outs matched in any order, checks of the irq_o level, accesses  |
-|              | timed against a bound, a write left waiting while the program goes on and the     |
-|              | check of its response, and the end                                                |
+|              | records, resets, reported registers and registers held to the bound of section    |
+|              | 1.5, the scrub pass watch with its scaling and limit, fault read-outs matched in  |
+|              | any order, checks of the irq_o level, accesses timed against a bound, a write     |
+|              | left waiting while the program goes on and the check of its response, and the end |
 +--------------+-----------------------------------------------------------------------------------+
 | records.txt  | expected records per reset phase, with the beat that carried the handover byte    |
 |              | and the latency group                                                             |
@@ -129,6 +129,47 @@ Counters, sequence state and committed state are expected reads in host.txt, lab
 the register they check. The simulation takes two plusargs for reading a failure: +trace prints
 every host command as it starts, and +max_errors=N raises the number of errors printed (20
 by default).
+
+1.5 Scrub bubbles
+-----------------
+
+Every test that reads the counters checks SCRUB_BUBBLES from the same STATS_SNAPSHOT. The
+model chooses the check, and the testbench, which owns the cycle count, evaluates the bound.
+Only trees occupy the active slot's node and leaf banks (Interface Specification, section
+14.2), so no scrub step, host read or write-back can wait on them before the first input beat
+after a reset. The first bubble follows a wait of 512 cycles and every later one comes at least
+512 cycles after the one before, so the bound is
+
+    B = floor((t_snapshot - t_traffic) / 512)
+
+where t_traffic is the cycle of the first beat with s_axis_tvalid_i at 1 after the last
+release of rst_ni, and t_snapshot the cycle in which the testbench has the response of the
+last STATS_SNAPSHOT write. B is 0 when no beat arrived before the snapshot. Taking the cycle
+of the response rather than of the snapshot itself only loosens the bound. The testbench
+prints each count with its bound and cycles.
+
+The checks are given in the following table.
+
++-----------------+----------------------------------------------------------------------------+
+| Check           | Applies when                                                               |
++=================+============================================================================+
+| exactly 0       | the model processed every frame since the last reset, and either the       |
+|                 | evaluations since that reset are at most 60 at LANES = 16 (13 at           |
+|                 | LANES = 4), or at most that many ran while SCRUB_INTERVAL was not 0 and no |
+|                 | MODEL_CMD READ of the active slot and no correctable node or leaf word of  |
+|                 | the active slot was met                                                    |
++-----------------+----------------------------------------------------------------------------+
+| at most B       | every other test                                                           |
++-----------------+----------------------------------------------------------------------------+
+| above 0, at     | test_scrub_line_rate, whose node and leaf passes need bubbles              |
+| most B          |                                                                            |
++-----------------+----------------------------------------------------------------------------+
+
+An evaluation holds the banks for 128 / LANES issue cycles, so 60 evaluations at LANES = 16
+hold them for at most 480 consecutive cycles and 13 at LANES = 4 for at most 416. Both stay
+below 512 by more than the 128 / LANES + 16 cycles that a host read may add, so no wait reaches
+512 cycles. Without the scrub, host reads and write-backs of the active slot's banks, nothing
+waits at all.
 
 2. Tests
 ========
@@ -322,8 +363,7 @@ section 1.2, and in addition the points in the following table.
 +--------------------------------------+-----------------------------------------------------------+
 | test_throughput_20000                | 20,000 back-to-back 32-byte evaluating messages in 445    |
 |                                      | frames at line rate over three partitions. EVALUATIONS is |
-|                                      | 20,000 and EVAL_DROPPED is 0. SCRUB_BUBBLES, the issue    |
-|                                      | cycles left empty for the scrub, is reported.             |
+|                                      | 20,000 and EVAL_DROPPED is 0.                             |
 +--------------------------------------+-----------------------------------------------------------+
 | test_random_1 to test_random_10      | Eight batches of random packets on fixed seeds (the seeds |
 |                                      | are in dv/tests/cases/random_seeds.txt): all message      |
@@ -366,8 +406,10 @@ section 1.2, and in addition the points in the following table.
 |                                      | longest scaled pass must not exceed 3,200,000 cycles (10  |
 |                                      | ms at 320 MHz), and every array must complete its passes  |
 |                                      | within the time of the 7,000 frames sent (2.73 million    |
-|                                      | cycles). PKT_COMMITTED, EVALUATIONS, EVAL_DROPPED and     |
-|                                      | SCRUB_BUBBLES are reported.                               |
+|                                      | cycles). PKT_COMMITTED, EVALUATIONS and EVAL_DROPPED are  |
+|                                      | reported. SCRUB_BUBBLES must be above 0 and within the    |
+|                                      | bound of section 1.5, because the node and leaf passes of |
+|                                      | the overloaded tree array need bubbles.                   |
 +--------------------------------------+-----------------------------------------------------------+
 | test_scrub_issue_load                | The same with 11 evaluating 32-byte messages and 69       |
 |                                      | 16-byte updates in each full frame, which keeps the       |
@@ -434,6 +476,12 @@ entry position of INGRESS_BUF and EVAL_QUEUE, and the PACKET_ID of a dropped fra
 fault) is masked. The model reads the table words as section 14.4 states: a frame reads all
 32 FILTER words, a message reads its TYPE word and the 16 FIELD words of its type, and every
 message that resolves reads the 32 UPDATE words of its type and the 64 FEATURE words.
+In the model an armed flip lands in the next codeword of its array written by any writer
+(Interface Specification, section 14.6): host writes, the write-back of every corrected word
+(the lowest of several in one array first), the commit drain in message order, the poisoned
+rewrite of a STATE row and, for UPDATE armed before INIT_DONE, the initialization write of
+UPDATE_OP[0][0]. A flip armed before INIT_DONE for another initialized array lands at an
+address that the ports do not show, so the model refuses such a test.
 
 The tests are listed in the following table.
 
@@ -519,6 +567,18 @@ The tests are listed in the following table.
 +------------------------------+-------------------------------------------------------------------+
 | test_err_corrected_writeback | Correctable threshold and state words are corrected for their     |
 |                              | first read and written back, so later reads count nothing.        |
++------------------------------+-------------------------------------------------------------------+
+| test_err_inject_writeback    | Flips taken by writers other than the host (Interface             |
+|                              | Specification, section 14.6). A single-bit flip of UPDATE armed   |
+|                              | before INIT_DONE lands in UPDATE_OP[0][0], which a host read      |
+|                              | corrects. A TYPE word stored with one flip by a host write is     |
+|                              | corrected by a host read, whose write-back takes a second armed   |
+|                              | flip, and ARM clears. A FIELD word stored with one flip is found  |
+|                              | by the scrub (SCRUB_INTERVAL 64), whose write-back takes a second |
+|                              | armed flip, and ARM clears before the scrub is stopped again. In  |
+|                              | each case the next host read corrects the word again (a second    |
+|                              | ECC_CORRECTED count and fault with PACKET_ID 0), and the read     |
+|                              | after it finds the word clean.                                    |
 +------------------------------+-------------------------------------------------------------------+
 | test_err_out_fifo            | An uncorrectable record (reserved bits 24 and 25 of beat 0) is    |
 |                              | sent as read, and a correctable one is corrected.                 |

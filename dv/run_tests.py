@@ -9,8 +9,10 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 import traceback
 from pathlib import Path
@@ -78,16 +80,64 @@ def show(path):
         return str(path)
 
 
+# Every build and simulation runs in a process group of its own, so that a time-out
+# or an interrupted run ends the compilers that make started as well
+GRACE_SECONDS = 10
+GROUPS = set()
+GROUPS_LOCK = threading.Lock()
+STOPPING = threading.Event()
+
+
+def end_group(proc):
+    """SIGTERM to the whole group, then SIGKILL to what is left after the grace period."""
+    try:
+        os.killpg(proc.pid, signal.SIGTERM)
+    except ProcessLookupError:
+        return
+    deadline = time.time() + GRACE_SECONDS
+    while time.time() < deadline:
+        proc.poll()
+        try:
+            os.killpg(proc.pid, 0)
+        except ProcessLookupError:
+            return
+        time.sleep(0.2)
+    try:
+        os.killpg(proc.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    proc.wait()
+
+
+def end_all_groups():
+    STOPPING.set()
+    with GROUPS_LOCK:
+        procs = list(GROUPS)
+    for proc in procs:
+        end_group(proc)
+
+
 def run(cmd, cwd, log, timeout):
     with open(log, "a") as out:
         out.write("$ " + " ".join(str(c) for c in cmd) + "\n")
         out.flush()
+        if STOPPING.is_set():
+            out.write("not started, the run was interrupted\n")
+            return 130
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        with GROUPS_LOCK:
+            GROUPS.add(proc)
         try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
+            proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             out.write(f"wall-clock time-out after {timeout} s\n")
+            out.flush()
+            end_group(proc)
             return 124
+        finally:
+            with GROUPS_LOCK:
+                GROUPS.discard(proc)
     return proc.returncode
 
 
@@ -215,34 +265,44 @@ def schedule(tasks, jobs):
     A task starts once every task it needs has finished. If one of them
     failed, the task is not run and takes that task's result.
     """
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        try:
+            dispatch(tasks, jobs, pool)
+        except KeyboardInterrupt:
+            # The pool waits for its threads on the way out, so their process
+            # groups are ended first
+            end_all_groups()
+            raise
+
+
+def dispatch(tasks, jobs, pool):
     pending = list(tasks)
     running = {}
     free = jobs
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        while pending or running:
-            for task in list(pending):
-                if all(n.result is not None for n in task.needs):
-                    failed = [n for n in task.needs if not n.result[0]]
-                    if failed:
-                        task.result = failed[0].result
-                        pending.remove(task)
-            ready = [t for t in pending if all(n.result is not None for n in t.needs)]
-            ready.sort(key=lambda t: -t.priority())
-            for task in ready:
-                if free == 0:
-                    break
-                tokens = min(task.tokens, free)
-                free -= tokens
-                pending.remove(task)
-                running[pool.submit(timed, task, tokens)] = (task, tokens)
-            if not running:
-                continue
-            done, _ = concurrent.futures.wait(running,
-                                              return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                task, tokens = running.pop(future)
-                task.result = future.result()
-                free += tokens
+    while pending or running:
+        for task in list(pending):
+            if all(n.result is not None for n in task.needs):
+                failed = [n for n in task.needs if not n.result[0]]
+                if failed:
+                    task.result = failed[0].result
+                    pending.remove(task)
+        ready = [t for t in pending if all(n.result is not None for n in t.needs)]
+        ready.sort(key=lambda t: -t.priority())
+        for task in ready:
+            if free == 0:
+                break
+            tokens = min(task.tokens, free)
+            free -= tokens
+            pending.remove(task)
+            running[pool.submit(timed, task, tokens)] = (task, tokens)
+        if not running:
+            continue
+        done, _ = concurrent.futures.wait(running,
+                                          return_when=concurrent.futures.FIRST_COMPLETED)
+        for future in done:
+            task, tokens = running.pop(future)
+            task.result = future.result()
+            free += tokens
 
 
 def timed(task, tokens):
@@ -350,8 +410,17 @@ def main():
         tasks.append(task)
         reported[unit] = task
 
+    # SIGTERM ends the run as Ctrl-C does, and either ends every running group
+    def terminated(signum, frame):
+        raise KeyboardInterrupt
+
+    signal.signal(signal.SIGTERM, terminated)
     start = time.time()
-    schedule(tasks, jobs)
+    try:
+        schedule(tasks, jobs)
+    except KeyboardInterrupt:
+        print("interrupted, the running builds and simulations were ended", flush=True)
+        return 130
 
     # Another run may have written the file meanwhile, so it is read again
     if durations_path.exists():

@@ -396,6 +396,33 @@ module tb_top #(
     end
   end
 
+  // ===========================================================================
+  // Bubble bound
+  // ===========================================================================
+
+  // A bubble needs a wait of the bubble interval on the active slot's banks, which
+  // only trees occupy, so the bound counts from the first input beat after reset.
+  // The snapshot cycle is taken after the write response, which only loosens it.
+  localparam logic [15:0] COMMAND_ADDR = REG_BASE_GLOBAL + 16'h0018;
+
+  longint traffic_start;
+  longint snapshot_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      traffic_start = -1;
+    end else if (s_axis_tvalid && traffic_start < 0) begin
+      traffic_start = mac.cycle;
+    end
+  end
+
+  function automatic longint bubble_bound(input int interval);
+    if (traffic_start < 0 || snapshot_cycle <= traffic_start || interval <= 0) begin
+      return 0;
+    end
+    return (snapshot_cycle - traffic_start) / longint'(interval);
+  endfunction
+
   always @(posedge clk) begin
     if (mac.cycle > watchdog) begin
       $fatal(1, "watchdog: %0d cycles, host at line %0d", mac.cycle, host_line);
@@ -434,6 +461,9 @@ module tb_top #(
     host.write(addr, data, strb, resp);
     if (resp !== 2'(expected)) begin
       fail($sformatf("write %04h = %08h: response %0d, expected %0d", addr, data, resp, expected));
+    end
+    if (addr == COMMAND_ADDR && data[7:0] == 8'd1) begin
+      snapshot_cycle = mac.cycle;
     end
   endtask
 
@@ -699,9 +729,13 @@ module tb_top #(
   // Reports and measurements
   // ===========================================================================
 
-  task automatic reg_report(input logic [15:0] addr, input string label, input int check);
+  // Checks 3 and 4 hold the count to one per interval cycles of traffic up to the
+  // last STATS_SNAPSHOT, and check 4 also requires a nonzero count
+  task automatic reg_report(input logic [15:0] addr, input string label, input int check,
+                            input int interval);
     logic [31:0] data;
     logic [1:0]  resp;
+    longint      bound;
     host.read(addr, data, resp);
     if (resp !== 2'd0) begin
       fail($sformatf("read %04h (%s): response %0d", addr, label, resp));
@@ -713,6 +747,18 @@ module tb_top #(
     if (check == 2 && data != skipped_signals) begin
       fail($sformatf("read %04h (%s): %0d, but %0d expected signals were not sent", addr,
                      label, data, skipped_signals));
+    end
+    if (check == 3 || check == 4) begin
+      bound = bubble_bound(interval);
+      $display("report %s: bound %0d from %0d cycles of traffic, one per %0d", label, bound,
+               (traffic_start < 0 || snapshot_cycle <= traffic_start) ? 0
+               : snapshot_cycle - traffic_start, interval);
+      if (longint'(data) > bound) begin
+        fail($sformatf("read %04h (%s): %0d, above the bound of %0d", addr, label, data, bound));
+      end
+      if (check == 4 && data == 0) begin
+        fail($sformatf("read %04h (%s): 0, expected a nonzero count", addr, label));
+      end
     end
   endtask
 
@@ -1021,8 +1067,10 @@ module tb_top #(
           end
         end
         "D": begin
-          void'($sscanf(line, "D %h %d %s", addr, a, label));
-          reg_report(addr[15:0], label, a);
+          if ($sscanf(line, "D %h %d %s %d", addr, a, label, b) != 4) begin
+            b = 0;
+          end
+          reg_report(addr[15:0], label, a, b);
         end
         "L": begin
           void'($sscanf(line, "L %s %h %h %h %h %d %d %s", kind, addr, data, mask, strb, resp,
@@ -1066,6 +1114,8 @@ module tb_top #(
     beat_index    = 0;
     waiting_first = 1'b1;
     since_release = 0;
+    traffic_start = -1;
+    snapshot_cycle = 0;
     held_active   = 1'b0;
     held_answered = 1'b0;
     timing_on     = 1'b0;

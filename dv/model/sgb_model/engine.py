@@ -248,6 +248,10 @@ class Engine(errors.ErrorPaths):
         self.crc_result = 0
 
         self.scrub_interval = 64
+        # evaluations while the scrub runs, and host reads or write-backs of the
+        # active slot's banks, which are what a bubble can wait for
+        self.scrub_evaluations = 0
+        self.active_bank_access = False
         self.reset_errors()
         self.thr_read = (0, 0)
 
@@ -549,6 +553,8 @@ class Engine(errors.ErrorPaths):
             level = (index + 1).bit_length() - 1
             word = ("node", tree, level, (index - (2**level - 1)) >> 1)
         self.hit("model_read_active" if slot_index == self.active_slot else "model_read_inactive")
+        if slot_index == self.active_slot:
+            self.active_bank_access = True
         self.read_ue = word in slot.bad_words
         if self.read_ue:
             # the data read is not defined, so the tests do not compare it
@@ -561,8 +567,12 @@ class Engine(errors.ErrorPaths):
             slot.verified = False
             return regs.OKAY
         if word in slot.corrected_words:
+            # the corrected word is written back, and the write-back takes an armed flip
             self.ecc_event(word_array(word), False, word_index(slot_index, word), 0)
             slot.corrected_words.discard(word)
+            armed = self.take_inject(word_array(word))
+            if armed is not None:
+                (slot.bad_words if armed["double"] else slot.corrected_words).add(word)
         if word[0] == "leaf":
             self.model_data0 = slot.image.leaf[tree][index]
         else:
@@ -615,16 +625,14 @@ class Engine(errors.ErrorPaths):
         slot, partition = resolved
         if self.instrument_state(slot).epoch != self.epoch[partition]:
             self.hit("host_clear_of_stale_instrument")
-        # the lookup reads the row that the clear then replaces
-        if self.read_words(regs.ARR_STATE, [slot], lambda key: key, 0):
+        # the lookup reads the row that the clear then replaces, which cancels its
+        # write-back
+        if self.read_group([(regs.ARR_STATE, slot, slot)], 0, write_back=False):
             self.hit("host_clear_state_row_uncorrectable")
         state = InstrumentState()
         state.epoch = self.epoch[partition]
         self.state[slot] = state
-        self.bad_words.pop((regs.ARR_STATE, slot), None)
-        armed = self.take_inject(regs.ARR_STATE)
-        if armed is not None:
-            self.bad_words[(regs.ARR_STATE, slot)] = armed["double"]
+        self.write_word(regs.ARR_STATE, slot)
         self.count("STATE_WRITES")
 
     def host_read(self, symbol):
@@ -639,7 +647,7 @@ class Engine(errors.ErrorPaths):
         if self.read_words(regs.ARR_STATE, [slot], lambda key: key, 0):
             # the row is rewritten poisoned and the result is not valid
             self.hit("host_read_state_row_uncorrectable")
-            self.bad_words.pop((regs.ARR_STATE, slot), None)
+            self.write_word(regs.ARR_STATE, slot)
             self.state[slot] = self.stale_row(self.epoch[partition])
             self.host_result = None
             return
@@ -699,6 +707,12 @@ class Engine(errors.ErrorPaths):
         if regs.TYPE_BASE <= addr < regs.TYPE_BASE + 0x40:
             return self.host_table_read(regs.ARR_TYPE, (addr - regs.TYPE_BASE) // 4,
                                         self.type_reg[(addr - regs.TYPE_BASE) // 4])
+        if regs.UPDATE_BASE <= addr < regs.UPDATE_BASE + 0x800:
+            offset = addr - regs.UPDATE_BASE
+            msg_type, word, half = offset // 128, (offset % 128) // 8, (offset % 8) // 4
+            return self.host_table_read(regs.ARR_UPDATE, (msg_type, word, half),
+                                        self.update_reg[msg_type][word][half],
+                                        index=16 * msg_type + word)
         if regs.FIELD_BASE <= addr < regs.FIELD_BASE + 0x400:
             offset = addr - regs.FIELD_BASE
             return self.host_table_read(regs.ARR_FIELD, offset // 4,
@@ -976,6 +990,12 @@ class Engine(errors.ErrorPaths):
             for instrument, state in packet["spec"].items():
                 self.state[instrument] = state
             self.count("STATE_WRITES", len(packet["modified"]) + packet["lost"])
+            # the drain writes the rows in message order, and the first takes an armed flip
+            drained = [instrument for instrument in dict.fromkeys(packet.get("history", []))
+                       if instrument in packet["modified"]
+                       or getattr(packet["spec"].get(instrument), "poisoned", False)]
+            for instrument in drained:
+                self.write_word(regs.ARR_STATE, instrument)
             # the drain reads the buffer entries written after arming
             for instrument, double in packet["scb_bad"].items():
                 self.ecc_event(regs.ARR_SCB, double, instrument, packet["id"])
@@ -1139,7 +1159,7 @@ class Engine(errors.ErrorPaths):
                     and self.read_words(regs.ARR_STATE, [instrument], lambda key: key,
                                         packet["id"])):
                 # the row is rewritten stale, and the message has no further effect
-                self.bad_words.pop((regs.ARR_STATE, instrument), None)
+                self.write_word(regs.ARR_STATE, instrument)
                 self.state[instrument] = self.stale_row(packet["epoch_eff"])
                 self.hit("state_row_uncorrectable")
                 if evaluate:
@@ -1277,6 +1297,10 @@ class Engine(errors.ErrorPaths):
                                                "suppressed, corrupt table"))
             return
         self.count("EVALUATIONS")
+        if self.scrub_interval:
+            self.scrub_evaluations += 1
+        if self.slots[packet["slot"]].corrected_words:
+            self.active_bank_access = True
         armed = self.take_inject(regs.ARR_EVAL_QUEUE)
         position = self.eval_queue_position
         self.eval_queue_position = (position + 1) % 4

@@ -675,6 +675,64 @@ def test_err_corrected_writeback(sc):
 
 
 @test
+def test_err_inject_writeback(sc):
+    rng = random.Random(321)
+    items = same_partition(sc, 2)
+    a = items[0]
+    feed = pf.Feed()
+    unused_type = 12
+    field_word = 16 * unused_type + 3
+
+    sc.comment("a flip armed before INIT_DONE lands in the initialization write of "
+               "UPDATE_OP[0][0]")
+    sc.write(regs.SCRUB_INTERVAL, 0)
+    inject(sc, regs.ARR_UPDATE, double=False, bit_a=3)
+    sc.wait_init()
+    check_disarmed(sc, "initialization")
+    sc.read(regs.update_addr(0, 0), "UPDATE_OP[0][0] corrected by a host read")
+    sc.read(regs.update_addr(0, 0), "UPDATE_OP[0][0] after its write-back")
+    check_ecc(sc, "initialization write")
+    drain_faults(sc, "initialization write")
+
+    start(sc, items, enable=False)
+    thresholds(sc, a, ALWAYS_HIGH)
+
+    # Disarming is polled, because a write-back may land after the read response
+    sc.comment("a host write takes the first TYPE flip and the write-back of a host read "
+               "the second")
+    inject(sc, regs.ARR_TYPE, double=False, bit_a=4)
+    sc.write(regs.type_addr(unused_type), 0)
+    check_disarmed(sc, "the TYPE write")
+    inject(sc, regs.ARR_TYPE, double=False, bit_a=9)
+    sc.read(regs.type_addr(unused_type), "TYPE word corrected by the first read")
+    sc.poll(regs.ECC_INJECT, 1, 0, 2000, "ECC_INJECT.ARM cleared by the TYPE write-back")
+    sc.read(regs.type_addr(unused_type), "TYPE word corrected by the second read")
+    sc.read(regs.type_addr(unused_type), "TYPE word clean")
+    check_ecc(sc, "TYPE write-back")
+    drain_faults(sc, "TYPE write-back")
+
+    sc.comment("a host write takes the first FIELD flip and the write-back after the scrub "
+               "read the second")
+    inject(sc, regs.ARR_FIELD, double=False, bit_a=5)
+    sc.write(regs.field_addr(unused_type, 3), 0)
+    check_disarmed(sc, "the FIELD write")
+    inject(sc, regs.ARR_FIELD, double=False, bit_a=11)
+    sc.write(regs.SCRUB_INTERVAL, 64)
+    sc.poll(regs.ECC_INJECT, 1, 0, 60000, "ECC_INJECT.ARM cleared by the FIELD scrub write-back")
+    # A FIELD pass takes 16,384 cycles, so the scrub stops long before it returns
+    sc.write(regs.SCRUB_INTERVAL, 0)
+    sc.engine.scrub_read(regs.ARR_FIELD, field_word, field_word)
+    sc.read(regs.field_addr(unused_type, 3), "FIELD word corrected by a host read")
+    sc.read(regs.field_addr(unused_type, 3), "FIELD word clean")
+    check_ecc(sc, "FIELD scrub write-back")
+    drain_faults(sc, "FIELD scrub write-back")
+
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(items[1], rng)])])
+    finish(sc, items)
+
+
+@test
 def test_err_map(sc):
     rng = random.Random(317)
     items = same_partition(sc, 2)

@@ -10,6 +10,8 @@ FAULT_QUEUE_ENTRIES = 64
 ARRAYS = 16
 PROGRAM_TABLES = (regs.ARR_TYPE, regs.ARR_FIELD, regs.ARR_UPDATE, regs.ARR_FEATURE)
 TABLE_ARRAYS = (regs.ARR_FILTER,) + PROGRAM_TABLES
+UNINITIALIZED = (regs.ARR_INGRESS_BUF, regs.ARR_SCB, regs.ARR_EVAL_QUEUE, regs.ARR_OUT_FIFO,
+                 regs.ARR_FAULT_QUEUE)
 
 
 class Fault:
@@ -31,6 +33,8 @@ class ErrorPaths:
         self.ecc_uncorrectable = [0] * ARRAYS
         self.inject = None
         self.inject_reg = 0
+        # until the host has seen INIT_DONE
+        self.initializing = True
         # injected words not yet found: (array, key) -> True for a double-bit error
         self.bad_words = {}
         # table words found uncorrectable and not rewritten
@@ -81,6 +85,8 @@ class ErrorPaths:
         if data & 1:
             self.inject = dict(array=(data >> 1) & 0x1F, bit_a=(data >> 6) & 0xFF,
                                bit_b=(data >> 14) & 0xFF, double=bool(data >> 22 & 1))
+            if self.initializing:
+                self.arm_before_init()
         else:
             self.inject = None
 
@@ -102,24 +108,38 @@ class ErrorPaths:
         return mask
 
     def write_word(self, array, key):
-        """A host or rewrite write of one table word: repairs it or takes the armed flip."""
+        """Any write of one word (host, initialization, commit, rewrite or write-back):
+        it repairs the word or takes the armed flip."""
         self.bad_words.pop((array, key), None)
         self.corrupt_words.discard((array, key))
         armed = self.take_inject(array)
         if armed is not None:
             self.bad_words[(array, key)] = armed["double"]
 
+    def arm_before_init(self):
+        """A flip armed while initialization runs lands in an initialization write.
+        Only UPDATE names the word it lands in, and TYPE and FEATURE get no
+        initialization write, so their flip waits for the next writer."""
+        array = self.inject["array"]
+        if array == regs.ARR_UPDATE:
+            self.write_word(array, (0, 0, 0))
+        elif array not in (regs.ARR_TYPE, regs.ARR_FEATURE) + UNINITIALIZED:
+            raise ValueError(f"a flip armed for array {array} before INIT_DONE lands in a "
+                             f"word that the model cannot name")
+
     def read_words(self, array, keys, index_of, packet_id):
         """Words of one array read in the same cycle; returns the uncorrectable keys."""
         found = self.read_group([(array, key, index_of(key)) for key in keys], packet_id)
         return [key for _, key in found]
 
-    def read_group(self, words, packet_id):
+    def read_group(self, words, packet_id, write_back=True):
         """Words (array, key, index) that one unit reads in the same cycle, listed in the
         unit's priority order. Every error is counted, and one fault is entered: a newly
         uncorrectable word first, then a correctable one. A table word that is already
-        known to be uncorrectable is counted only. Correctable words are written back.
-        Returns the uncorrectable (array, key) pairs."""
+        known to be uncorrectable is counted only. Correctable words are written back,
+        lowest first within each array, so an armed flip lands in the lowest of them.
+        write_back=False is for a read whose word is rewritten at once, which cancels
+        the write-back. Returns the uncorrectable (array, key) pairs."""
         found = [(array, key, index, self.bad_words[(array, key)])
                  for array, key, index in words if (array, key) in self.bad_words]
         if not found:
@@ -138,6 +158,8 @@ class ErrorPaths:
                 doubles.append((array, key))
                 if array in TABLE_ARRAYS:
                     self.corrupt_words.add((array, key))
+            elif write_back:
+                self.write_word(array, key)
             else:
                 del self.bad_words[(array, key)]
         return doubles
@@ -163,9 +185,14 @@ class ErrorPaths:
             return None, None
         return self.thresholds.get(instrument, (0x7F800000, 0xFF800000))
 
-    def host_table_read(self, array, key, value):
-        self.read_group([(array, key, key)], 0)
+    def host_table_read(self, array, key, value, index=None):
+        self.read_group([(array, key, key if index is None else index)], 0)
         return value
+
+    def scrub_read(self, array, key, index):
+        """The scrub reads one word; a correctable word is written back."""
+        self.hit(f"scrub_read_array_{array}")
+        self.read_group([(array, key, index)], 0)
 
     def verify_walk(self, slot_index, slot):
         """The walk reads every word in order, writes corrected words back and stops at

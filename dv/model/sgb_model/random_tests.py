@@ -391,7 +391,7 @@ def test_latency_16b_frames(sc):
     sc.finish()
 
 
-def scrub_measure(sc, frame_messages):
+def scrub_measure(sc, frame_messages, bubbles=False):
     """Unmodelled traffic while the testbench times two increments of every scrub pass
     counter. Only the scrub passes and the counters below are read. The instrument
     arrays are scaled to the full configuration by their number of words, and the
@@ -413,8 +413,9 @@ def scrub_measure(sc, frame_messages):
     sc.scrub_watch(SCRUB_FRAMES * 390, SCRUBBED, limit=SCRUB_LIMIT, scaled=INSTRUMENT_ARRAYS,
                    scale=FULL_INSTRUMENTS // sc.instruments)
     sc.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
-    for name in ("PKT_COMMITTED", "EVALUATIONS", "EVAL_DROPPED", "SCRUB_BUBBLES"):
+    for name in ("PKT_COMMITTED", "EVALUATIONS", "EVAL_DROPPED"):
         sc.report(regs.counter_addr(name), name)
+    sc.check_bubbles("run", nonzero=bubbles)
     sc.finish()
 
 
@@ -426,7 +427,7 @@ def line_rate_messages(rng, group, k):
 def test_scrub_line_rate(sc):
     sc.comment("32-byte evaluating messages at line rate in full frames, which overload the "
                "reduced tree array four times")
-    scrub_measure(sc, line_rate_messages)
+    scrub_measure(sc, line_rate_messages, bubbles=True)
 
 
 def issue_load_messages(rng, group, k):

@@ -13,8 +13,11 @@ SINK_READY = 0
 SINK_RANDOM = 1
 SINK_STALLED = 2
 
-# Counters that depend on the timing of the tree array's issue, reported only
-TIMED_COUNTERS = ("SCRUB_BUBBLES",)
+# A bubble follows a wait of BUBBLE_INTERVAL cycles, and bubbles are at least that
+# far apart, so the count is bounded by the cycles of traffic
+BUBBLE_INTERVAL = 512
+BUBBLE_BOUND = 3
+BUBBLE_BOUND_NONZERO = 4
 
 
 class Scenario:
@@ -41,6 +44,8 @@ class Scenario:
         self.issue_free = 0.0
         # False sends frames back to back whatever the tree issue
         self.spacing = True
+        # frames since the last reset that the model did not process
+        self.unmodelled = False
 
     # -------------------------------------------------------------------------
     # Host accesses
@@ -100,6 +105,36 @@ class Scenario:
         self.host.append(f"D {addr:04x} {check} {label}")
         self.budget += 20
 
+    def bubbles_none(self):
+        """True when no wait on the active slot's banks can reach BUBBLE_INTERVAL
+        cycles since the last reset. Only trees occupy those banks, 128 / LANES issue
+        cycles for each evaluation, and a host read waits another 128 / LANES + 16
+        cycles, so fewer evaluations than fill the interval with that margin take no
+        bubble. Without the scrub and without host reads or write-backs of the active
+        slot's banks nothing waits at all."""
+        if self.unmodelled:
+            return False
+        engine = self.engine
+        issue = 128 // self.lanes
+        limit = (BUBBLE_INTERVAL - issue - 16) // issue - 1
+        evaluations = engine.counters[regs.COUNTER_ID["EVALUATIONS"]]
+        if evaluations <= limit:
+            return True
+        return engine.scrub_evaluations <= limit and not engine.active_bank_access
+
+    def check_bubbles(self, label, nonzero=False):
+        """SCRUB_BUBBLES of the last STATS_SNAPSHOT: 0 where no bubble can be taken,
+        otherwise at most one per BUBBLE_INTERVAL cycles from the first input beat
+        after reset to the snapshot, and nonzero when asked."""
+        addr = regs.counter_addr("SCRUB_BUBBLES")
+        if not nonzero and self.bubbles_none():
+            self.read(addr, f"{label} SCRUB_BUBBLES, none taken")
+            return
+        check = BUBBLE_BOUND_NONZERO if nonzero else BUBBLE_BOUND
+        label = f"{label} SCRUB_BUBBLES".replace(" ", "_")
+        self.host.append(f"D {addr:04x} {check} {label} {BUBBLE_INTERVAL}")
+        self.budget += 20
+
     def scrub_watch(self, timeout, arrays, bound=None, open_arrays=(), limit=0, scaled=(),
                     scale=1):
         """Arrays in open_arrays may stay incomplete: the watch then ends once the others
@@ -145,6 +180,8 @@ class Scenario:
             self.engine.hit("sink_stalled_traffic")
         """process=False: the frames are cut by a reset and never reach the model."""
         self.batch += 1
+        if not process:
+            self.unmodelled = True
         for frame in frames:
             frame.index = len(self.frames)
             frame.batch = self.batch
@@ -207,6 +244,7 @@ class Scenario:
         self.engine.hit("reset_mid_traffic" if probe == 0 else "reset_probe_held")
         self.phases.append(self.engine.records)
         self.engine.reset()
+        self.unmodelled = False
         self.host.append(f"X {low_cycles} {probe} {beats}")
         self.budget += low_cycles + beats + 100
         # the probe writes COMMAND_ARG
@@ -224,6 +262,7 @@ class Scenario:
     def wait_init(self):
         self.poll(regs.STATUS, regs.STATUS_INIT_DONE, regs.STATUS_INIT_DONE, 40000,
                   "STATUS.INIT_DONE")
+        self.engine.initializing = False
 
     def set_enable(self, enable):
         self.write(regs.CTRL, int(enable))
@@ -319,7 +358,9 @@ class Scenario:
                                  f"counter table: {counters}")
         self.write(regs.COMMAND, regs.CMD_STATS_SNAPSHOT)
         for index, name in enumerate(regs.COUNTER_NAMES):
-            if name in reported or name in TIMED_COUNTERS:
+            if name == "SCRUB_BUBBLES":
+                self.check_bubbles(label)
+            elif name in reported:
                 self.report(regs.COUNTER_BASE + 4 * index, f"{label} {name}")
             else:
                 self.read(regs.COUNTER_BASE + 4 * index, f"{label} {name}")

@@ -923,6 +923,7 @@ def test_register_before_init(sc):
     sc.write(regs.IRQ_ENABLE, regs.IRQ_INIT_DONE)
     sc.read(regs.IRQ_STATUS, "IRQ_STATUS.INIT_DONE", mask=regs.IRQ_INIT_DONE)
     sc.irq_pin("INIT_DONE interrupt")
+    sc.check_counters("after initialization")
     sc.finish()
 
 
@@ -1121,8 +1122,6 @@ def test_throughput_20000(sc):
     sc.wait_records()
     sc.set_enable(False)
     sc.check_counters()
-    sc.comment("issue cycles that the scrub and host accesses took from the tree array")
-    sc.report(regs.counter_addr("SCRUB_BUBBLES"), "SCRUB_BUBBLES of the run")
     sc.check_sequence((0, 1, 2))
     for item in items:
         sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
