@@ -698,19 +698,6 @@ def test_err_inject_writeback(sc):
     thresholds(sc, a, ALWAYS_HIGH)
 
     # Disarming is polled, because a write-back may land after the read response
-    sc.comment("a host write takes the first TYPE flip and the write-back of a host read "
-               "the second")
-    inject(sc, regs.ARR_TYPE, double=False, bit_a=4)
-    sc.write(regs.type_addr(unused_type), 0)
-    check_disarmed(sc, "the TYPE write")
-    inject(sc, regs.ARR_TYPE, double=False, bit_a=9)
-    sc.read(regs.type_addr(unused_type), "TYPE word corrected by the first read")
-    sc.poll(regs.ECC_INJECT, 1, 0, 2000, "ECC_INJECT.ARM cleared by the TYPE write-back")
-    sc.read(regs.type_addr(unused_type), "TYPE word corrected by the second read")
-    sc.read(regs.type_addr(unused_type), "TYPE word clean")
-    check_ecc(sc, "TYPE write-back")
-    drain_faults(sc, "TYPE write-back")
-
     sc.comment("a host write takes the first FIELD flip and the write-back after the scrub "
                "read the second")
     inject(sc, regs.ARR_FIELD, double=False, bit_a=5)
@@ -726,6 +713,19 @@ def test_err_inject_writeback(sc):
     sc.read(regs.field_addr(unused_type, 3), "FIELD word clean")
     check_ecc(sc, "FIELD scrub write-back")
     drain_faults(sc, "FIELD scrub write-back")
+
+    sc.comment("a host write takes the first TYPE flip and the write-back of a host read "
+               "the second")
+    inject(sc, regs.ARR_TYPE, double=False, bit_a=4)
+    sc.write(regs.type_addr(unused_type), 0)
+    check_disarmed(sc, "the TYPE write")
+    inject(sc, regs.ARR_TYPE, double=False, bit_a=9)
+    sc.read(regs.type_addr(unused_type), "TYPE word corrected by the first read")
+    sc.poll(regs.ECC_INJECT, 1, 0, 2000, "ECC_INJECT.ARM cleared by the TYPE write-back")
+    sc.read(regs.type_addr(unused_type), "TYPE word corrected by the second read")
+    sc.read(regs.type_addr(unused_type), "TYPE word clean")
+    check_ecc(sc, "TYPE write-back")
+    drain_faults(sc, "TYPE write-back")
 
     sc.set_enable(True)
     sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(items[1], rng)])])
