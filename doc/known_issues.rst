@@ -72,7 +72,6 @@ failure, so it does not fail the run.
 |        | arrays take an armed ECC flip only in host writes, while     | moved into a RAM row. The reference model now  |
 |        | section 14.6 of the specification says that an armed flip    | follows the specification, and the test stays  |
 |        | lands in the next codeword written by any writer. The        | in the suite as a known failure until the RTL  |
-|        | write-back after a host read of a TYPE word and after a      | takes the flip in these writers.               |
-|        | scrub read of a FIELD word leave ECC_INJECT.ARM set, so the  |                                                |
-|        | test's poll of ARM times out.                                |                                                |
+|        | write-back after a scrub read of a FIELD word leaves         | takes the flip in these writers.               |
+|        | ECC_INJECT.ARM set, so the test's poll of ARM times out.     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

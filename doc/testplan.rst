@@ -478,10 +478,10 @@ fault) is masked. The model reads the table words as section 14.4 states: a fram
 message that resolves reads the 32 UPDATE words of its type and the 64 FEATURE words.
 In the model an armed flip lands in the next codeword of its array written by any writer
 (Interface Specification, section 14.6): host writes, the write-back of every corrected word
-(the lowest of several in one array first), the commit drain in message order, the poisoned
-rewrite of a STATE row and, for UPDATE armed before INIT_DONE, the initialization write of
-UPDATE_OP[0][0]. A flip armed before INIT_DONE for another initialized array lands at an
-address that the ports do not show, so the model refuses such a test.
+(the lowest of several in one array first), the commit drain in message order, and the
+rewrites of an uncorrectable SYMBOL entry, THRESHOLD pair or STATE row. A flip armed before
+INIT_DONE can land in an initialization write at an address that the ports do not show, so
+the model refuses a test that arms an initialized array before INIT_DONE.
 
 The tests are listed in the following table.
 
@@ -569,16 +569,14 @@ The tests are listed in the following table.
 |                              | first read and written back, so later reads count nothing.        |
 +------------------------------+-------------------------------------------------------------------+
 | test_err_inject_writeback    | Flips taken by writers other than the host (Interface             |
-|                              | Specification, section 14.6). A single-bit flip of UPDATE armed   |
-|                              | before INIT_DONE lands in UPDATE_OP[0][0], which a host read      |
-|                              | corrects. A TYPE word stored with one flip by a host write is     |
+|                              | Specification, section 14.6). A FIELD word stored with one flip   |
+|                              | by a host write is found by the scrub (SCRUB_INTERVAL 64), whose  |
+|                              | write-back takes a second armed flip, and ARM clears before the   |
+|                              | scrub is stopped again. A TYPE word stored with one flip is       |
 |                              | corrected by a host read, whose write-back takes a second armed   |
-|                              | flip, and ARM clears. A FIELD word stored with one flip is found  |
-|                              | by the scrub (SCRUB_INTERVAL 64), whose write-back takes a second |
-|                              | armed flip, and ARM clears before the scrub is stopped again. In  |
-|                              | each case the next host read corrects the word again (a second    |
-|                              | ECC_CORRECTED count and fault with PACKET_ID 0), and the read     |
-|                              | after it finds the word clean.                                    |
+|                              | flip. In each case the next host read corrects the word again (a  |
+|                              | second ECC_CORRECTED count and fault with PACKET_ID 0), and the   |
+|                              | read after it finds the word clean.                               |
 +------------------------------+-------------------------------------------------------------------+
 | test_err_out_fifo            | An uncorrectable record (reserved bits 24 and 25 of beat 0) is    |
 |                              | sent as read, and a correctable one is corrected.                 |

@@ -1136,6 +1136,11 @@ class Engine(errors.ErrorPaths):
             # the lookup reads the MAP word that took the armed flip
             double = packet["map_bad"].pop(instrument)
             self.ecc_event(regs.ARR_MAP, double, instrument, packet["id"])
+            if not double:
+                # the corrected word is written back and takes an armed flip
+                armed = self.take_inject(regs.ARR_MAP)
+                if armed is not None:
+                    packet["map_bad"][instrument] = armed["double"]
             if double:
                 # a lost word opens a poisoned version, which makes no update
                 self.hit("map_word_lost")

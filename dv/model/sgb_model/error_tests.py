@@ -683,17 +683,6 @@ def test_err_inject_writeback(sc):
     unused_type = 12
     field_word = 16 * unused_type + 3
 
-    sc.comment("a flip armed before INIT_DONE lands in the initialization write of "
-               "UPDATE_OP[0][0]")
-    sc.write(regs.SCRUB_INTERVAL, 0)
-    inject(sc, regs.ARR_UPDATE, double=False, bit_a=3)
-    sc.wait_init()
-    check_disarmed(sc, "initialization")
-    sc.read(regs.update_addr(0, 0), "UPDATE_OP[0][0] corrected by a host read")
-    sc.read(regs.update_addr(0, 0), "UPDATE_OP[0][0] after its write-back")
-    check_ecc(sc, "initialization write")
-    drain_faults(sc, "initialization write")
-
     start(sc, items, enable=False)
     thresholds(sc, a, ALWAYS_HIGH)
 

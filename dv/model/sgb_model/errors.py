@@ -117,15 +117,14 @@ class ErrorPaths:
             self.bad_words[(array, key)] = armed["double"]
 
     def arm_before_init(self):
-        """A flip armed while initialization runs lands in an initialization write.
-        Only UPDATE names the word it lands in, and TYPE and FEATURE get no
-        initialization write, so their flip waits for the next writer."""
+        """A flip armed while initialization runs can land in an initialization write,
+        whose word depends on the cycle of the arming, so no test may rely on it. TYPE
+        and FEATURE get no initialization write, so their flip waits for the next
+        writer."""
         array = self.inject["array"]
-        if array == regs.ARR_UPDATE:
-            self.write_word(array, (0, 0, 0))
-        elif array not in (regs.ARR_TYPE, regs.ARR_FEATURE) + UNINITIALIZED:
-            raise ValueError(f"a flip armed for array {array} before INIT_DONE lands in a "
-                             f"word that the model cannot name")
+        if array not in (regs.ARR_TYPE, regs.ARR_FEATURE) + UNINITIALIZED:
+            raise ValueError(f"a flip armed for array {array} before INIT_DONE can land in an "
+                             f"initialization write that the ports do not name")
 
     def read_words(self, array, keys, index_of, packet_id):
         """Words of one array read in the same cycle; returns the uncorrectable keys."""
