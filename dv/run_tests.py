@@ -128,6 +128,9 @@ def run(cmd, cwd, log, timeout):
                                 start_new_session=True)
         with GROUPS_LOCK:
             GROUPS.add(proc)
+        # a group started while the run was being stopped ends at once
+        if STOPPING.is_set():
+            end_group(proc)
         try:
             proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
