@@ -191,8 +191,9 @@ built in the three configurations of the following table.
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
 |            |       |             | test_scrub_issue_load, test_no_array_access_timing,          |
-|            |       |             | test_host_command_before_init, test_err_model_write and the  |
-|            |       |             | random tests of seeds 4 and 7 to 10                          |
+|            |       |             | test_host_command_before_init, test_err_model_write,         |
+|            |       |             | test_err_inject_writeback and the random tests of seeds 4    |
+|            |       |             | and 7 to 10                                                  |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
@@ -324,7 +325,8 @@ section 1.2, and in addition the points in the following table.
 |                                      | arrays (global, model store, decision, error and context  |
 |                                      | windows) is read and written while initialization runs.   |
 |                                      | STATUS.INIT_DONE must still be 0 after each access, and   |
-|                                      | the values must read back. Then the INIT_DONE interrupt.  |
+|                                      | the values must read back. Then the INIT_DONE interrupt   |
+|                                      | and the counters, all 0.                                  |
 +--------------------------------------+-----------------------------------------------------------+
 | test_host_command_before_init        | HOST_READ, then after a reset HOST_CLEAR, written to      |
 |                                      | COMMAND while initialization runs. The write is presented |
