@@ -133,8 +133,9 @@ by default).
 1.5 Scrub bubbles
 -----------------
 
-Every test that reads the counters checks SCRUB_BUBBLES from the same STATS_SNAPSHOT. The
-model chooses the check, and the testbench, which owns the cycle count, evaluates the bound.
+Every top-level test checks SCRUB_BUBBLES with the other counters of each STATS_SNAPSHOT that
+it reads. The model chooses the check, and the testbench, which owns the cycle count,
+evaluates the bound.
 Only trees occupy the active slot's node and leaf banks (Interface Specification, section
 14.2), so no scrub step, host read or write-back can wait on them before the first input beat
 after a reset. The first bubble follows a wait of 512 cycles and every later one comes at least
@@ -146,7 +147,7 @@ where t_traffic is the cycle of the first beat with s_axis_tvalid_i at 1 after t
 release of rst_ni, and t_snapshot the cycle in which the testbench has the response of the
 last STATS_SNAPSHOT write. B is 0 when no beat arrived before the snapshot. Taking the cycle
 of the response rather than of the snapshot itself only loosens the bound. The testbench
-prints each count with its bound and cycles.
+prints each bounded count with its bound and cycles.
 
 The checks are given in the following table.
 
