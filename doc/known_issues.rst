@@ -71,17 +71,6 @@ failure, so it does not fail the run.
 |        | result exists for test_basic on the netlist or for the reset |                                                |
 |        | from unknown state.                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K35    | SCRUB_BUBBLES is reported by the top-level tests but         | The counter depends on issue timing, so the    |
-|        | compared with nothing. In the last run it was 3,358 in       | reference model reports it instead of          |
-|        | test_scrub_line_rate and 4 in test_latency_16b_frames, and 0 | comparing it. Its increment is checked only in |
-|        | in test_scrub_full_rate and test_throughput_20000, where     | the tree lane unit test.                       |
-|        | 32-byte messages leave the full tree array free issue        |                                                |
-|        | cycles.                                                      |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K36    | When dv/run_tests.py stops a build at its time limit, the    | The runner ends the make process but not its   |
-|        | C++ compiler processes of that build keep running.           | process group. Seen while several builds       |
-|        |                                                              | shared one machine.                            |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K37    | The fault entries OUTPUT_FULL, OVERRUN and EVAL_QUEUE_FULL   | Found by the tests named. No earlier test      |
 |        | carry the id of the OUT_FIFO (13), INGRESS_BUF (1) and       | compared the ARRAY field of these three        |
 |        | EVAL_QUEUE (9) array in ARRAY, where the Interface           | faults. Records, counters and the other fields |
@@ -89,11 +78,11 @@ failure, so it does not fail the run.
 |        | not a memory fault (test:test_cross_swap_stall_retract,      |                                                |
 |        | test:test_cross_flow_fault_entries).                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K38    | The reference model takes an armed STATE flip only in a      | Found by reading the model and by a first      |
-|        | HOST_CLEAR, and it treats every armed double flip as         | draft of test_cross_state_error_abort, whose   |
-|        | uncorrectable. Section 14.6 of the specification also sends  | bit 40 lies beyond the codeword of state word  |
-|        | the flip into commit writes, and a bit position at or beyond | 0 and gave a correctable word in the RTL, as   |
-|        | the width of the codeword flips nothing.                     | specified. The tests keep both positions below |
+| K38    | The reference model treats every armed double flip as        | Found by reading the model and by a first      |
+|        | uncorrectable, while section 14.6 of the specification says  | draft of test_cross_state_error_abort, whose   |
+|        | that a bit position at or beyond the width of the codeword   | bit 40 lies beyond the codeword of state word  |
+|        | flips nothing.                                               | 0 and gave a correctable word in the RTL, as   |
+|        |                                                              | specified. The tests keep both positions below |
 |        |                                                              | 32.                                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K40    | A frame that ends inside the 16-byte packet header, after    | Section 14.5 of the specification gives 0 for  |
