@@ -790,7 +790,7 @@ rows fall into the groups in the following table.
 | Group                                        | Files                                      | Points |
 +==============================================+============================================+========+
 | Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     81 |
-| localparams at elaboration                   | sgb_tree_lane, sgb_ram_1rw_macro,          |        |
+| localparams at elaboration                   | sgb_tree_level, sgb_ram_1rw_macro,         |        |
 |                                              | sgb_ram_1r1w_macro                         |        |
 +----------------------------------------------+--------------------------------------------+--------+
 | Simulation-only code under ```ifndef         | sgb_secded_enc, sgb_secded_dec, sgb_crc32, |     20 |

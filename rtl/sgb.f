@@ -46,6 +46,7 @@ rtl/feature/sgb_feature_scale.sv
 rtl/feature/sgb_feature_lane.sv
 rtl/feature/sgb_feature_unit.sv
 rtl/tree/sgb_eval_queue.sv
+rtl/tree/sgb_tree_level.sv
 rtl/tree/sgb_tree_lane.sv
 rtl/tree/sgb_tree_maint.sv
 rtl/tree/sgb_tree_faults.sv

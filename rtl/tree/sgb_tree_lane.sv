@@ -52,24 +52,18 @@ module sgb_tree_lane
 
   localparam int unsigned LEVELS = DEPTH;
 
-  function automatic int unsigned level_depth(int unsigned level);
-    return (level == 0) ? TREES_PER_LANE : (TREES_PER_LANE << (level - 1));
-  endfunction
-
-  typedef struct packed {
-    logic                 default_right;
-    logic [FEATURE_W-1:0] feature;
-    fp32_t                threshold;
-  } node_t;
-
   // ===========================================================================
-  // Node banks
+  // Levels
   // ===========================================================================
 
-  logic [     LEVELS-1:0][MAINT_W-1:0]             eval_addr;
-  logic [            1:0][ LEVELS-1:0][CODE_W-1:0] bank_rdata;
-  logic [     CODE_W-1:0]                          writeback_code;
-  logic [NODE_PAIR_W-1:0]                          writeback_data_q;
+  logic [     LEVELS-1:0][    MAINT_W-1:0]             eval_addr;
+  logic [     LEVELS-1:0][            1:0][CODE_W-1:0] bank_rdata;
+  logic [     LEVELS-1:0][NODE_PAIR_W-1:0]             eval_corrected;
+  logic [     LEVELS-1:1][     LEVELS-1:0]             position_q;
+  logic [     LEVELS-1:0][       LEVELS:0]             next_position;
+  logic [ LEAF_IDX_W-1:0]                              leaf_q;
+  logic [     CODE_W-1:0]                              writeback_code;
+  logic [NODE_PAIR_W-1:0]                              writeback_data_q;
 
   sgb_secded_enc #(
     .DATA_W(NODE_PAIR_W)
@@ -78,134 +72,45 @@ module sgb_tree_lane
     .code_o(writeback_code)
   );
 
-  for (genvar m = 0; m < 2; m++) begin : g_slot
-    for (genvar k = 0; k < LEVELS; k++) begin : g_level
-      localparam int unsigned BANK_DEPTH = level_depth(k);
-      localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
+  for (genvar k = 0; k < LEVELS; k++) begin : g_level
+    logic [LEVELS-1:0] position;
 
-      // Every initialization address reaches the deepest level, so an armed
-      // flip during initialization lands in its slot 0 bank
-      localparam bit INIT_FLIP = (m == 0) && (k == LEVELS - 1);
-
-      logic               eval_hit;
-      logic               maint_hit;
-      logic               req;
-      logic               we;
-      logic [BANK_AW-1:0] addr;
-      logic [ CODE_W-1:0] wdata;
-
-      assign eval_hit = read_valid_i[k] && (read_slot_i[k] == 1'(m));
-      assign maint_hit = maint_req_i
-                         && (maint_init_i
-                             ? (32'(maint_addr_i) < BANK_DEPTH)
-                             : ((maint_slot_i == 1'(m)) && (32'(maint_level_i) == k)));
-      assign req = eval_hit || maint_hit;
-      assign we = maint_hit && (maint_we_i || maint_init_i);
-      assign addr = maint_hit ? BANK_AW'(maint_addr_i) : BANK_AW'(eval_addr[k]);
-      assign wdata = maint_init_i ? (INIT_FLIP ? maint_flip_i : '0)
-                                  : (maint_writeback_i ? (writeback_code ^ maint_flip_i)
-                                                       : maint_wdata_i);
-
-      sgb_ram_1rw #(
-        .WIDTH(CODE_W),
-        .DEPTH(BANK_DEPTH)
-      ) u_bank (
-        .clk_i  (clk_i),
-        .req_i  (req),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(bank_rdata[m][k])
-      );
-
-      `SGB_ASSERT(one_user_per_cycle, !(eval_hit && maint_hit))
-    end
-  end
-
-  // ===========================================================================
-  // Evaluation path
-  // ===========================================================================
-
-  logic [    LEVELS-1:0]                  read_valid_q;
-  logic [    LEVELS-1:0]                  read_slot_q;
-  logic [    LEVELS-1:0][    MAINT_W-1:0] read_addr_q;
-  logic [    LEVELS-1:0][NODE_PAIR_W-1:0] pair_q;
-  logic [    LEVELS-1:1][     LEVELS-1:0] position_q;
-  logic [    LEVELS-1:0][       LEVELS:0] next_position;
-  logic [    LEVELS-1:0]                  go_right;
-  logic [LEAF_IDX_W-1:0]                  leaf_q;
-
-  logic [    LEVELS-1:0][NODE_PAIR_W-1:0] eval_corrected;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= '0;
-    end else begin
-      read_valid_q <= read_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_slot_q <= read_slot_i;
-    read_addr_q <= eval_addr;
-  end
-
-  for (genvar k = 0; k < LEVELS; k++) begin : g_path
-    logic  [NODE_PAIR_W-1:0] corrected;
-    logic                    ce;
-    logic                    ue;
-    node_t                   node;
-    logic                    half;
-    fp32_t                   value;
-    logic                    value_missing;
-    logic                    value_nan;
-    logic                    below;
-
-    // Read and correct
-    sgb_secded_dec #(
-      .DATA_W(NODE_PAIR_W)
-    ) u_dec (
-      .code_i(bank_rdata[read_slot_q[k]][k]),
-      .data_o(corrected),
-      .ce_o  (ce),
-      .ue_o  (ue)
-    );
-
-    always_ff @(posedge clk_i) begin
-      pair_q[k] <= corrected;
-    end
-
-    assign eval_corrected[k] = corrected;
-
-    assign eval_ce_o[k]      = read_valid_q[k] && ce;
-    assign eval_ue_o[k]      = read_valid_q[k] && ue;
-    assign eval_addr_o[k]    = read_addr_q[k];
-
-    // Select and compare
     if (k == 0) begin : g_root
-      assign half = 1'b0;
+      assign position = '0;
     end else begin : g_inner
-      assign half = position_q[k][0];
+      assign position = position_q[k];
     end
 
-    assign node = half ? node_t'(pair_q[k][NODE_PAIR_W-1:NODE_W]) : node_t'(pair_q[k][NODE_W-1:0]);
-    assign value = feature_i[compare_vector_i[k]][node.feature];
-    assign value_missing = missing_i[compare_vector_i[k]][node.feature];
-    assign value_nan = (value[30:23] == 8'hFF) && (value[22:0] != '0);
-
-    sgb_fp_lt_total u_lt (
-      .a_i (value),
-      .b_i (node.threshold),
-      .lt_o(below)
+    sgb_tree_level #(
+      .TREES_PER_LANE(TREES_PER_LANE),
+      .LEVEL         (k)
+    ) u_level (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .read_valid_i     (read_valid_i[k]),
+      .read_slot_i      (read_slot_i[k]),
+      .read_addr_i      (eval_addr[k]),
+      .compare_vector_i (compare_vector_i[k]),
+      .feature_i        (feature_i),
+      .missing_i        (missing_i),
+      .position_i       (position),
+      .next_position_o  (next_position[k]),
+      .maint_req_i      (maint_req_i),
+      .maint_we_i       (maint_we_i),
+      .maint_init_i     (maint_init_i),
+      .maint_writeback_i(maint_writeback_i),
+      .maint_slot_i     (maint_slot_i),
+      .maint_level_i    (maint_level_i),
+      .maint_addr_i     (maint_addr_i),
+      .maint_wdata_i    (maint_wdata_i),
+      .maint_flip_i     (maint_flip_i),
+      .writeback_code_i (writeback_code),
+      .bank_rdata_o     (bank_rdata[k]),
+      .eval_ce_o        (eval_ce_o[k]),
+      .eval_ue_o        (eval_ue_o[k]),
+      .eval_addr_o      (eval_addr_o[k]),
+      .eval_corrected_o (eval_corrected[k])
     );
-
-    assign go_right[k] = (value_missing || value_nan) ? node.default_right : !below;
-
-    if (k == 0) begin : g_root_next
-      assign next_position[k] = (LEVELS + 1)'(go_right[k]);
-    end else begin : g_inner_next
-      assign next_position[k] = (LEVELS + 1)'({position_q[k][k-1:0], go_right[k]});
-    end
   end
 
   // Positions move down one level per cycle
@@ -272,7 +177,7 @@ module sgb_tree_lane
   sgb_secded_dec #(
     .DATA_W(NODE_PAIR_W)
   ) u_maint_dec (
-    .code_i(bank_rdata[maint_slot_q][maint_level_q]),
+    .code_i(bank_rdata[maint_level_q][maint_slot_q]),
     .data_o(maint_corrected),
     .ce_o  (maint_ce),
     .ue_o  (maint_ue)

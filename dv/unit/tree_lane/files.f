@@ -12,6 +12,7 @@ rtl/common/sgb_ram_1r1w_macro.sv
 rtl/common/sgb_ram_1r1w_tile.sv
 rtl/fp/sgb_fp_lt_total.sv
 rtl/tree/sgb_eval_queue.sv
+rtl/tree/sgb_tree_level.sv
 rtl/tree/sgb_tree_lane.sv
 rtl/tree/sgb_tree_maint.sv
 rtl/tree/sgb_tree_faults.sv
