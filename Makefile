@@ -74,13 +74,35 @@ SYNTH_INSTRUMENTS ?= 1024
 synth:
 	SGB_LANES=$(SYNTH_LANES) SGB_INSTRUMENTS=$(SYNTH_INSTRUMENTS) bash syn/synth.sh $(BUILD)/synth
 
-# Size parameters of a unit alone: $(call unit_params,UNIT,LANES,INSTRUMENTS)
-unit_params = $(if $(filter sgb_model_store sgb_tree_array sgb_leaf_reduce,$(1)),LANES $(2),$(if \
-              $(filter sgb_context_mgr sgb_decision,$(1)),INSTRUMENTS $(3),))
+# A unit above about 60,000 cells at reduced size is laid out in pieces: each
+# module in cut_UNIT alone, and UNIT.rest, which is the unit with every instance
+# of those modules cut out (syn/cut.tcl)
+cut_sgb_tree_array      := sgb_tree_lane sgb_eval_queue
+cut_sgb_tree_lane       := sgb_tree_level
+cut_sgb_eval_queue      := sgb_ram_1r1w
+cut_sgb_feature_unit    := sgb_feature_lane sgb_fp_fma_bf16 sgb_fp_mul_bf16
+cut_sgb_field_extractor := sgb_field_lane
 
-# One unit alone at full size, its ports timed by the same SDC: make synth-unit UNIT=sgb_decision
+# Top module and cut modules of a unit or piece: $(call unit_design,UNIT)
+unit_design = $(firstword $(subst ., ,$(1)))
+unit_cut    = $(if $(filter %.rest,$(1)),$(cut_$(call unit_design,$(1))))
+
+# Size parameters of a unit alone: $(call unit_params,UNIT,LANES,INSTRUMENTS). The
+# level piece is the deepest level, which has the largest node banks, and the RAM
+# piece is the evaluation queue's storage (4 words of 2,196 bits in flops).
+trees_per_lane = $(shell echo $$((128 / $(1))))
+unit_params = $(strip \
+  $(if $(filter sgb_model_store sgb_tree_array sgb_leaf_reduce,$(1)),LANES $(2)) \
+  $(if $(filter sgb_tree_lane,$(1)),TREES_PER_LANE $(call trees_per_lane,$(2))) \
+  $(if $(filter sgb_tree_level,$(1)),TREES_PER_LANE $(call trees_per_lane,$(2)) LEVEL 5) \
+  $(if $(filter sgb_ram_1r1w,$(1)),WIDTH 2196 DEPTH 4) \
+  $(if $(filter sgb_context_mgr sgb_decision,$(1)),INSTRUMENTS $(3)))
+
+# One unit or piece alone at full size, its ports timed by the same SDC: make synth-unit UNIT=sgb_decision
 synth-unit:
-	SGB_DESIGN=$(UNIT) SGB_PARAMS="$(call unit_params,$(UNIT),$(SYNTH_LANES),$(SYNTH_INSTRUMENTS))" bash syn/synth.sh $(BUILD)/synth-$(UNIT)
+	SGB_DESIGN=$(call unit_design,$(UNIT)) SGB_CUT="$(call unit_cut,$(UNIT))" \
+	  SGB_PARAMS="$(call unit_params,$(call unit_design,$(UNIT)),$(SYNTH_LANES),$(SYNTH_INSTRUMENTS))" \
+	  bash syn/synth.sh $(BUILD)/synth-$(UNIT)
 
 # -----------------------------------------------------------------------------
 # Place and route unit by unit at reduced size (outside CI)
@@ -93,8 +115,10 @@ PNR_DIR         ?= $(BUILD)/pnr
 # Last flow stage of make pnr-unit (finish, or for example cts to look at the clock tree)
 PNR_STAGE       ?= finish
 PNR_UNITS       ?= sgb_model_store sgb_ingress_buffer sgb_decision sgb_regfile sgb_msg_framer \
-                   sgb_ingress_parser sgb_tree_array sgb_feature_unit sgb_leaf_reduce sgb_context_mgr \
-                   sgb_error_mgr sgb_field_extractor
+                   sgb_ingress_parser sgb_tree_level sgb_tree_lane.rest sgb_eval_queue.rest \
+                   sgb_ram_1r1w sgb_tree_array.rest sgb_feature_lane sgb_fp_fma_bf16 sgb_fp_mul_bf16 \
+                   sgb_feature_unit.rest sgb_leaf_reduce sgb_context_mgr sgb_error_mgr \
+                   sgb_field_lane sgb_field_extractor.rest
 
 # Every unit is run and checked, and the target fails at the end if any unit did
 pnr:
@@ -107,7 +131,9 @@ pnr:
 pnr-unit:
 	mkdir -p $(PNR_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGB_ROOT=$(CURDIR) \
-	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)) DESIGN_NAME=$(UNIT) VERILOG_TOP_PARAMS="$(call unit_params,$(UNIT),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)) DESIGN_NAME=$(call unit_design,$(UNIT)) \
+	  SGB_CUT="$(call unit_cut,$(UNIT))" \
+	  VERILOG_TOP_PARAMS="$(call unit_params,$(call unit_design,$(UNIT)),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
 	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
 	  status=$${PIPESTATUS[0]}; \
 	  python3 syn/pnr_report.py $(PNR_DIR)/$(UNIT) && exit $$status

@@ -20,6 +20,14 @@ export VERILOG_INCLUDE_DIRS = $(SGB_ROOT)/rtl
 export VERILOG_TOP_PARAMS  = LANES $(SGB_LANES) INSTRUMENTS $(SGB_INSTRUMENTS)
 export SDC_FILE            = $(SGB_ROOT)/syn/constraints.sdc
 
+# A layout piece reads the modules in SGB_CUT as black boxes and cuts their instances
+# out of the top module
+export SGB_CUT            ?=
+ifneq ($(strip $(SGB_CUT)),)
+export SYNTH_BLACKBOXES       = $(SGB_CUT)
+export SYNTH_CANONICALIZE_TCL = $(SGB_ROOT)/syn/cut.tcl
+endif
+
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 # Every module keeps its hierarchy, so that syn/report.py can give cells, area and

@@ -82,12 +82,21 @@ def hold_buffers(logs):
     return count
 
 
+def design_dir(work, kind):
+    # A piece such as sgb_tree_array.rest is built in its own WORK_HOME under the
+    # name of its top module
+    folders = sorted((work / kind / "asap7").glob("*/base"))
+    if len(folders) != 1:
+        raise ReportError(f"expected one design under {kind}/asap7, found {len(folders)}")
+    return folders[0]
+
+
 def check(work):
     unit = work.name
-    logs = work / "logs" / "asap7" / unit / "base"
-    reports = work / "reports" / "asap7" / unit / "base"
     row = {"unit": unit, "problems": []}
     try:
+        logs = design_dir(work, "logs")
+        reports = design_dir(work, "reports")
         route_path = logs / "5_2_route.json"
         finish_path = logs / "6_report.json"
         # Cells and utilization after timing repair, before filler cells are placed
@@ -126,15 +135,15 @@ def check(work):
 
 
 def print_table(rows):
-    print(f"{'unit':<22}{'cells':>8}{'buffers':>8}{'hold':>8}{'macros':>8}{'area um2':>11}{'util %':>8}"
+    print(f"{'unit':<26}{'cells':>8}{'buffers':>8}{'hold':>8}{'macros':>8}{'area um2':>11}{'util %':>8}"
           f"{'WC WNS':>9}{'WC TNS':>9}{'BC hold':>9}{'WC hold':>9}{'DRC':>6}{'min':>6}  result")
     for row in rows:
         if "seconds" not in row:
-            print(f"{row['unit']:<22}{'':>108}FAIL")
+            print(f"{row['unit']:<26}{'':>108}FAIL")
             continue
         wc_setup, wc_tns, wc_hold, _ = row["slack"]["WC"]
         bc_hold = row["slack"]["BC"][2]
-        print(f"{row['unit']:<22}{row['cells']:>8}{row['buffers']:>8}{row['hold_buffers']:>8}"
+        print(f"{row['unit']:<26}{row['cells']:>8}{row['buffers']:>8}{row['hold_buffers']:>8}"
               f"{row['macros']:>8}"
               f"{row['area']:>11.1f}{row['utilization']:>8.1f}{wc_setup:>9.1f}{wc_tns:>9.1f}{bc_hold:>9.1f}"
               f"{wc_hold:>9.1f}{row['drc']:>6}{row['seconds'] / 60:>6.0f}  "
