@@ -80,8 +80,9 @@ synth:
 cut_sgb_tree_array      := sgb_tree_lane sgb_eval_queue
 cut_sgb_tree_lane       := sgb_tree_level
 cut_sgb_eval_queue      := sgb_ram_1r1w
-cut_sgb_feature_unit    := sgb_feature_lane sgb_fp_fma_bf16 sgb_fp_mul_bf16
+cut_sgb_feature_unit    := sgb_feature_lane sgb_fp_fma_bf16 sgb_fp_mul_bf16 sgb_feature_tables
 cut_sgb_field_extractor := sgb_field_lane
+cut_sgb_context_mgr     := sgb_context_ring
 
 # Top module and cut modules of a unit or piece: $(call unit_design,UNIT)
 unit_design = $(firstword $(subst ., ,$(1)))
@@ -96,7 +97,7 @@ unit_params = $(strip \
   $(if $(filter sgb_tree_lane,$(1)),TREES_PER_LANE $(call trees_per_lane,$(2))) \
   $(if $(filter sgb_tree_level,$(1)),TREES_PER_LANE $(call trees_per_lane,$(2)) LEVEL 5) \
   $(if $(filter sgb_ram_1r1w,$(1)),WIDTH 2196 DEPTH 4) \
-  $(if $(filter sgb_context_mgr sgb_decision,$(1)),INSTRUMENTS $(3)))
+  $(if $(filter sgb_context_mgr sgb_context_ring sgb_decision,$(1)),INSTRUMENTS $(3)))
 
 # One unit or piece alone at full size, its ports timed by the same SDC: make synth-unit UNIT=sgb_decision
 synth-unit:
@@ -117,8 +118,9 @@ PNR_STAGE       ?= finish
 PNR_UNITS       ?= sgb_model_store sgb_ingress_buffer sgb_decision sgb_regfile sgb_msg_framer \
                    sgb_ingress_parser sgb_tree_level sgb_tree_lane.rest sgb_eval_queue.rest \
                    sgb_ram_1r1w sgb_tree_array.rest sgb_feature_lane sgb_fp_fma_bf16 sgb_fp_mul_bf16 \
-                   sgb_feature_unit.rest sgb_leaf_reduce sgb_context_mgr sgb_error_mgr \
-                   sgb_field_lane sgb_field_extractor.rest
+                   sgb_feature_tables \
+                   sgb_feature_unit.rest sgb_leaf_reduce sgb_context_ring sgb_context_mgr.rest \
+                   sgb_error_mgr sgb_field_lane sgb_field_extractor.rest
 
 # Every unit is run and checked, and the target fails at the end if any unit did
 pnr:

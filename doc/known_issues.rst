@@ -36,17 +36,29 @@ failure, so it does not fail the run.
 |        | detailed routing or earlier, at the end of the working       | registers 125 to 290 ps after it at WC, so     |
 |        | session. After global routing, setup slack at WC was 247.5   | every input bit that feeds a register needs a  |
 |        | ps for sgb_decision (16,870 cells), 982.3 ps for sgb_regfile | chain of buffers (sgb_decision has 286 input   |
-|        | (22,782 cells) and 152.9 ps for sgb_msg_framer (24,932       | bits).                                         |
-|        | cells), with hold slack of about 10 ps. sgb_tree_array,      |                                                |
-|        | sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr have not  |                                                |
-|        | been run, nor have sgb_feature_unit and sgb_field_extractor, |                                                |
-|        | whose tables were moved into RAM macros in this revision.    |                                                |
-|        | Hold repair still adds many buffers after CTS: 4,367 in      |                                                |
-|        | sgb_decision with the write stage (16,863 cells after CTS),  |                                                |
-|        | 4,247 without it and 5,786 with the previous clock tree      |                                                |
-|        | (make pnr-unit UNIT=sgb_decision PNR_STAGE=cts), 5,421 in    |                                                |
-|        | sgb_regfile (13,377 cells from synthesis) and 3,727 in       |                                                |
-|        | sgb_msg_framer.                                              |                                                |
+|        | (22,782 cells) and 152.9 ps for sgb_msg_framer (24,932       | bits). A layout of about 60,000 cells takes    |
+|        | cells), with hold slack of about 10 ps. sgb_leaf_reduce      | about 18 GB, and the machine has 24 GB.        |
+|        | (34,516 cells at reduced size in make synth-unit) and        |                                                |
+|        | sgb_error_mgr have not been run. Nor have the pieces of the  |                                                |
+|        | four units above about 60,000 cells at reduced size, which   |                                                |
+|        | make pnr lays out as pieces: sgb_tree_level,                 |                                                |
+|        | sgb_tree_lane.rest, sgb_eval_queue.rest, sgb_ram_1r1w and    |                                                |
+|        | sgb_tree_array.rest for the tree array, sgb_feature_lane,    |                                                |
+|        | sgb_fp_fma_bf16, sgb_fp_mul_bf16, sgb_feature_tables and     |                                                |
+|        | sgb_feature_unit.rest for the feature unit, sgb_field_lane   |                                                |
+|        | and sgb_field_extractor.rest for the extractor, and          |                                                |
+|        | sgb_context_ring and sgb_context_mgr.rest for the context    |                                                |
+|        | manager (64,946 cells at reduced size in make synth-unit). A |                                                |
+|        | path that crosses a cut, such as a level's compare into the  |                                                |
+|        | read address of the level two below, is timed in each piece  |                                                |
+|        | against the port delays of the SDC rather than against the   |                                                |
+|        | part of the cycle that the other piece leaves, so no layout  |                                                |
+|        | times it whole. Only make synth does. Hold repair still adds |                                                |
+|        | many buffers after CTS: 4,367 in sgb_decision with the write |                                                |
+|        | stage (16,863 cells after CTS), 4,247 without it and 5,786   |                                                |
+|        | with the previous clock tree (make pnr-unit                  |                                                |
+|        | UNIT=sgb_decision PNR_STAGE=cts), 5,421 in sgb_regfile       |                                                |
+|        | (13,377 cells from synthesis) and 3,727 in sgb_msg_framer.   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | proof:ctx, the context manager proof of make formal, does    | The induction still fails on an invariant of   |
 |        | not close. Its k-induction ends UNKNOWN, so its speculation  | the extractor model (Test Plan, section 5.4),  |

@@ -75,12 +75,27 @@ with yosys-abc, yosys-smtbmc and bitwuzla, and Python 3.11 with softfloatpy and 
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them | yes |
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
-| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners (two units passed in an earlier run, K2 in doc/known_issues.rst); make pnr-unit UNIT=name lays out one unit, and PNR_STAGE=cts stops it after the clock tree | no |
+| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners (two units passed in an earlier run, K2 in doc/known_issues.rst); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
 | make gls | the reduced-size netlist of make synth, flattened into one module of gate primitives, in Icarus from unknown state and in Verilator with test_basic (no run has completed yet, K13 in doc/known_issues.rst) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
 The whole block is far past 40,000 cells even at reduced size, so make pnr takes each unit on
-its own. Every simulation starts from random initial state on a fixed seed (the seed lists are
+its own. A layout of about 60,000 cells needs about 18 GB, so a unit above that size at reduced
+size is laid out in pieces. A piece named after a module is that module alone, and a piece
+named UNIT.rest is the unit with every instance of some of its modules cut out during synthesis
+by syn/cut.tcl. A net that fed a cut instance leaves the piece on an output port, and a net that
+one drove enters on an input port, so both are timed by the port delays of the SDC. The flow
+does not rebuild a piece when only its list of cut modules changes, so its build folder must be
+removed first. The pieces are given in the following table.
+
+| Unit | Pieces in make pnr |
+|---|---|
+| sgb_tree_array | sgb_tree_level (the deepest node level), sgb_tree_lane.rest (the lane without its six levels), sgb_eval_queue.rest (the evaluation queue without its storage), sgb_ram_1r1w (that storage, 4 words of 2,196 bits), sgb_tree_array.rest (issue, maintenance and faults) |
+| sgb_feature_unit | sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16, sgb_feature_tables, sgb_feature_unit.rest (the unit without its 16 lanes, 16 FMAs, 16 multipliers and its program tables) |
+| sgb_field_extractor | sgb_field_lane, sgb_field_extractor.rest (the extractor without its 16 field lanes) |
+| sgb_context_mgr | sgb_context_ring, sgb_context_mgr.rest (the manager without its ring) |
+
+Every simulation starts from random initial state on a fixed seed (the seed lists are
 named in the test plan). `.ci/run` starts make coverage at once, beside lint, elaboration and
 the proofs, because the top-level builds and the longest simulations set the length of the run.
 The plain unit tests and then the CI mutants run at a lower priority on the cores left idle.
@@ -121,8 +136,8 @@ before placement, so they contain no wire delay.
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | not measured since the output FIFO's write stage and the clock tree change; the earlier run missed setup by 23.6 ps at WC on the path that the write stage cuts (doc/known_issues.rst, K2) | make pnr |
 | Hold buffers after CTS, sgb_decision at reduced size | none stated | 4,367 of 16,863 cells; before the output FIFO's write stage 4,247, and 5,786 with the previous clock tree | make pnr-unit UNIT=sgb_decision PNR_STAGE=cts |
 | Place and route of sgb_regfile, sgb_msg_framer and sgb_ingress_parser at reduced size | as above | started, stopped before routing finished (doc/known_issues.rst, K2) | make pnr |
-| Place and route of sgb_tree_array, sgb_leaf_reduce, sgb_context_mgr and sgb_error_mgr at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
-| Place and route of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run since their tables moved into RAM macros (doc/known_issues.rst, K2) | make pnr |
+| Place and route of the pieces of sgb_tree_array and sgb_context_mgr, and of sgb_leaf_reduce and sgb_error_mgr, at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
+| Place and route of the pieces of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run (doc/known_issues.rst, K2) | make pnr |
 
 The scrub figure is measured in the configuration full_lanes (16 lanes, 256 instruments),
 which has the tree array of the full instance, so 32-byte evaluating messages at line rate
