@@ -48,17 +48,24 @@ failure, so it does not fail the run.
 |        | sgb_feature_unit.rest for the feature unit, sgb_field_lane   |                                                |
 |        | and sgb_field_extractor.rest for the extractor, and          |                                                |
 |        | sgb_context_ring and sgb_context_mgr.rest for the context    |                                                |
-|        | manager (64,946 cells at reduced size in make synth-unit). A |                                                |
-|        | path that crosses a cut, such as a level's compare into the  |                                                |
-|        | read address of the level two below, is timed in each piece  |                                                |
-|        | against the port delays of the SDC rather than against the   |                                                |
-|        | part of the cycle that the other piece leaves, so no layout  |                                                |
-|        | times it whole. Only make synth does. Hold repair still adds |                                                |
-|        | many buffers after CTS: 4,367 in sgb_decision with the write |                                                |
-|        | stage (16,863 cells after CTS), 4,247 without it and 5,786   |                                                |
-|        | with the previous clock tree (make pnr-unit                  |                                                |
-|        | UNIT=sgb_decision PNR_STAGE=cts), 5,421 in sgb_regfile       |                                                |
-|        | (13,377 cells from synthesis) and 3,727 in sgb_msg_framer.   |                                                |
+|        | manager (64,946 cells at reduced size in make synth-unit).   |                                                |
+|        | sgb_feature_unit.rest is still 108,384 cells in make         |                                                |
+|        | synth-unit, too large for one layout, because the feature    |                                                |
+|        | unit's own logic (front registers, update, back registers    |                                                |
+|        | and the evaluation output with its copies of after words     |                                                |
+|        | into 64 features) is a single module. It needs an RTL split, |                                                |
+|        | for example of the evaluation output into a module of its    |                                                |
+|        | own. A path that crosses a cut, such as a level's compare    |                                                |
+|        | into the read address of the level two below, is timed in    |                                                |
+|        | each piece against the port delays of the SDC rather than    |                                                |
+|        | against the part of the cycle that the other piece leaves,   |                                                |
+|        | so no layout times it whole. Only make synth does. Hold      |                                                |
+|        | repair still adds many buffers after CTS: 4,367 in           |                                                |
+|        | sgb_decision with the write stage (16,863 cells after CTS),  |                                                |
+|        | 4,247 without it and 5,786 with the previous clock tree      |                                                |
+|        | (make pnr-unit UNIT=sgb_decision PNR_STAGE=cts), 5,421 in    |                                                |
+|        | sgb_regfile (13,377 cells from synthesis) and 3,727 in       |                                                |
+|        | sgb_msg_framer.                                              |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | proof:ctx, the context manager proof of make formal, does    | The induction still fails on an invariant of   |
 |        | not close. Its k-induction ends UNKNOWN, so its speculation  | the extractor model (Test Plan, section 5.4),  |
