@@ -90,24 +90,10 @@ failure, so it does not fail the run.
 |        | result exists for test_basic on the netlist or for the reset |                                                |
 |        | from unknown state.                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K37    | The fault entries OUTPUT_FULL, OVERRUN and EVAL_QUEUE_FULL   | Found by the tests named. No earlier test      |
-|        | carry the id of the OUT_FIFO (13), INGRESS_BUF (1) and       | compared the ARRAY field of these three        |
-|        | EVAL_QUEUE (9) array in ARRAY, where the Interface           | faults. Records, counters and the other fields |
-|        | Specification, section 14.5, gives 0 for every fault that is | of the entries match the model.                |
-|        | not a memory fault (test:test_cross_swap_stall_retract,      |                                                |
-|        | test:test_cross_flow_fault_entries).                         |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K38    | The reference model treats every armed double flip as        | Found by reading the model and by a first      |
 |        | uncorrectable, while section 14.6 of the specification says  | draft of test_cross_state_error_abort, whose   |
 |        | that a bit position at or beyond the width of the codeword   | bit 40 lies beyond the codeword of state word  |
 |        | flips nothing.                                               | 0 and gave a correctable word in the RTL, as   |
 |        |                                                              | specified. The tests keep both positions below |
 |        |                                                              | 32.                                            |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K40    | A frame that ends inside the 16-byte packet header, after    | Section 14.5 of the specification gives 0 for  |
-|        | its PARTITION byte, gives a FORMAT entry whose INDEX is that | a length error before the packet header, which |
-|        | byte, and the reference model expects 0                      | can mean before its first byte or before its   |
-|        | (test:test_cross_format_fault_fields).                       | end. A frame that ends before the first        |
-|        |                                                              | payload byte gives 0 in both. The              |
-|        |                                                              | specification must say which is meant.         |
 +--------+--------------------------------------------------------------+------------------------------------------------+
