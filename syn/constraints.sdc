@@ -8,10 +8,12 @@ set input_min     [expr {$clock_period * 0.02}]
 set output_max    [expr {$clock_period * 0.30}]
 set output_min    [expr {$clock_period * 0.02}]
 
-# Clock tree insertion delay at the registers, earliest and latest arrival after CTS
-# over the units laid out by make pnr, both corners (reports/6_clock_latency.rpt)
-set tree_latency_min 125
-set tree_latency_max 290
+# Clock tree insertion delay at the registers and macros, the earliest arrival at BC
+# and the latest at WC after routing, rising edge, over the units laid out by make pnr
+# (reports/6_clock_latency.rpt). Taken from sgb_decision, the only unit laid out with
+# this SDC so far.
+set tree_latency_min 74
+set tree_latency_max 274
 
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 
