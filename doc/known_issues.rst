@@ -24,48 +24,41 @@ failure, so it does not fail the run.
 |        | back, where 250 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make pnr runs the units one at a time at reduced size, and   | A layout took one to two hours on a machine    |
-|        | no unit has been routed since the clock tree change and the  | shared with seven other jobs and at times      |
-|        | output FIFO's write stage. sgb_model_store and               | without free memory. The hold buffers come     |
-|        | sgb_ingress_buffer passed in an earlier run,                 | from the SDC as written, which is kept. Its 50 |
-|        | sgb_ingress_buffer before the clock tree change.             | ps uncertainty also applies to hold, and 2,600 |
-|        | sgb_decision missed setup by 23.6 ps in that run on the path | endpoints of the register file, which holds    |
-|        | that the write stage now cuts. Layouts of sgb_decision,      | 2,713 flops, violated hold after CTS. A unit's |
-|        | sgb_regfile, sgb_msg_framer and sgb_ingress_parser were      | inputs arrive 62.5 ps after the clock edge at  |
-|        | started in this revision and were stopped unfinished, in     | its port, while the clock tree reaches the     |
-|        | detailed routing or earlier, at the end of the working       | registers 125 to 290 ps after it at WC, so     |
-|        | session. After global routing, setup slack at WC was 247.5   | every input bit that feeds a register needs a  |
-|        | ps for sgb_decision (16,870 cells), 982.3 ps for sgb_regfile | chain of buffers (sgb_decision has 286 input   |
-|        | (22,782 cells) and 152.9 ps for sgb_msg_framer (24,932       | bits). A layout of about 60,000 cells takes    |
-|        | cells), with hold slack of about 10 ps. sgb_leaf_reduce      | about 18 GB, and the machine has 24 GB.        |
-|        | (34,516 cells at reduced size in make synth-unit) and        |                                                |
-|        | sgb_error_mgr have not been run. Nor have the pieces of the  |                                                |
-|        | four units above about 60,000 cells at reduced size, which   |                                                |
-|        | make pnr lays out as pieces: sgb_tree_level,                 |                                                |
-|        | sgb_tree_lane.rest, sgb_eval_queue.rest, sgb_ram_1r1w and    |                                                |
-|        | sgb_tree_array.rest for the tree array, sgb_feature_lane,    |                                                |
-|        | sgb_fp_fma_bf16, sgb_fp_mul_bf16, sgb_feature_tables and     |                                                |
-|        | sgb_feature_unit.rest for the feature unit, sgb_field_lane   |                                                |
-|        | and sgb_field_extractor.rest for the extractor, and          |                                                |
-|        | sgb_context_ring and sgb_context_mgr.rest for the context    |                                                |
-|        | manager (64,946 cells at reduced size in make synth-unit).   |                                                |
-|        | sgb_feature_unit.rest is still 108,384 cells in make         |                                                |
-|        | synth-unit, too large for one layout, because the feature    |                                                |
-|        | unit's own logic (front registers, update, back registers    |                                                |
-|        | and the evaluation output with its copies of after words     |                                                |
-|        | into 64 features) is a single module. It needs an RTL split, |                                                |
-|        | for example of the evaluation output into a module of its    |                                                |
-|        | own. A path that crosses a cut, such as a level's compare    |                                                |
-|        | into the read address of the level two below, is timed in    |                                                |
-|        | each piece against the port delays of the SDC rather than    |                                                |
-|        | against the part of the cycle that the other piece leaves,   |                                                |
-|        | so no layout times it whole. Only make synth does. Hold      |                                                |
-|        | repair still adds many buffers after CTS: 4,367 in           |                                                |
-|        | sgb_decision with the write stage (16,863 cells after CTS),  |                                                |
-|        | 4,247 without it and 5,786 with the previous clock tree      |                                                |
-|        | (make pnr-unit UNIT=sgb_decision PNR_STAGE=cts), 5,421 in    |                                                |
-|        | sgb_regfile (13,377 cells from synthesis) and 3,727 in       |                                                |
-|        | sgb_msg_framer.                                              |                                                |
+| K2     | make pnr runs the units one at a time at reduced size, and   | A layout of 16,000 cells took about an hour on |
+|        | only sgb_decision has been laid out with the port delays     | a machine shared with the CI run. One layout   |
+|        | referenced to the clock tree (make pnr-unit                  | runs at a time, because a layout of about      |
+|        | UNIT=sgb_decision, 64 min). It routed with 0 unrouted nets   | 60,000 cells takes about 18 GB and the machine |
+|        | and 0 router DRC violations and met setup at WC (324.4 ps,   | has 24 GB. The sgb_decision layout ran with a  |
+|        | 16,292 cells, 994 hold buffers, 4,367 with the earlier SDC), | port clock latency of 125 to 290 ps from the   |
+|        | but missed hold at BC by 26.6 ps (total -1,880.2 ps). The    | earlier layouts at WC. Its own clock arrival,  |
+|        | violations are register to macro write data paths of the     | 74 ps earliest at BC and 274 ps latest at WC,  |
+|        | output FIFO, which meet the macro's 50 ps hold time plus the | is now in the SDC. The hold repair on the      |
+|        | 50 ps uncertainty, and the resizer stopped with them         | macro inputs was not investigated.             |
+|        | unrepaired (RSZ-0064, worst -51.1 ps after CTS).             |                                                |
+|        | sgb_model_store and sgb_ingress_buffer passed in an earlier  |                                                |
+|        | run with the earlier SDC. Layouts of sgb_regfile,            |                                                |
+|        | sgb_msg_framer and sgb_ingress_parser with the earlier SDC   |                                                |
+|        | were stopped unfinished, and the other units and pieces have |                                                |
+|        | not been run: sgb_leaf_reduce, sgb_error_mgr, and the pieces |                                                |
+|        | of the four units above about 60,000 cells at reduced size   |                                                |
+|        | (sgb_tree_level, sgb_tree_lane.rest, sgb_eval_queue.rest,    |                                                |
+|        | sgb_ram_1r1w and sgb_tree_array.rest for the tree array,     |                                                |
+|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16,          |                                                |
+|        | sgb_feature_tables and sgb_feature_unit.rest for the feature |                                                |
+|        | unit, sgb_field_lane and sgb_field_extractor.rest for the    |                                                |
+|        | extractor, sgb_context_ring and sgb_context_mgr.rest for the |                                                |
+|        | context manager). sgb_feature_unit.rest is still 108,384     |                                                |
+|        | cells in make synth-unit, too large for one layout, because  |                                                |
+|        | the feature unit's own logic (front registers, update, back  |                                                |
+|        | registers and the evaluation output with its copies of state |                                                |
+|        | words into 64 features) is a single module. It needs an RTL  |                                                |
+|        | split, for example of the evaluation output into a module of |                                                |
+|        | its own. A path that crosses a cut, such as a level's        |                                                |
+|        | compare into the read address of the level two below, is     |                                                |
+|        | timed in each piece against the port delays of the SDC       |                                                |
+|        | rather than against the part of the cycle that the other     |                                                |
+|        | piece leaves, so no layout times it whole. Only make synth   |                                                |
+|        | does.                                                        |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
