@@ -159,7 +159,9 @@ def verilate(top, files, outdir, params, log, jobs, cflags):
         cmd += ["-CFLAGS", cflags]
     cmd += [f"-G{name}={value}" for name, value in params.items()]
     cmd += files
-    return run(cmd, ROOT, log, 5400 if NETLIST else 1800)
+    # A top-level build under coverage took close to 30 minutes on a loaded 8-core
+    # machine, so the limit only stops a build that hangs
+    return run(cmd, ROOT, log, 5400 if NETLIST else 3600)
 
 
 def passed(log):
