@@ -3,10 +3,11 @@
 # =============================================================================
 
 # The clock uncertainty applies to hold as well, and the macros carry a 50 ps hold time.
-# A unit's inputs arrive 62.5 ps after the clock edge at its port, while the clock reaches
-# its registers 150 to 250 ps after it. Short paths into registers and macros then need
-# more hold buffers than the resizer's default limit of 20% of the instances, so the limit
-# is raised. The SDC is kept as written.
+# With the earlier SDC, whose port delays were referenced to an ideal clock edge, the
+# register file needed hold buffers on about a quarter of its cells, more than the
+# resizer's default limit of 20% of the instances. sgb_decision needs 6% with the port
+# clock of the SDC. The limit stays raised until the other units have been laid out
+# with that clock.
 if {[info procs sgb_repair_timing_helper] eq ""} {
   rename repair_timing_helper sgb_repair_timing_helper
   proc repair_timing_helper {args} {
