@@ -32,24 +32,28 @@ failure, so it does not fail the run.
 |        | 16,292 cells, 994 hold buffers, 4,367 with the earlier SDC), | port clock latency of 125 to 290 ps from the   |
 |        | but missed hold at BC by 26.6 ps (total -1,880.2 ps). The    | earlier layouts at WC. Its own clock arrival,  |
 |        | violations are register to macro write data paths of the     | 74 ps earliest at BC and 274 ps latest at WC,  |
-|        | output FIFO, which meet the macro's 50 ps hold time plus the | is now in the SDC. The hold repair on the      |
-|        | 50 ps uncertainty, and the resizer stopped with them         | macro inputs was not investigated.             |
-|        | unrepaired (RSZ-0064, worst -51.1 ps after CTS).             |                                                |
-|        | sgb_model_store and sgb_ingress_buffer passed in an earlier  |                                                |
-|        | run with the earlier SDC. Layouts of sgb_regfile,            |                                                |
+|        | output FIFO, which meet the macro's 50 ps hold time plus the | is now in the SDC, and sgb_tree_level ran with |
+|        | 50 ps uncertainty, and the resizer stopped with them         | it. The hold repair on the macro inputs and    |
+|        | unrepaired (RSZ-0064, worst -51.1 ps after CTS). The first   | the placement of sgb_tree_level were not       |
+|        | layout of sgb_tree_level stopped in CTS, where detailed      | investigated.                                  |
+|        | placement could not place 11 hold buffers (DPL-0036) in a    |                                                |
+|        | floorplan that its node bank macros fill to about 13 % cell  |                                                |
+|        | utilization, and one setup endpoint was left unrepaired at   |                                                |
+|        | that stage. sgb_model_store and sgb_ingress_buffer passed in |                                                |
+|        | an earlier run with the earlier SDC. Layouts of sgb_regfile, |                                                |
 |        | sgb_msg_framer and sgb_ingress_parser with the earlier SDC   |                                                |
 |        | were stopped unfinished, and the other units and pieces have |                                                |
 |        | not been run: sgb_leaf_reduce, sgb_error_mgr, and the pieces |                                                |
 |        | of the four units above about 60,000 cells at reduced size   |                                                |
-|        | (sgb_tree_level, sgb_tree_lane.rest, sgb_eval_queue.rest,    |                                                |
-|        | sgb_ram_1r1w and sgb_tree_array.rest for the tree array,     |                                                |
-|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16,          |                                                |
-|        | sgb_feature_tables and sgb_feature_unit.rest for the feature |                                                |
-|        | unit, sgb_field_lane and sgb_field_extractor.rest for the    |                                                |
-|        | extractor, sgb_context_ring and sgb_context_mgr.rest for the |                                                |
-|        | context manager). sgb_feature_unit.rest is still 108,384     |                                                |
-|        | cells in make synth-unit, too large for one layout, because  |                                                |
-|        | the feature unit's own logic (front registers, update, back  |                                                |
+|        | (sgb_tree_lane.rest, sgb_eval_queue.rest, sgb_ram_1r1w and   |                                                |
+|        | sgb_tree_array.rest for the tree array, sgb_feature_lane,    |                                                |
+|        | sgb_fp_fma_bf16, sgb_fp_mul_bf16, sgb_feature_tables and     |                                                |
+|        | sgb_feature_unit.rest for the feature unit, sgb_field_lane   |                                                |
+|        | and sgb_field_extractor.rest for the extractor,              |                                                |
+|        | sgb_context_ring and sgb_context_mgr.rest for the context    |                                                |
+|        | manager). sgb_feature_unit.rest is still 108,384 cells in    |                                                |
+|        | make synth-unit, too large for one layout, because the       |                                                |
+|        | feature unit's own logic (front registers, update, back      |                                                |
 |        | registers and the evaluation output with its copies of state |                                                |
 |        | words into 64 features) is a single module. It needs an RTL  |                                                |
 |        | split, for example of the evaluation output into a module of |                                                |

@@ -138,7 +138,7 @@ before placement, so they contain no wire delay.
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners, port clock latency 125 to 290 ps | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | missed: 16,292 cells, 3,704.7 um2, setup slack 324.4 ps at WC, hold slack -26.6 ps at BC (register to macro write data in the output FIFO), 994 hold buffers, 0 DRC violations, 0 unrouted nets (doc/known_issues.rst, K2) | make pnr-unit UNIT=sgb_decision |
 | Hold buffers, sgb_decision at reduced size | none stated | 994 (354 after CTS, 640 after global routing) with the port delays referenced to the clock tree; 4,367 after CTS with the earlier SDC | make pnr-unit UNIT=sgb_decision |
 | Place and route of sgb_regfile, sgb_msg_framer and sgb_ingress_parser at reduced size | as above | started, stopped before routing finished (doc/known_issues.rst, K2) | make pnr |
-| Place and route of the pieces of sgb_tree_array and sgb_context_mgr, and of sgb_leaf_reduce and sgb_error_mgr, at reduced size (4 lanes, 256 instruments) | as above | not run (doc/known_issues.rst, K2) | make pnr |
+| Place and route of the pieces of sgb_tree_array and sgb_context_mgr, and of sgb_leaf_reduce and sgb_error_mgr, at reduced size (4 lanes, 256 instruments) | as above | sgb_tree_level stopped in CTS (detailed placement of hold buffers failed), the others not run (doc/known_issues.rst, K2) | make pnr-unit UNIT=name |
 | Place and route of the pieces of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run (doc/known_issues.rst, K2) | make pnr |
 
 The scrub figure is measured in the configuration full_lanes (16 lanes, 256 instruments),
