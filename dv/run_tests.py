@@ -229,7 +229,9 @@ def top_simulate(name, config, seed):
     rundir = outdir / name
     log = rundir / "test.log"
     (rundir / "coverage.dat").unlink(missing_ok=True)
-    status = run([str(outdir / "obj" / "sim"), *sim_args(seed)], rundir, log, 1800)
+    # The full-lane scrub test ran past 30 minutes under coverage, and each test
+    # has a cycle watchdog of its own, so this limit only stops a hung process
+    status = run([str(outdir / "obj" / "sim"), *sim_args(seed)], rundir, log, 3600)
     return status == 0 and passed(log), log
 
 
