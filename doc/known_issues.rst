@@ -25,22 +25,26 @@ failure, so it does not fail the run.
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K2     | make pnr runs the units one at a time at reduced size, and   | A layout of 16,000 cells took about an hour on |
-|        | only sgb_decision has been laid out with the port delays     | a machine shared with the CI run. One layout   |
-|        | referenced to the clock tree (make pnr-unit                  | runs at a time, because a layout of about      |
-|        | UNIT=sgb_decision, 64 min). It routed with 0 unrouted nets   | 60,000 cells takes about 18 GB and the machine |
-|        | and 0 router DRC violations and met setup at WC (324.4 ps,   | has 24 GB. The sgb_decision layout ran with a  |
-|        | 16,292 cells, 994 hold buffers, 4,367 with the earlier SDC), | port clock latency of 125 to 290 ps from the   |
-|        | but missed hold at BC by 26.6 ps (total -1,880.2 ps). The    | earlier layouts at WC. Its own clock arrival,  |
-|        | violations are register to macro write data paths of the     | 74 ps earliest at BC and 274 ps latest at WC,  |
-|        | output FIFO, which meet the macro's 50 ps hold time plus the | is now in the SDC, and sgb_tree_level ran with |
-|        | 50 ps uncertainty, and the resizer stopped with them         | it. The hold repair on the macro inputs and    |
-|        | unrepaired (RSZ-0064, worst -51.1 ps after CTS). The first   | the placement of sgb_tree_level were not       |
-|        | layout of sgb_tree_level stopped in CTS, where detailed      | investigated.                                  |
-|        | placement could not place 11 hold buffers (DPL-0036) in a    |                                                |
-|        | floorplan that its node bank macros fill to about 13 % cell  |                                                |
-|        | utilization, and one setup endpoint was left unrepaired at   |                                                |
-|        | that stage. sgb_model_store and sgb_ingress_buffer passed in |                                                |
-|        | an earlier run with the earlier SDC. Layouts of sgb_regfile, |                                                |
+|        | only sgb_decision and sgb_model_store have been laid out     | a machine shared with the CI run. One layout   |
+|        | with the port delays referenced to the clock tree, and both  | runs at a time, because a layout of about      |
+|        | miss hold at BC. sgb_decision (make pnr-unit                 | 60,000 cells takes about 18 GB and the machine |
+|        | UNIT=sgb_decision, 64 min) routed with 0 unrouted nets and 0 | has 24 GB. The sgb_decision layout ran with a  |
+|        | router DRC violations and met setup at WC (324.4 ps, 16,292  | port clock latency of 125 to 290 ps from the   |
+|        | cells, 994 hold buffers, 4,367 with the earlier SDC), but    | earlier layouts at WC. Its own clock arrival,  |
+|        | missed hold at BC by 26.6 ps (total -1,880.2 ps). The        | 74 ps earliest at BC and 274 ps latest at WC,  |
+|        | violations are register to macro write data paths of the     | is now in the SDC, and sgb_tree_level and      |
+|        | output FIFO, which meet the macro's 50 ps hold time plus the | sgb_model_store ran with it. The hold misses,  |
+|        | 50 ps uncertainty, and the resizer stopped with them         | the hold repair on the macro inputs and the    |
+|        | unrepaired (RSZ-0064, worst -51.1 ps after CTS).             | placement of sgb_tree_level were not           |
+|        | sgb_model_store (7,093 cells, 671 hold buffers) routed       | investigated.                                  |
+|        | cleanly with setup slack 318.7 ps at WC and missed hold at   |                                                |
+|        | BC by 8.9 ps (total -99.0 ps). It passed with the earlier    |                                                |
+|        | SDC. The first layout of sgb_tree_level stopped in CTS,      |                                                |
+|        | where detailed placement could not place 11 hold buffers     |                                                |
+|        | (DPL-0036) in a floorplan that its node bank macros fill to  |                                                |
+|        | about 13 % cell utilization, and one setup endpoint was left |                                                |
+|        | unrepaired at that stage. sgb_ingress_buffer passed in an    |                                                |
+|        | earlier run with the earlier SDC. Layouts of sgb_regfile,    |                                                |
 |        | sgb_msg_framer and sgb_ingress_parser with the earlier SDC   |                                                |
 |        | were stopped unfinished, and the other units and pieces have |                                                |
 |        | not been run: sgb_leaf_reduce, sgb_error_mgr, and the pieces |                                                |

@@ -75,7 +75,7 @@ with yosys-abc, yosys-smtbmc and bitwuzla, and Python 3.11 with softfloatpy and 
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them | yes |
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
-| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (two units passed in an earlier run with the earlier SDC, sgb_decision misses hold at BC, the rest has not been run, K2 in doc/known_issues.rst); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
+| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision and sgb_model_store miss hold at BC, sgb_tree_level stops in CTS, the rest has not been run with it, K2 in doc/known_issues.rst); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
 | make gls | the reduced-size netlist of make synth, flattened into one module of gate primitives, in Icarus from unknown state and in Verilator with test_basic (the synthesis finishes, the flattening does not fit in memory, so no simulation has run, K13 in doc/known_issues.rst) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
@@ -133,7 +133,7 @@ before placement, so they contain no wire delay.
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units changed in this revision, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
 | Layout pieces and the units laid out whole beside them, each alone at reduced size (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, ports timed by the SDC | 320 MHz | worst setup slack (cells): sgb_tree_level 177.8 ps (10,638), sgb_tree_lane.rest 1,178.6 ps (4,231), sgb_eval_queue.rest 504.6 ps (28,397), sgb_ram_1r1w 1,854.0 ps (44,416), sgb_tree_array.rest 432.8 ps (22,866), sgb_feature_lane 330.2 ps (8,933), sgb_fp_fma_bf16 438.4 ps (5,582), sgb_fp_mul_bf16 1,252.2 ps (2,440), sgb_feature_tables 577.5 ps (50,333), sgb_feature_unit.rest 872.8 ps (108,384, too large for one layout, K2 in doc/known_issues.rst), sgb_field_lane 759.1 ps (3,402), sgb_field_extractor.rest 357.8 ps (37,580), sgb_context_ring 579.6 ps (39,481), sgb_context_mgr.rest 155.9 ps (26,072); whole, sgb_context_mgr 155.9 ps (64,946) and sgb_leaf_reduce 143.5 ps (34,516) | make synth-unit UNIT=name SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 |
-| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, earlier run | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 5,894 cells, 630.6 um2, setup slack 469.9 ps at WC, hold slack 8.1 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
+| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | missed: 7,093 cells, 719.0 um2, setup slack 318.7 ps at WC, hold slack -8.9 ps at BC, 671 hold buffers, 0 DRC violations, 0 unrouted nets; with the earlier SDC 5,894 cells and hold slack 8.1 ps (doc/known_issues.rst, K2) | make pnr-unit UNIT=sgb_model_store |
 | Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners, port clock latency 125 to 290 ps | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | missed: 16,292 cells, 3,704.7 um2, setup slack 324.4 ps at WC, hold slack -26.6 ps at BC (register to macro write data in the output FIFO), 994 hold buffers, 0 DRC violations, 0 unrouted nets (doc/known_issues.rst, K2) | make pnr-unit UNIT=sgb_decision |
 | Hold buffers, sgb_decision at reduced size | none stated | 994 (354 after CTS, 640 after global routing) with the port delays referenced to the clock tree; 4,367 after CTS with the earlier SDC | make pnr-unit UNIT=sgb_decision |
