@@ -98,3 +98,11 @@ failure, so it does not fail the run.
 |        |                                                              | specified. The tests keep both positions below |
 |        |                                                              | 32.                                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K41    | The last .ci/run took 60 minutes on 8 cores shared with one  | The slowdown came with this revision's changes |
+|        | small layout, twice the half-hour aim, and failed only       | (the tree level modules, the context manager   |
+|        | because test_scrub_full_rate under coverage ran past the     | properties bound into every top-level test,    |
+|        | runner's simulation limit of 30 minutes, which is now an     | the SCRUB_BUBBLES checks), and which of them   |
+|        | hour. Its full and full_lanes coverage builds took about 35  | costs the time was not measured.               |
+|        | minutes each. The last landed run took 36 minutes, with the  | test_scrub_full_rate has not yet passed under  |
+|        | scrub tests at 13 to 19 minutes.                             | coverage with the hour limit.                  |
++--------+--------------------------------------------------------------+------------------------------------------------+

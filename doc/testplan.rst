@@ -826,6 +826,9 @@ Each cover point must be hit by at least one test of the list.
 | ecc_several_in_one_cycle             | several ECC events of one unit in one    | test_err_same_cycle              |
 |                                      | read                                     |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
+| scrub_read_array_3                   | a scrub read of a FIELD word that the    | test_err_inject_writeback        |
+|                                      | model follows                            |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
 | abort_corrupt_table_gap,             | a table-corrupt abort declares a gap, in | test_err_program_tables          |
 | abort_corrupt_table_gapped           | an ordinary and in a gapped packet       |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+

@@ -100,13 +100,8 @@ named in the test plan). `.ci/run` starts make coverage at once, beside lint, el
 the proofs, because the top-level builds and the longest simulations set the length of the run.
 The plain unit tests and then the CI mutants run at a lower priority on the cores left idle.
 Verilator builds go through ccache (Debian package ccache), so a mutant build recompiles only
-what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core machine that
-was also running unit syntheses and a layout, passed in 36 minutes 21 seconds: 15 unit tests
-and 67 top-level simulations, line coverage 99.7%, branch coverage 99.0% and all 128 cover
-points of the test plan hit (Test Plan, section 3.4), eight of the nine proofs with all nine
-Verilator runs (the context manager proof ends undecided and is reported as a known failure,
-K3 in doc/known_issues.rst), and 30 of 30 mutants caught. The longest simulations are the
-three scrub tests, at 13 to 19 minutes each. The two Murphi models passed in
+what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core machine that was also running one small layout, took 60 minutes and failed on one test: 15 unit tests passed, 94 of 95 coverage runs passed, and test_scrub_full_rate was stopped by the runner's simulation limit of 30 minutes, which is now an hour (K41 in doc/known_issues.rst). Line coverage was 99.7% and branch coverage 99.1% over the 94 runs, every cover point of the test plan was hit (Test Plan, section 3.4, with the point scrub_read_array_3 listed after the run and checked by dv/coverage/report.py on its data), all nine proofs and nine Verilator runs of make formal passed (the context manager proof closes by k-induction, with a cover run from reset reported as reached, not as a proof), and 30 of 30 mutants were caught. The longest simulations are the
+three scrub tests, at 15 to over 30 minutes each under coverage. The two Murphi models passed in
 their latest run: the message model explored 10,864,140 states in 93 s and the pipeline model
 4,660,419 states in 106 s.
 
@@ -165,6 +160,6 @@ size. test_scrub_issue_load keeps the reduced tree array as busy as at full size
 evaluating messages of 80 per frame, and its longest scaled pass was 1,053,924 cycles (3.29
 ms, the symbol table).
 
-`make test` runs 15 unit tests and 79 top-level simulations (76 tests in three
+`make test` runs 15 unit tests and 80 top-level simulations (77 tests in three
 configurations, three of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 30 deliberate test bugs. The
 survivors and every other open point are listed in doc/known_issues.rst.
