@@ -17,9 +17,11 @@ are part of the Sutherlin-GBDT Interface Specification.
 
 Each table gives the failing case, its severity, the fix or the reason for none, and the test
 or run that covers it. Top-level tests are named test_<name>, and a proof is named by its
-harness in make formal. A test marked "passes" passed in the latest make test run. A test
-marked "passed alone" passed when it was run by itself with dv/run_tests.py and has not yet
-been through a make test run. Where no test or run reaches part of a case, the cell says so.
+harness in make formal. Every test named here, unit or top-level, passed in the latest CI run,
+whose make coverage runs every test of make test, and the proofs named passed in its make
+formal. The synthesis and layout runs named here were made on earlier revisions of the RTL
+and have not been repeated since its latest changes. Where no test or run reaches part of a
+case, the cell says so.
 
 2. Ordinary operation
 =====================
@@ -74,10 +76,10 @@ The findings on ordinary operation are listed in the following table.
 | O5  | Two evaluating messages whose | missed     | The budget counts    | test_latency_32b (passes, handover     |
 |     | markers are one beat apart.   | target     | the 6-cycle wait,    | points at least 20 bytes apart, 52     |
 |     | The second waits up to 6      |            | and the tree array   | cycles worst),                         |
-|     | cycles for the first one's    |            | advances one level   | test_latency_adjacent_markers (passed  |
-|     | issue slots, which the        |            | per cycle by reading | alone, every second handover point one |
-|     | 53-cycle budget left out, and |            | sibling pairs one    | beat after the one before, 53 cycles   |
-|     | reaches 57 to 59 cycles.      |            | level ahead.         | worst)                                 |
+|     | cycles for the first one's    |            | advances one level   | test_latency_adjacent_markers (passes, |
+|     | issue slots, which the        |            | per cycle by reading | every second handover point one beat   |
+|     | 53-cycle budget left out, and |            | sibling pairs one    | after the one before, 53 cycles worst) |
+|     | reaches 57 to 59 cycles.      |            | level ahead.         |                                        |
 +-----+-------------------------------+------------+----------------------+----------------------------------------+
 
 3. Limits, errors and mode changes
@@ -125,27 +127,27 @@ The findings on limits, errors and mode changes are listed in the following tabl
 |     | lost or is overwritten by    |            | clear acts as a        | test_cross_host_ops_failing_packet       |
 |     | the older versions.          |            | snapshot with no       | (passes, a clear during a failing packet |
 |     |                              |            | updates.               | that updates the instrument),            |
-|     |                              |            |                        | test_cross_gap_clear_in_flight (passed   |
-|     |                              |            |                        | alone, all three at once after a gap,    |
-|     |                              |            |                        | the clear written 9 to 40 beats into the |
-|     |                              |            |                        | failing packet), Murphi models with a    |
-|     |                              |            |                        | host clear under traffic (make model)    |
+|     |                              |            |                        | test_cross_gap_clear_in_flight (passes,  |
+|     |                              |            |                        | all three at once after a gap, the clear |
+|     |                              |            |                        | written 9 to 40 beats into the failing   |
+|     |                              |            |                        | packet), Murphi models with a host clear |
+|     |                              |            |                        | under traffic (make model)               |
 +-----+------------------------------+------------+------------------------+------------------------------------------+
-| E5  | A scrub or lookup reads a    | data       | A write-back or        | test_edge_write_back_races (passed       |
-|     | symbol entry with a          | corruption | rewrite is cancelled   | alone): the host rewrites a SYMBOL       |
-|     | single-bit error, the host   |            | when any other write   | entry, a THRESHOLD pair and a FILTER     |
-|     | then remaps the symbol, and  |            | reached the word in    | word one cycle later in each trial, and  |
-|     | the corrected old entry is   |            | between, on every      | the count of corrected reads must show   |
-|     | written back over the new    |            | array.                 | trials on both sides of the lookup,      |
-|     | one. Thresholds and model    |            |                        | prefetch or frame check that corrects    |
-|     | words fail in the same way.  |            |                        | the word, so the sweep crosses its read. |
-|     |                              |            |                        | TYPE, FIELD, UPDATE and FEATURE words    |
-|     |                              |            |                        | are rewritten while the scrub reads at   |
-|     |                              |            |                        | SCRUB_INTERVAL 1. Tree array unit test   |
-|     |                              |            |                        | (NODE words, a host write in the cycle   |
-|     |                              |            |                        | of the corrected read and while its      |
-|     |                              |            |                        | write-back waits), reduction unit test   |
-|     |                              |            |                        | (LEAF words, cancelled write-backs       |
+| E5  | A scrub or lookup reads a    | data       | A write-back or        | test_edge_write_back_races (passes): the |
+|     | symbol entry with a          | corruption | rewrite is cancelled   | host rewrites a SYMBOL entry, a          |
+|     | single-bit error, the host   |            | when any other write   | THRESHOLD pair and a FILTER word one     |
+|     | then remaps the symbol, and  |            | reached the word in    | cycle later in each trial, and the count |
+|     | the corrected old entry is   |            | between, on every      | of corrected reads must show trials on   |
+|     | written back over the new    |            | array.                 | both sides of the lookup, prefetch or    |
+|     | one. Thresholds and model    |            |                        | frame check that corrects the word, so   |
+|     | words fail in the same way.  |            |                        | the sweep crosses its read. TYPE, FIELD, |
+|     |                              |            |                        | UPDATE and FEATURE words are rewritten   |
+|     |                              |            |                        | while the scrub reads with               |
+|     |                              |            |                        | SCRUB_INTERVAL at 1. Tree array unit     |
+|     |                              |            |                        | test (NODE words, a host write in the    |
+|     |                              |            |                        | cycle of the corrected read and while    |
+|     |                              |            |                        | its write-back waits), reduction unit    |
+|     |                              |            |                        | test (LEAF words, cancelled write-backs  |
 |     |                              |            |                        | counted), feature unit test              |
 |     |                              |            |                        | (test_host_meets_write_back, an UPDATE   |
 |     |                              |            |                        | word). STATE rows and MAP words have no  |
@@ -195,21 +197,21 @@ The findings on the budgets are listed in the following table.
 |     | storage table.                 |            |                               | test, NODE and LEAF in               |
 |     |                                |            |                               | test_err_node)                       |
 +-----+--------------------------------+------------+-------------------------------+--------------------------------------+
-| B4  | A 2-byte symbol field lets one | wrong      | Every field, the symbol       | test_edge_adjacent_handovers (passed |
-|     | beat complete fields of two    | figure     | included, is 4 or 8 bytes     | alone): a message whose last field,  |
-|     | messages, which an extractor   |            | long and starts at message    | 4 or 8 bytes long, ends in its last  |
-|     | that handles one completion    |            | offset 4 or later.            | byte is followed by one whose symbol |
-|     | per beat gets wrong.           |            |                               | field is also its marker, so the two |
-|     |                                |            |                               | handover bytes are 8 bytes apart,    |
-|     |                                |            |                               | with the pair in every byte lane, at |
-|     |                                |            |                               | line rate and in bursts. Extractor   |
-|     |                                |            |                               | unit test (passes, symbol and marker |
-|     |                                |            |                               | fields below offset 4 and 8-byte     |
-|     |                                |            |                               | symbol fields skipped as             |
-|     |                                |            |                               | MSG_FORMAT), test_edge_frame_bounds  |
-|     |                                |            |                               | and test_edge_fixed_point_fields     |
-|     |                                |            |                               | (pass, the same layouts at the top   |
-|     |                                |            |                               | level)                               |
+| B4  | A 2-byte symbol field lets one | wrong      | Every field, the symbol       | test_edge_adjacent_handovers         |
+|     | beat complete fields of two    | figure     | included, is 4 or 8 bytes     | (passes): a message whose last       |
+|     | messages, which an extractor   |            | long and starts at message    | field, 4 or 8 bytes long, ends in    |
+|     | that handles one completion    |            | offset 4 or later.            | its last byte is followed by one     |
+|     | per beat gets wrong.           |            |                               | whose symbol field is also its       |
+|     |                                |            |                               | marker, so the two handover bytes    |
+|     |                                |            |                               | are 8 bytes apart, with the pair in  |
+|     |                                |            |                               | every byte lane, at line rate and in |
+|     |                                |            |                               | bursts. Extractor unit test (passes, |
+|     |                                |            |                               | symbol and marker fields below       |
+|     |                                |            |                               | offset 4 and 8-byte symbol fields    |
+|     |                                |            |                               | skipped as MSG_FORMAT),              |
+|     |                                |            |                               | test_edge_frame_bounds and           |
+|     |                                |            |                               | test_edge_fixed_point_fields (pass,  |
+|     |                                |            |                               | the same layouts at the top level)   |
 +-----+--------------------------------+------------+-------------------------------+--------------------------------------+
 
 The budget review found no fault in the 32-byte throughput figure (45 messages per full frame,
@@ -257,9 +259,9 @@ The second review of the revised plan found the cases in the following table.
 +-----+------------------+------------+--------------------------------+------------------------------------------+
 | S4  | The host         | data       | Table writes are accepted only | test_table_write_while_running (passes,  |
 |     | rewrites a       | corruption | while STATUS.IDLE is 1 (ENABLE | SLVERR while ENABLE is set),             |
-|     | program table    |            | clear, no frame in progress,   | test_edge_table_write_busy (passed       |
-|     | while an         |            | pipeline empty) and get SLVERR | alone, SLVERR after ENABLE is cleared    |
-|     | accepted packet  |            | otherwise.                     | while a frame is in progress and while   |
+|     | program table    |            | clear, no frame in progress,   | test_edge_table_write_busy (passes,      |
+|     | while an         |            | pipeline empty) and get SLVERR | SLVERR after ENABLE is cleared while a   |
+|     | accepted packet  |            | otherwise.                     | frame is in progress and while           |
 |     | is still using   |            |                                | evaluations are queued),                 |
 |     | it.              |            |                                | test_edge_idle_and_commands (passes, a   |
 |     |                  |            |                                | write taken while records wait in a      |
@@ -270,20 +272,19 @@ The second review of the revised plan found the cases in the following table.
 |     | activated after  |            | running verify and its pending | test_cross_swap_after_frame_start        |
 |     | its contents     |            | activation, and VERIFIED is    | (passes, a write cancels a pending       |
 |     | changed.         |            | checked again at the swap.     | activation), test_err_pending_slot_error |
-|     |                  |            |                                | (passed alone, an uncorrectable word     |
-|     |                  |            |                                | found by a READ refuses the pending      |
-|     |                  |            |                                | swap, a walk over it fails, and a READ   |
-|     |                  |            |                                | of it during a later walk ends that walk |
-|     |                  |            |                                | before the walk reaches it, so the word  |
-|     |                  |            |                                | is counted once), model store unit test  |
-|     |                  |            |                                | (passed alone, a READ of a bad node or   |
-|     |                  |            |                                | leaf word and an evaluation error each   |
-|     |                  |            |                                | end a running walk, and a walk that      |
-|     |                  |            |                                | fails in the cycle of a retire still     |
-|     |                  |            |                                | queues VERIFY_FAILED after               |
-|     |                  |            |                                | SLOT_RETIRED). Such a word found by an   |
-|     |                  |            |                                | evaluation or the scrub during a walk is |
-|     |                  |            |                                | not tested at the top level.             |
+|     |                  |            |                                | (passes, an uncorrectable word found by  |
+|     |                  |            |                                | a READ refuses the pending swap, a walk  |
+|     |                  |            |                                | over it fails, and a READ of it during a |
+|     |                  |            |                                | later walk ends that walk before the     |
+|     |                  |            |                                | walk reaches it, so the word is counted  |
+|     |                  |            |                                | once), model store unit test (passes, a  |
+|     |                  |            |                                | READ of a bad node or leaf word and an   |
+|     |                  |            |                                | evaluation error each end a running      |
+|     |                  |            |                                | walk, and a walk that fails in the cycle |
+|     |                  |            |                                | of a retire still queues VERIFY_FAILED   |
+|     |                  |            |                                | after SLOT_RETIRED). Such a word found   |
+|     |                  |            |                                | by an evaluation or the scrub during a   |
+|     |                  |            |                                | walk is not tested at the top level.     |
 +-----+------------------+------------+--------------------------------+------------------------------------------+
 | S6  | A double-bit     | data       | A corrupt program table aborts | test_program_table_double_error          |
 |     | error in a       | corruption | every packet and suppresses    | (passes), test_err_program_tables,       |
@@ -306,12 +307,12 @@ The design departs from the plan in the ways listed in the following table.
 +=====+=======================+==========+=============================+==========================================+
 | D1  | The imbalance feature | missed   | The difference is scaled by | feature unit test (passes, random and    |
 |     | (A - B) / (A + B)     | target   | the power of two 2^(127-e), | special operands),                       |
-|     | needs a divider,      |          | where e is the biased       | test_thresholds_special_values and       |
-|     | which does not fit    |          | exponent of the sum, and    | test_edge_update_values (pass, imbalance |
-|     | the feature unit's    |          | the feature is missing when | features over special values, sums that  |
-|     | 7-cycle latency       |          | the sum is zero, subnormal, | are zero, subnormal, infinite or NaN     |
-|     | share.                |          | infinite or NaN.            | among them), feature cases in            |
-|     |                       |          |                             | test_random_<seed> (passes)              |
+|     | needs a divider,      |          | where e is the biased       | test_edge_update_values (passes,         |
+|     | which does not fit    |          | exponent of the sum, and    | imbalance features over special values   |
+|     | the feature unit's    |          | the feature is missing when | read by the trees, sums that are zero,   |
+|     | 7-cycle latency       |          | the sum is zero, subnormal, | subnormal, infinite or NaN among them),  |
+|     | share.                |          | infinite or NaN.            | feature cases in test_random_<seed>      |
+|     |                       |          |                             | (passes)                                 |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D2  | The suggested EWMA    | missed   | The EWMA is fma(BETA, s,    | test_single_instrument_16b_line_rate     |
 |     | form fma(ALPHA, x,    | target   | ALPHA times x), so the      | (passes), FP32 unit test (dv/unit/fp)    |
@@ -479,10 +480,10 @@ The design departs from the plan in the ways listed in the following table.
 | D15 | After a HOST_READ     | data     | Every result register reads | test_err_state_host_read (passes, every  |
 |     | that gave             | error    | 0 whenever RESULT_VALID is  | result register after an uncorrectable   |
 |     | RESULT_VALID = 0, an  |          | 0 (specification, section   | row), test_edge_host_read_invalid_result |
-|     | unknown symbol left   |          | 15.8, which now states it). | (passed alone, every result register     |
-|     | the word valid bits,  |          |                             | after an unmapped symbol, a symbol past  |
-|     | epoch and words of    |          |                             | the table, an entry written invalid and  |
-|     | the read before it in |          |                             | an uncorrectable row, each following a   |
+|     | unknown symbol left   |          | 15.8, which now states it). | (passes, every result register after an  |
+|     | the word valid bits,  |          |                             | unmapped symbol, a symbol past the       |
+|     | epoch and words of    |          |                             | table, an entry written invalid and an   |
+|     | the read before it in |          |                             | uncorrectable row, each following a      |
 |     | the result registers, |          |                             | valid result, and the last result kept   |
 |     | and an uncorrectable  |          |                             | across host clears)                      |
 |     | row left the          |          |                             |                                          |
@@ -496,10 +497,10 @@ The design departs from the plan in the ways listed in the following table.
 |     | bits included.        |          | (specification, sections    |                                          |
 |     |                       |          | 2.5 and 15.10).             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
-| D17 | Hold was repaired to  | timing   | The hold repair keeps a 50  | make pnr-unit UNIT=sgb_decision (passes, |
-|     | a 10 ps margin with   |          | ps margin (syn/config.mk).  | hold slack 11.3 ps at BC)                |
-|     | global-route          |          | The checks of make pnr stay |                                          |
-|     | parasitics. After     |          | those of the SDC.           |                                          |
+| D17 | Hold was repaired to  | timing   | The hold repair keeps a 50  | make pnr-unit UNIT=sgb_decision (passed  |
+|     | a 10 ps margin with   |          | ps margin (syn/config.mk).  | with hold slack 11.3 ps at BC, on the    |
+|     | global-route          |          | The checks of make pnr stay | RTL before its scrub pass and count      |
+|     | parasitics. After     |          | those of the SDC.           | outputs were registered)                 |
 |     | detailed routing the  |          | sgb_decision then needs     |                                          |
 |     | registers' clock      |          | 3,661 hold buffers, 16 % of |                                          |
 |     | arrives earlier at BC |          | its cells.                  |                                          |
@@ -513,9 +514,9 @@ The design departs from the plan in the ways listed in the following table.
 |     | hold at BC.           |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D18 | The macro placer kept | layout   | Macros are kept 5 um apart  | make pnr-unit UNIT=sgb_tree_level        |
-|     | 2 um between macros   |          | horizontally and 2 um       | (second attempt)                         |
-|     | and from the die      |          | vertically (the tall macros |                                          |
-|     | edge, the same as the |          | of sgb_decision do not fit  |                                          |
+|     | 2 um between macros   |          | horizontally and 2 um       | (second attempt, which passed CTS and    |
+|     | and from the die      |          | vertically (the tall macros | global routing and misses setup, known   |
+|     | edge, the same as the |          | of sgb_decision do not fit  | issue K43)                               |
 |     | standard-cell         |          | 5 um), with the 2 um        |                                          |
 |     | blockage around each  |          | blockage (syn/config.mk).   |                                          |
 |     | macro, so the four    |          |                             |                                          |
@@ -546,7 +547,8 @@ with proc, flatten and opt, without mapping to cells. Each output bit was traced
 combinational cells to the input ports, and the trace stopped at flops and macros. Inputs and
 outputs without the _i or _o suffix are nets of a cut instance, which become ports of the piece.
 sgb_ram_1r1w, sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16 and sgb_error_mgr have no such
-path. No piece has been synthesized or laid out since the changes below.
+path. Since the changes below, only sgb_tree_level has been laid out again (Sutherlin-GBDT
+Known Issues, K43), and no other piece has been synthesized or laid out.
 
 The paths in the following table were not needed in the same cycle and were registered at the
 producing side. The scrub pass pulses and the statistics increments now reach the error manager
