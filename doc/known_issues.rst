@@ -74,13 +74,13 @@ failure, so it does not fail the run.
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K13    | make gls ran once on the reduced netlist of make synth (4    | make synth at reduced size takes 1 h 38 min    |
 |        | lanes, 256 instruments, 1,368,824 cells, 131,528 flops, 165  | and the gate-level steps run with no layout    |
-|        | macros), synthesized from the revision before the release    | beside them, so one netlist is run per         |
-|        | clean-up, the reset of the RAM wrappers and the fixes of the | session. Verilator holds the whole flattened   |
-|        | FORMAT index, the fault queue entry, the injection refusal,  | netlist in one process, which Icarus does not. |
-|        | the verify walk fault and the frame cut inside a message,    | Cell modules with assignments, measured by     |
-|        | none of which has been simulated at gate level. The reset    | hand on the first tree lane, took 2.0 GB to    |
-|        | from unknown state passed in Icarus: in 1,025 cycles no      | verilate, and primitives expand their table in |
-|        | control output (s_axis_tready_o, m_axis_tvalid_o,            | every instance in Verilator (394 MB of C++ for |
+|        | macros), synthesized from the revision before the release    | beside them, so only one netlist has been run. |
+|        | clean-up, the reset of the RAM wrappers and the fixes of the | Verilator holds the whole flattened netlist in |
+|        | FORMAT index, the fault queue entry, the injection refusal,  | one process, which Icarus does not. Cell       |
+|        | the verify walk fault and the frame cut inside a message,    | modules with assignments, measured by hand on  |
+|        | none of which has been simulated at gate level. The reset    | the first tree lane, took 2.0 GB to verilate,  |
+|        | from unknown state passed in Icarus: in 1,025 cycles no      | and primitives expand their table in every     |
+|        | control output (s_axis_tready_o, m_axis_tvalid_o,            | instance in Verilator (394 MB of C++ for       |
 |        | m_axis_tlast_o, the AXI4-Lite ready and valid outputs and    | sgb_decision), so the Verilator build takes    |
 |        | irq_o) was X or Z after reset ended. The cell models took 77 | assignments.                                   |
 |        | s and 82 MB, the Icarus compile 86 s and 4,316 MB, and the   |                                                |
