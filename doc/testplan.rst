@@ -859,15 +859,15 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | the flip is armed among unknown-symbol messages that open |
 |                                      | N. The lookup of N+1 can read a's entry before the commit |
 |                                      | drain has written it, and the Interface Specification     |
-|                                      | leaves the order free (section 16), so the test           |
-|                                      | | accepts either. The SCB counter must rise by one or     |
-|                                      | two, and the drain's fault entry (PACKET_ID N), the       |
-|                                      | lookup's (PACKET_ID N+1) or both must be queued. After a  |
-|                                      | double flip a's first message in N+1 is a status message  |
-|                                      | and an evaluating message follows, because the evaluation |
-|                                      | of the first one depends on the order. Records, other     |
-|                                      | counters and the committed state are compared exactly.    |
-|                                      | When N aborts, no ECC event is counted and N+1 reads a's  |
+|                                      | leaves the order free (section 16), so the test accepts   |
+|                                      | either. The SCB counter must rise by one or two, and the  |
+|                                      | drain's fault entry (PACKET_ID N), the lookup's           |
+|                                      | (PACKET_ID N+1) or both must be queued. After a double    |
+|                                      | flip a's first message in N+1 is a status message and an  |
+|                                      | evaluating message follows, because the evaluation of the |
+|                                      | first one depends on the order. Records, other counters   |
+|                                      | and the committed state are compared exactly. When N      |
+|                                      | aborts, no ECC event is counted and N+1 reads a's         |
 |                                      | committed state. With the current RTL the drain came      |
 |                                      | first for a alone and ahead of eight others at line rate, |
 |                                      | and the lookup in every other committing case.            |
@@ -1308,9 +1308,10 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 2.6 Mutants
 -----------
 
-dv/mutants/mutants.tsv holds 30 one-line faults of the RTL, 16 in control logic and 14 in data,
-one to three per unit. Each row gives the unit, the kind, the file and line, the old and the
-new text, and the unit test that must catch the fault. dv/mutants/draw.py drew the lines and
+dv/mutants/mutants.tsv holds 39 one-line faults of the RTL. Rows M01 to M30 were drawn by
+dv/mutants/draw.py, 16 in control logic and 14 in data, one to three per unit, and rows M31 to
+M39 were placed by hand (section 6). Each row gives the unit, the kind, the file and line, the
+old and the new text, and the unit test that must catch the fault. draw.py drew the lines and
 took each fault from a fixed list of operators, and later draws only add rows. make mutants
 applies each fault to a copy of the repository and runs its test, which must fail. make
 mutants-ci runs the rows of the units listed in dv/mutants/ci_units.txt, which at present are
@@ -1586,13 +1587,14 @@ rows fall into the groups in the following table.
 +----------------------------------------------+--------------------------------------------+--------+
 | Group                                        | Files                                      | Points |
 +==============================================+============================================+========+
-| Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     81 |
+| Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     51 |
 | localparams at elaboration                   | sgb_tree_level, sgb_ram_1rw_macro,         |        |
 |                                              | sgb_ram_1r1w_macro                         |        |
 +----------------------------------------------+--------------------------------------------+--------+
-| Simulation-only code under ```ifndef         | sgb_secded_enc, sgb_secded_dec, sgb_crc32, |     20 |
+| Simulation-only code under ```ifndef         | sgb_secded_enc, sgb_secded_dec, sgb_crc32, |     33 |
 | SYNTHESIS`` (assertion helpers and the       | sgb_context_ring, sgb_tree_array,          |        |
-| random start content of the RAM models)      | sgb_ram_1rw, sgb_ram_1r1w                  |        |
+| random start content of the RAM models)      | sgb_decision, sgb_leaf_reduce,             |        |
+|                                              | sgb_ram_1rw, sgb_ram_1r1w                  |        |
 +----------------------------------------------+--------------------------------------------+--------+
 | Default arms for state encodings that are    | sgb_context_drain, sgb_context_lookup      |      2 |
 | never assigned                               |                                            |        |
