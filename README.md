@@ -108,13 +108,17 @@ what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core
 
 The following figures come from simulation, synthesis and place and route of the full
 configuration (16 lanes, 1,024 instruments), except where a row names the reduced size. Each
-names the make target and, for simulation, the test that measured it. Synthesis figures are
-before placement, so they contain no wire delay.
+names the make target and, for simulation, the test that measured it. The figures of make test
+come from the last CI run, whose make coverage ran every test of make test on the current RTL.
+Every synthesis, layout and gate-level figure comes from an earlier revision of the RTL, and
+none has been repeated since its latest changes (the reset of the RAM wrappers' read control
+and the fixes that followed it). Synthesis figures are before placement, so they contain no
+wire delay.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Latency, 32-byte evaluating messages at line rate with mixed marker positions (six full frames of 45), and twelve isolated messages, no backpressure | 56 cycles | 52 cycles worst, 48 mean (282 signals) | make test, test_latency_32b |
-| Latency, 32-byte evaluating messages at line rate in six full frames of 45 in which every second handover point is one beat after the one before, and twelve isolated pairs, no backpressure | 56 cycles | 53 cycles worst, 48 mean (294 signals) | test_latency_adjacent_markers, run alone with dv/run_tests.py |
+| Latency, 32-byte evaluating messages at line rate in six full frames of 45 in which every second handover point is one beat after the one before, and twelve isolated pairs, no backpressure | 56 cycles | 53 cycles worst, 48 mean (294 signals) | make test, test_latency_adjacent_markers |
 | Latency, 16-byte evaluating messages at line rate in ten frames of four | 56 cycles, exceeded by queueing (stated limit) | 62 cycles worst | make test, test_latency_32b |
 | Latency, 24-byte evaluating messages at line rate in ten frames of six | 56 cycles, exceeded by queueing (stated limit) | 58 cycles worst | make test, test_latency_32b |
 | Latency and dropped evaluations, 16-byte evaluating messages back to back at line rate in six full 1,500-byte frames of 91 | 56 cycles, exceeded by queueing (stated limit) | 83 cycles worst, 78 mean (296 signals), EVAL_DROPPED 250 of 546 | make test, test_latency_16b_frames |
@@ -126,7 +130,7 @@ before placement, so they contain no wire delay.
 | Reduced instance (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, revision of the gate-level run (before the RAM wrapper reset and the release clean-up) | 320 MHz | 1,368,824 cells, 131,528 flops, 165 macros, 297,723 um2, worst setup slack 260.2 ps, total negative slack 0 (s_axis_tvalid_i to the frame filter's code registers); tree array 577,006 cells, feature unit 457,318, extractor 93,818, context manager 66,879, error manager 61,764; 1 h 38 min | make synth SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 (the first step of make gls) |
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
-| Other units changed in this revision, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
+| Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
 | Layout pieces and the units laid out whole beside them, each alone at reduced size (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, ports timed by the SDC | 320 MHz | worst setup slack (cells): sgb_tree_level 177.8 ps (10,638), sgb_tree_lane.rest 1,178.6 ps (4,231), sgb_eval_queue.rest 504.6 ps (28,397), sgb_ram_1r1w 1,854.0 ps (44,416), sgb_tree_array.rest 432.8 ps (22,866), sgb_feature_lane 330.2 ps (8,933), sgb_fp_fma_bf16 438.4 ps (5,582), sgb_fp_mul_bf16 1,252.2 ps (2,440), sgb_feature_tables 577.5 ps (50,333), sgb_feature_unit.rest 872.8 ps (108,384, before the update and the feature registers were split out, Known Issues, K2), sgb_field_lane 759.1 ps (3,402), sgb_field_extractor.rest 357.8 ps (37,580), sgb_context_ring 579.6 ps (39,481), sgb_context_mgr.rest 155.9 ps (26,072); whole, sgb_context_mgr 155.9 ps (64,946) and sgb_leaf_reduce 143.5 ps (34,516) | make synth-unit UNIT=name SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 |
 | Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | missed: 7,093 cells, 719.0 um2, setup slack 318.7 ps at WC, hold slack -8.9 ps at BC, 671 hold buffers, 0 DRC violations, 0 unrouted nets; with the earlier SDC 5,894 cells and hold slack 8.1 ps (Known Issues, K2) | make pnr-unit UNIT=sgb_model_store |
 | Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
@@ -159,7 +163,7 @@ issue cycles that the tree array leaves after a scrub step has waited 512 cycles
 (Sutherlin-GBDT Interface Specification, section 14.2), and their passes took 344,088 and
 688,770 cycles, within the bound of 706,560 cycles that the specification gives for this
 size. test_scrub_issue_load keeps the reduced tree array as busy as at full size with 11
-evaluating messages of 80 per frame, and its longest scaled pass was 1,053,924 cycles (3.29
+evaluating messages of 80 per frame, and its longest scaled pass was 1,053,936 cycles (3.29
 ms, the symbol table).
 
 `make test` runs 15 unit tests and 125 top-level simulations (119 tests in three
