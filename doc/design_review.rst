@@ -19,7 +19,8 @@ Each table gives the failing case, its severity, the fix or the reason for none,
 or run that covers it. Top-level tests are named test_<name>, and a proof is named by its
 harness in make formal. Every test named here, unit or top-level, passed in the latest CI run,
 whose make coverage runs every test of make test, and the proofs named passed in its make
-formal. The synthesis and layout runs named here were made on earlier revisions of the RTL
+formal. The scrub find of the model store unit test (S5) was added after that run and has
+passed when run alone with dv/run_tests.py. The synthesis and layout runs named here were made on earlier revisions of the RTL
 and have not been repeated since its latest changes. Where no test or run reaches part of a
 case, the cell says so.
 
@@ -278,8 +279,9 @@ The second review of the revised plan found the cases in the following table.
 |     |                  |            |                                | later walk ends that walk before the     |
 |     |                  |            |                                | walk reaches it, so the word is counted  |
 |     |                  |            |                                | once), model store unit test (passes, a  |
-|     |                  |            |                                | READ of a bad node or leaf word and an   |
-|     |                  |            |                                | evaluation error each end a running      |
+|     |                  |            |                                | READ of a bad node or leaf word, an      |
+|     |                  |            |                                | evaluation error and a scrub find, which |
+|     |                  |            |                                | carries no packet ID, each end a running |
 |     |                  |            |                                | walk, and a walk that fails in the cycle |
 |     |                  |            |                                | of a retire still queues VERIFY_FAILED   |
 |     |                  |            |                                | after SLOT_RETIRED). Such a word found   |

@@ -899,6 +899,16 @@ module tb_model_store;
     expect_fault(FAULT_VERIFY_FAILED, 1, "evaluation error during the walk");
     expect_no_fault("evaluation error during the walk");
 
+    // A scrub find of the walk's slot, which carries no packet
+    start_verify(crcs[CRC_WRITTEN], 1'b0, "verify before a scrub find");
+    repeat (100) @(negedge clk);
+    reads_before = bad_reads;
+    evaluation_error(1'b0, 1'b1, '0);
+    expect_walk_ended(reads_before, "scrub find during the walk");
+    status_expect(ST_RETIRED, 1'b0, "inactive slot not retired by the scrub find");
+    expect_fault(FAULT_VERIFY_FAILED, 1, "scrub find during the walk");
+    expect_no_fault("scrub find during the walk");
+
     // A retire of the active slot in the cycle the walk fails: both faults
     start_verify(crcs[CRC_WRITTEN], 1'b0, "verify before a retire");
     repeat (100) @(negedge clk);
