@@ -549,8 +549,8 @@ with proc, flatten and opt, without mapping to cells. Each output bit was traced
 combinational cells to the input ports, and the trace stopped at flops and macros. Inputs and
 outputs without the _i or _o suffix are nets of a cut instance, which become ports of the piece.
 sgb_ram_1r1w, sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16 and sgb_error_mgr have no such
-path. Since the changes below, only sgb_tree_level has been laid out again (Sutherlin-GBDT
-Known Issues, K43), and no other piece has been synthesized or laid out.
+path. Since the changes below, sgb_tree_level is the only piece that has been synthesized and
+laid out again (Sutherlin-GBDT Known Issues, K43).
 
 The paths in the following table were not needed in the same cycle and were registered at the
 producing side. The scrub pass pulses and the statistics increments now reach the error manager
@@ -560,7 +560,8 @@ for these updates (Sutherlin-GBDT Interface Specification, sections 15.4 and 15.
 level keeps its cycle behaviour exactly. After the change, the unit tests of the changed units,
 every top-level test of the reduced configuration, six top-level tests of the full
 configuration (test_basic, test_gap_snapshot, test_sink_stall_failing_packet, test_latency_32b,
-test_err_node, test_node_double_error), make lint, make elab and make formal passed.
+test_err_node, test_node_double_error), make lint, make elab and make formal passed, and every
+unit and top-level test passed again in the latest CI run.
 
 +--------------------------+----------------------+--------------------+----------------------+--------------------+------------------------+
 | Piece                    | Inputs               | Output             | Logic on the path    | Destination        | Change                 |
