@@ -102,7 +102,7 @@ named in the test plan). `.ci/run` starts make coverage at once, beside lint, el
 the proofs, because the top-level builds and the longest simulations set the length of the run.
 The plain unit tests and then the CI mutants run at a lower priority on the cores left idle.
 Verilator builds go through ccache (Debian package ccache), so a mutant build recompiles only
-what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core machine with no layout running, passed in 2,359 s (39 minutes, Known Issues, K41): lint, elaboration, 15 unit tests, 140 coverage runs (the 125 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived). In its make coverage run, line coverage was 99.9% and branch coverage 99.4%, and all 157 required cover points of the test plan were hit (Test Plan, section 3.4). The coverage builds took 11 to 14 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model: the message model explored 10,864,140 states in 102 s and the pipeline model 4,660,419 states in 142 s, on two threads.
+what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core machine with no layout running, passed in 2,359 s (39 minutes, Known Issues, K41): lint, elaboration, 15 unit tests, 140 coverage runs (the 125 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived). In its make coverage run, line coverage was 99.9% and branch coverage 99.4%, and all 157 required cover points of the test plan were hit (Test Plan, section 3.4). The coverage builds took 11 to 14 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Measured results
 
