@@ -1381,8 +1381,9 @@ Each cover point must be hit by at least one test of the list.
 | update_op_1 to _4,                   | each update operation, and one from a    | every test                       |
 | update_from_missing                  | missing word                             |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
-| feature_imbalance_missing            | an imbalance whose sum is zero,          | test_thresholds_special_values   |
-|                                      | subnormal, infinite or NaN               |                                  |
+| feature_imbalance_missing            | an imbalance whose sum is zero,          | test_edge_update_values, whose   |
+|                                      | subnormal, infinite or NaN               | trees read it, and               |
+|                                      |                                          | test_thresholds_special_values   |
 +--------------------------------------+------------------------------------------+----------------------------------+
 | score_flag_inexact, _overflow,       | each score flag that an addition can     | test_thresholds_special_values   |
 | _invalid, score_infinite, score_nan  | raise                                    |                                  |
