@@ -1310,7 +1310,7 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 
 dv/mutants/mutants.tsv holds 39 one-line faults of the RTL. Rows M01 to M30 were drawn by
 dv/mutants/draw.py, 16 in control logic and 14 in data, one to three per unit, and rows M31 to
-M39 were placed by hand (section 6). Each row gives the unit, the kind, the file and line, the
+M39 were chosen for the paths named in section 6. Each row gives the unit, the kind, the file and line, the
 old and the new text, and the unit test that must catch the fault. draw.py took each fault
 from a fixed list of operators, and later draws only add rows. make mutants
 applies each fault to a copy of the repository and runs its test, which must fail. make
