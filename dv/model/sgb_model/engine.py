@@ -1259,6 +1259,7 @@ class Engine(errors.ErrorPaths):
             packet["newest"][instrument] = len(packet["entries"])
             packet["entries"].append((instrument, True))
             packet["spec"][instrument] = self.stale_row(packet["epoch_eff"])
+            self._read_programs(packet, msg_type)
             if evaluate and not cut:
                 self.count("EVAL_SUPPRESSED")
                 self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
@@ -1279,6 +1280,7 @@ class Engine(errors.ErrorPaths):
                 self.write_word(regs.ARR_STATE, instrument)
                 self.state[instrument] = self.stale_row(packet["epoch_eff"])
                 self.hit("state_row_uncorrectable")
+                self._read_programs(packet, msg_type)
                 if evaluate and not cut:
                     self.count("EVAL_SUPPRESSED")
                     self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
@@ -1303,6 +1305,7 @@ class Engine(errors.ErrorPaths):
             if double:
                 self.hit("scb_lookup_uncorrectable")
                 packet["spec"][instrument] = self.stale_row(packet["epoch_eff"])
+                self._read_programs(packet, msg_type)
                 if evaluate and not cut:
                     self.count("EVAL_SUPPRESSED")
                     self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
@@ -1316,11 +1319,7 @@ class Engine(errors.ErrorPaths):
         if state.poisoned:
             state.epoch = ~packet["epoch_eff"] & 0xFFFFFFFF
         stale = state.epoch != packet["epoch_eff"]
-        # every resolved message reads the 32 update words of its type and the 64
-        # feature words, a cut one included
-        self.read_group([(regs.ARR_UPDATE, (msg_type, w, half), 16 * msg_type + w)
-                         for w in range(16) for half in (0, 1)]
-                        + [(regs.ARR_FEATURE, j, j) for j in range(FEATURES)], packet["id"])
+        self._read_programs(packet, msg_type)
         if cut:
             # the version stays as it was, and it is the packet's last
             return
@@ -1351,6 +1350,14 @@ class Engine(errors.ErrorPaths):
         if evaluate:
             self._evaluate(packet, index, instrument, symbol, features, missing,
                            frame_offset + handover - 1)
+
+    def _read_programs(self, packet, msg_type):
+        """Every message that resolves reads the 32 update words of its type and the 64
+        feature words, a cut one and one whose version is unreadable included
+        (Interface Specification, sections 7.3 and 14.4)."""
+        self.read_group([(regs.ARR_UPDATE, (msg_type, w, half), 16 * msg_type + w)
+                         for w in range(16) for half in (0, 1)]
+                        + [(regs.ARR_FEATURE, j, j) for j in range(FEATURES)], packet["id"])
 
     def _lookup_meets_drain(self, packet, instrument, pending, evaluate, snapshot):
         """The first lookup of instrument in the packet after a commit can read the
