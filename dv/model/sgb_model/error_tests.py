@@ -941,6 +941,111 @@ def test_err_map_first_lookup(sc):
     finish(sc, items)
 
 
+def check_errors(sc, label):
+    sc.check_counters(label)
+    check_ecc(sc, label)
+    check_irq(sc, label)
+    drain_faults(sc, label)
+    sc.write(regs.IRQ_STATUS, regs.IRQ_GAP)
+
+
+@test
+def test_err_state_row_programs(sc):
+    rng = random.Random(332)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    program = pf.feature_program()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    words = [
+        ("UPDATE_OP[quote][0] correctable", regs.ARR_UPDATE, False,
+         regs.update_addr(pf.T_QUOTE, 0), regs.encode_update0(pf.U["store"], 1)),
+        ("FEATURE[1] uncorrectable", regs.ARR_FEATURE, True,
+         regs.feature_addr(1), regs.encode_feature(*program[1])),
+    ]
+    for label, array, double, addr, value in words:
+        sc.set_enable(False)
+        sc.comment(f"double-bit error in the state row of a, and {label}")
+        inject(sc, regs.ARR_STATE)
+        sc.host_clear(a.symbol)
+        check_disarmed(sc, "the host clear")
+        inject(sc, array, double=double, bit_a=0, bit_b=2)
+        sc.write(addr, value)
+        check_disarmed(sc, f"the write of array {array}")
+        sc.set_enable(True)
+
+        # a packet of one message, so that no later message can find the table word
+        sc.comment("the message of a finds its row uncorrectable and still reads its programs")
+        sc.send([feed.frame(0, [pf.quote(a, rng)])])
+        sc.wait_records()
+        sc.idle(500)
+        sc.check_sequence([0])
+        check_errors(sc, label)
+        sc.check_state(a.symbol, "poisoned row of a")
+        if double:
+            sc.set_enable(False)
+            sc.comment("the host rewrites the word")
+            sc.write(addr, value)
+            sc.set_enable(True)
+        sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng), pf.quote(b, rng)])])
+        sc.wait_records()
+    finish(sc, items)
+
+
+@test
+def test_err_lost_version_programs(sc):
+    rng = random.Random(333)
+    items = same_partition(sc, 3)
+    a, b, c = items
+    feed = pf.Feed()
+    program = pf.feature_program()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(c, rng)])])
+    sc.wait_records()
+
+    sc.comment("single-bit error in UPDATE_OP[trade][5], which only trade messages read")
+    sc.set_enable(False)
+    inject(sc, regs.ARR_UPDATE, double=False, bit_a=0)
+    sc.write(regs.update_addr(pf.T_TRADE, 5), regs.encode_update0(pf.U["store"], 1))
+    check_disarmed(sc, "the UPDATE write")
+    sc.set_enable(True)
+    sc.comment("double-bit error in the buffer entry of a, read by a trade two lookups later")
+    inject(sc, regs.ARR_SCB)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.quote(c, rng),
+                            pf.trade(a, rng)])])
+    sc.wait_records()
+    check_disarmed(sc, "the packet")
+    sc.idle(1000)
+    check_errors(sc, "buffer entry")
+    sc.check_state(a.symbol, "a after its unreadable buffer entry")
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.trade(a, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+
+    sc.comment("double-bit error in the MAP word that the only message of a writes")
+    inject(sc, regs.ARR_MAP)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    check_disarmed(sc, "the allocation of a")
+    sc.comment("single-bit error in FEATURE[1], read first by the message that finds the MAP "
+               "word lost")
+    sc.set_enable(False)
+    inject(sc, regs.ARR_FEATURE, double=False, bit_a=0)
+    sc.write(regs.feature_addr(1), regs.encode_feature(*program[1]))
+    check_disarmed(sc, "the FEATURE write")
+    sc.set_enable(True)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    sc.wait_records()
+    sc.idle(1000)
+    check_errors(sc, "MAP word")
+    sc.check_state(a.symbol, "poisoned version of a")
+    sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng), pf.trade(b, rng)])])
+    finish(sc, items)
+
+
 # -----------------------------------------------------------------------------
 # Output FIFO and fault queue
 # -----------------------------------------------------------------------------
