@@ -202,9 +202,10 @@ built in the three configurations of the following table.
 | full       | 16    | 1,024       | every test not named below, test_edge_full_limits, and       |
 |            |       |             | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet,                              |
-|            |       |             | test_edge_tree_compare_values, test_edge_reduction_order and |
-|            |       |             | test_register_fields, which also run in the reduced          |
-|            |       |             | configuration                                                |
+|            |       |             | test_edge_tree_compare_values, test_edge_reduction_order,    |
+|            |       |             | test_register_fields, test_err_state_row_programs and        |
+|            |       |             | test_err_lost_version_programs, which also run in the        |
+|            |       |             | reduced configuration                                        |
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
@@ -216,6 +217,7 @@ built in the three configurations of the following table.
 |            |       |             | test_err_host_read_scb, test_err_drain_commit_order,         |
 |            |       |             | test_err_pending_slot_error, test_err_update_corrected,      |
 |            |       |             | test_err_fault_queue_corrected, test_err_map_first_lookup,   |
+|            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
 |            |       |             | the random tests of seeds 4 and 7 to 10, every test_cross    |
 |            |       |             | test, every test_edge test but test_edge_full_limits,        |
 |            |       |             | test_format_fault_index, test_last_context_packet_end,       |
@@ -226,7 +228,7 @@ built in the three configurations of the following table.
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 125 runs of 119 tests. full_lanes has the tree array, and with it the node and
+The list holds 129 runs of 121 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -955,8 +957,9 @@ in that place after a double flip, and a host operation on the instrument before
 been idle or has reported STATUS.IDLE, because their outcome depends on the order. The model
 reads the table words as section 14.4 states: a frame reads all 32 FILTER words, a message
 reads its TYPE word and the 16 FIELD words of its type, and every message that resolves reads
-the 32 UPDATE words of its type and the 64 FEATURE words. In the model an armed flip lands in
-the next codeword of its array written by any writer (Interface Specification,
+the 32 UPDATE words of its type and the 64 FEATURE words, also when its state version is
+unreadable (an uncorrectable STATE row or SCB entry, or a lost MAP word). In the model an armed
+flip lands in the next codeword of its array written by any writer (Interface Specification,
 section 14.6): host writes, the write-back of every corrected word (the lowest of several in
 one array first), including an evaluation's write-back of an active-slot node or leaf word, the
 commit drain in commit order, which is the order in which the packet's entries were allocated
@@ -1054,6 +1057,24 @@ The tests are listed in the following table.
 |                                | the write-back. A single flip found by a HOST_READ is corrected,  |
 |                                | and a double flip found by a HOST_CLEAR is rewritten empty, and   |
 |                                | both operations then proceed normally.                            |
++--------------------------------+-------------------------------------------------------------------+
+| test_err_state_row_programs    | Reduced and full configurations. HOST_CLEAR writes a double-bit   |
+|                                | error into the state row of an instrument, and a host write       |
+|                                | places an error in a program word. The instrument's only message  |
+|                                | in the next packet finds the row uncorrectable and still reads    |
+|                                | the UPDATE words of its type and the FEATURE words, so the word's |
+|                                | fault follows ECC_UNCORRECTED of STATE with the same PACKET_ID. A |
+|                                | correctable UPDATE_OP word is corrected and written back. An      |
+|                                | uncorrectable FEATURE word enters TABLE_CORRUPT, the packet       |
+|                                | aborts and declares a gap, and the host rewrites the word.        |
++--------------------------------+-------------------------------------------------------------------+
+| test_err_lost_version_programs | Reduced and full configurations. The same for the other two       |
+|                                | unreadable versions. A trade reads the double-flipped SCB entry   |
+|                                | of its instrument two lookups after the quote that wrote it, and  |
+|                                | finds a correctable UPDATE_OP word that only trades read. The     |
+|                                | first message of a packet finds its MAP word lost, since the      |
+|                                | previous packet allocated it with a double flip, and finds a      |
+|                                | correctable FEATURE word.                                         |
 +--------------------------------+-------------------------------------------------------------------+
 | test_err_eval_queue            | An uncorrectable evaluation queue entry suppresses its            |
 |                                | evaluation (EVAL_SUPPRESSED_MODEL) and keeps the packet's         |
