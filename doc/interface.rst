@@ -312,7 +312,8 @@ frame. Clearing ENABLE lets a frame in progress complete, and the frames that st
 are dropped. Packets already accepted are processed to the end.
 
 STATUS.IDLE is 1 when ENABLE is 0, no frame is in progress at the input, and no beat, message,
-packet-end token, evaluation or host state operation is anywhere in the block. Records waiting
+packet-end token, evaluation, host state operation or committed state version still to be
+drained to the state array (section 18) is anywhere in the block. Records waiting
 in the output FIFO do not hold IDLE at 0. The type, field, update program and feature program
 tables accept writes only while IDLE is 1. Other writes to them get SLVERR and change nothing.
 To reprogram these tables, the host clears ENABLE, waits for IDLE, writes the tables and sets
