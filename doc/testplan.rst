@@ -1586,9 +1586,8 @@ rows fall into the groups in the following table.
 +----------------------------------------------+--------------------------------------------+--------+
 | Group                                        | Files                                      | Points |
 +==============================================+============================================+========+
-| Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     81 |
-| localparams at elaboration                   | sgb_tree_level, sgb_ram_1rw_macro,         |        |
-|                                              | sgb_ram_1r1w_macro                         |        |
+| Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     43 |
+| localparams at elaboration                   | sgb_tree_level                             |        |
 +----------------------------------------------+--------------------------------------------+--------+
 | Simulation-only code under ```ifndef         | sgb_secded_enc, sgb_secded_dec, sgb_crc32, |     20 |
 | SYNTHESIS`` (assertion helpers and the       | sgb_context_ring, sgb_tree_array,          |        |

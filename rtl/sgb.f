@@ -2,8 +2,10 @@ rtl/sgb_pkg.sv
 rtl/feature/sgb_feature_pkg.sv
 rtl/host/sgb_host_pkg.sv
 rtl/context/sgb_context_pkg.sv
+rtl/common/sgb_ram_pkg.sv
 rtl/common/sgb_reset_sync.sv
 rtl/common/sgb_fifo.sv
+rtl/common/sgb_ram_read_hold.sv
 rtl/common/sgb_ram_1rw.sv
 rtl/common/sgb_ram_1rw_tile.sv
 rtl/common/sgb_ram_1rw_macro.sv

@@ -18,7 +18,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_decision -G INSTRUMENTS=2 rtl/sgb_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_scrub_walker.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1rw.sv rtl/common/sgb_ram_1rw_macro.sv rtl/common/sgb_ram_1rw_tile.sv dv/formal/sgb_ram_1r1w_tracked.sv rtl/score/sgb_output_fifo.sv rtl/score/sgb_decision.sv dv/formal/sgb_output_fifo_props.sv dv/formal/sgb_decision_props.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_decision -G INSTRUMENTS=2 rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_scrub_walker.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1rw.sv rtl/common/sgb_ram_read_hold.sv rtl/common/sgb_ram_1rw_macro.sv rtl/common/sgb_ram_1rw_tile.sv dv/formal/sgb_ram_1r1w_tracked.sv rtl/score/sgb_output_fifo.sv rtl/score/sgb_decision.sv dv/formal/sgb_output_fifo_props.sv dv/formal/sgb_decision_props.sv
 prep -top sgb_decision
 flatten
 chformal -assume -assume2assert c:u_output_fifo.u_props.env_room
@@ -31,12 +31,14 @@ opt_clean
 [files]
 rtl/sgb_assert.svh                     rtl/sgb_assert.svh
 rtl/sgb_pkg.sv                         rtl/sgb_pkg.sv
+rtl/common/sgb_ram_pkg.sv              rtl/common/sgb_ram_pkg.sv
 rtl/common/sgb_fifo.sv                 rtl/common/sgb_fifo.sv
 rtl/common/sgb_scrub_walker.sv         rtl/common/sgb_scrub_walker.sv
 rtl/common/sgb_secded_enc.sv           rtl/common/sgb_secded_enc.sv
 rtl/common/sgb_secded_dec.sv           rtl/common/sgb_secded_dec.sv
 rtl/common/sgb_ecc_inject.sv           rtl/common/sgb_ecc_inject.sv
 rtl/common/sgb_ram_1rw.sv              rtl/common/sgb_ram_1rw.sv
+rtl/common/sgb_ram_read_hold.sv        rtl/common/sgb_ram_read_hold.sv
 rtl/common/sgb_ram_1rw_macro.sv        rtl/common/sgb_ram_1rw_macro.sv
 rtl/common/sgb_ram_1rw_tile.sv         rtl/common/sgb_ram_1rw_tile.sv
 rtl/score/sgb_output_fifo.sv           rtl/score/sgb_output_fifo.sv

@@ -20,34 +20,39 @@ declare -A sources=(
   [fifo]="rtl/common/sgb_fifo.sv"
   [scrub]="rtl/sgb_pkg.sv rtl/common/sgb_scrub_walker.sv"
   [axil]="rtl/sgb_pkg.sv rtl/host/sgb_host_pkg.sv rtl/host/sgb_regfile.sv"
-  [fault_queue]="rtl/sgb_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv
-                 rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1r1w.sv
+  [fault_queue]="rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_secded_enc.sv
+                 rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
+                 rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_read_hold.sv
                  rtl/common/sgb_ram_1r1w_macro.sv rtl/common/sgb_ram_1r1w_tile.sv
                  rtl/host/sgb_error_mgr.sv"
-  [output_fifo]="rtl/sgb_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv
-                 rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1r1w.sv
+  [output_fifo]="rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_secded_enc.sv
+                 rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
+                 rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_read_hold.sv
                  rtl/common/sgb_ram_1r1w_macro.sv rtl/common/sgb_ram_1r1w_tile.sv
                  rtl/score/sgb_output_fifo.sv"
-  [decision]="rtl/sgb_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_scrub_walker.sv
-              rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv
-              rtl/common/sgb_ecc_inject.sv rtl/common/sgb_ram_1rw.sv
+  [decision]="rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv
+              rtl/common/sgb_scrub_walker.sv rtl/common/sgb_secded_enc.sv
+              rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
+              rtl/common/sgb_ram_read_hold.sv rtl/common/sgb_ram_1rw.sv
               rtl/common/sgb_ram_1rw_macro.sv rtl/common/sgb_ram_1rw_tile.sv
               rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
               rtl/common/sgb_ram_1r1w_tile.sv rtl/score/sgb_output_fifo.sv
               rtl/score/sgb_decision.sv dv/formal/sgb_output_fifo_props.sv"
-  [ring]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
-          rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
-          rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
-          rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_row_enc.sv
-          rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_drain.sv
-          rtl/context/sgb_context_ring.sv"
-  [map]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
-         rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
-         rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+  [ring]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_ram_pkg.sv
+          rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
+          rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_read_hold.sv
+          rtl/common/sgb_ram_1r1w_macro.sv rtl/common/sgb_ram_1r1w_tile.sv
+          rtl/context/sgb_context_row_enc.sv rtl/context/sgb_context_row_dec.sv
+          rtl/context/sgb_context_drain.sv rtl/context/sgb_context_ring.sv"
+  [map]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_ram_pkg.sv
+         rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
+         rtl/common/sgb_scrub_walker.sv rtl/common/sgb_ram_1r1w.sv
+         rtl/common/sgb_ram_read_hold.sv rtl/common/sgb_ram_1r1w_macro.sv
          rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_map.sv"
-  [ctx]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv
-         rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
-         rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv
+  [ctx]="rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_ram_pkg.sv
+         rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
+         rtl/common/sgb_scrub_walker.sv rtl/common/sgb_ram_1r1w.sv
+         rtl/common/sgb_ram_read_hold.sv rtl/common/sgb_ram_1r1w_macro.sv
          rtl/common/sgb_ram_1r1w_tile.sv rtl/common/sgb_ram_1rw.sv rtl/common/sgb_ram_1rw_macro.sv
          rtl/common/sgb_ram_1rw_tile.sv rtl/context/sgb_context_row_enc.sv
          rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_symtab.sv

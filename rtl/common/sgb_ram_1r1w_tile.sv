@@ -1,12 +1,13 @@
 // =============================================================================
-// sgb_ram_1r1w_tile.sv : one ASAP7 register file by shape number
+// sgb_ram_1r1w_tile.sv : one ASAP7 register file of a given shape
 // =============================================================================
 
-module sgb_ram_1r1w_tile #(
-  parameter  int unsigned SHAPE  = 0,
-  parameter  int unsigned TILE_W = 64,
-  parameter  int unsigned TILE_D = 128,
-  localparam int unsigned ADDR_W = $clog2(TILE_D)
+module sgb_ram_1r1w_tile
+  import sgb_ram_pkg::*;
+#(
+  parameter  ram_shape_e  SHAPE  = SHAPE_FAKEREGFILE_128X64,
+  localparam int unsigned TILE_W = shape_width(SHAPE),
+  localparam int unsigned ADDR_W = $clog2(shape_depth(SHAPE))
 ) (
   input  logic              clk_i,
   input  logic              we_i,
@@ -20,7 +21,7 @@ module sgb_ram_1r1w_tile #(
   `include "sgb_assert.svh"
 
   case (SHAPE)
-    0: begin : g_fakeregfile_128x64
+    SHAPE_FAKEREGFILE_128X64: begin : g_fakeregfile_128x64
       fakeregfile_128x64 u_macro (
         .wclk     (clk_i),
         .wen_in   (we_i),

@@ -2,7 +2,9 @@
 // sgb_ram_1rw.sv : single-port RAM wrapper
 // =============================================================================
 
-module sgb_ram_1rw #(
+module sgb_ram_1rw
+  import sgb_ram_pkg::*;
+#(
   parameter  int unsigned WIDTH  = 32,
   parameter  int unsigned DEPTH  = 64,
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -18,23 +20,7 @@ module sgb_ram_1rw #(
 
   `include "sgb_assert.svh"
 
-  // Arrays above this size map to macros in the synthesis view
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
-
-`ifdef SYNTHESIS
-  localparam bit MACRO_VIEW = 1'b1;
-`elsif SGB_MACRO_VIEW
-  localparam bit MACRO_VIEW = 1'b1;
-`else
-  localparam bit MACRO_VIEW = 1'b0;
-`endif
-
-  // Arrays shallower than the smallest macro stay as flops too, because most of
-  // every macro would go unused.
-  localparam int unsigned MACRO_MIN_DEPTH = 32;
-
-  localparam bit USE_MACRO = MACRO_VIEW && (WIDTH * DEPTH > FLOP_LIMIT_BITS)
-                             && (DEPTH >= MACRO_MIN_DEPTH);
+  localparam bit USE_MACRO = use_macro(WIDTH, DEPTH);
 
   if (USE_MACRO) begin : g_macro
 

@@ -1,12 +1,13 @@
 // =============================================================================
-// sgb_ram_1rw_tile.sv : one single-port ASAP7 macro by shape number
+// sgb_ram_1rw_tile.sv : one single-port ASAP7 macro of a given shape
 // =============================================================================
 
-module sgb_ram_1rw_tile #(
-  parameter  int unsigned SHAPE  = 0,
-  parameter  int unsigned TILE_W = 64,
-  parameter  int unsigned TILE_D = 128,
-  localparam int unsigned ADDR_W = $clog2(TILE_D)
+module sgb_ram_1rw_tile
+  import sgb_ram_pkg::*;
+#(
+  parameter  ram_shape_e  SHAPE  = SHAPE_FAKERAM7_128X64,
+  localparam int unsigned TILE_W = shape_width(SHAPE),
+  localparam int unsigned ADDR_W = $clog2(shape_depth(SHAPE))
 ) (
   input  logic              clk_i,
   input  logic              ce_i,
@@ -19,7 +20,7 @@ module sgb_ram_1rw_tile #(
   `include "sgb_assert.svh"
 
   case (SHAPE)
-    0: begin : g_fakeram7_128x64
+    SHAPE_FAKERAM7_128X64: begin : g_fakeram7_128x64
       fakeram7_128x64 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),
@@ -29,7 +30,7 @@ module sgb_ram_1rw_tile #(
         .rd_out (rdata_o)
       );
     end
-    1: begin : g_fakeram7_2048x39
+    SHAPE_FAKERAM7_2048X39: begin : g_fakeram7_2048x39
       fakeram7_2048x39 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),
@@ -39,7 +40,7 @@ module sgb_ram_1rw_tile #(
         .rd_out (rdata_o)
       );
     end
-    2: begin : g_fakeram7_256x256
+    SHAPE_FAKERAM7_256X256: begin : g_fakeram7_256x256
       fakeram7_256x256 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),
@@ -49,7 +50,7 @@ module sgb_ram_1rw_tile #(
         .rd_out (rdata_o)
       );
     end
-    3: begin : g_fakeram_256x128
+    SHAPE_FAKERAM_256X128: begin : g_fakeram_256x128
       fakeram_256x128 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),
@@ -59,7 +60,7 @@ module sgb_ram_1rw_tile #(
         .rd_out (rdata_o)
       );
     end
-    4: begin : g_fakeram_32x46
+    SHAPE_FAKERAM_32X46: begin : g_fakeram_32x46
       fakeram_32x46 u_macro (
         .clk    (clk_i),
         .ce_in  (ce_i),

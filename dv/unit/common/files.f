@@ -1,4 +1,5 @@
 rtl/sgb_pkg.sv
+rtl/common/sgb_ram_pkg.sv
 rtl/common/sgb_secded_enc.sv
 rtl/common/sgb_secded_dec.sv
 rtl/common/sgb_fifo.sv
@@ -6,6 +7,7 @@ rtl/common/sgb_ecc_inject.sv
 rtl/common/sgb_scrub_walker.sv
 rtl/common/sgb_reset_sync.sv
 rtl/common/sgb_ram_1rw.sv
+rtl/common/sgb_ram_read_hold.sv
 rtl/common/sgb_ram_1rw_macro.sv
 rtl/common/sgb_ram_1rw_tile.sv
 rtl/common/sgb_ram_1r1w.sv

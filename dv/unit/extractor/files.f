@@ -1,4 +1,5 @@
 rtl/sgb_pkg.sv
+rtl/common/sgb_ram_pkg.sv
 rtl/common/sgb_fifo.sv
 rtl/common/sgb_ram_1r1w.sv
 rtl/common/sgb_secded_enc.sv
