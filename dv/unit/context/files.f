@@ -23,4 +23,5 @@ rtl/context/sgb_context_map.sv
 rtl/context/sgb_context_ring.sv
 rtl/context/sgb_context_lookup.sv
 rtl/context/sgb_context_mgr.sv
++incdir+dv/unit
 dv/unit/context/tb_context.sv

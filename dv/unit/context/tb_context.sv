@@ -273,42 +273,15 @@ module tb_context;
   // Register access
   // ===========================================================================
 
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
-                            input logic [31:0] wdata, output logic [31:0] rdata,
-                            output logic error);
-    drive_point();
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    do begin
-      sample_point();
-    end while (!reg_rsp.ready);
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    drive_point();
-    reg_req.valid = 1'b0;
-  endtask
-
-  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] wdata,
-                           input logic expect_error);
-    logic [31:0] rdata;
-    logic        error;
-    reg_access(1'b1, addr, wdata, rdata, error);
-    if (error !== expect_error) begin
-      $error("write %h: error %b, expected %b", addr, error, expect_error);
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      $error("%s", what);
       errors++;
     end
   endtask
 
-  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] rdata);
-    logic error;
-    reg_access(1'b0, addr, 32'd0, rdata, error);
-    if (error) begin
-      $error("read %h: unexpected SLVERR", addr);
-      errors++;
-    end
-  endtask
+  `include "tb_reg_bus.svh"
+  `include "tb_reg_checks.svh"
 
   // ===========================================================================
   // Feature unit model
@@ -612,9 +585,9 @@ module tb_context;
     last_progress = cycle;
 
     // A slot beyond the instruments is refused
-    reg_write(SYMBOL_INDEX, 32'd9, 1'b0);
-    reg_write(SYMBOL_ENTRY, 32'h8000_0000 | 32'(INSTRUMENTS), 1'b1);
-    reg_write(STATE_VALID, 32'd0, 1'b1);
+    reg_write(SYMBOL_INDEX, 32'd9, 1'b0, "SYMBOL_INDEX");
+    reg_write(SYMBOL_ENTRY, 32'h8000_0000 | 32'(INSTRUMENTS), 1'b1, "slot beyond the instruments");
+    reg_write(STATE_VALID, 32'd0, 1'b1, "STATE_VALID");
 
     fork
       feature_unit();
@@ -628,8 +601,8 @@ module tb_context;
         int unsigned index, valid, partition, slot;
         logic [31:0] value;
         void'($fscanf(stim_fd, "%h %h %h %h", index, valid, partition, slot));
-        reg_write(SYMBOL_INDEX, index, 1'b0);
-        reg_write(SYMBOL_ENTRY, {valid[0], 17'd0, partition[3:0], slot[9:0]}, 1'b0);
+        reg_write(SYMBOL_INDEX, index, 1'b0, "SYMBOL_INDEX");
+        reg_write(SYMBOL_ENTRY, {valid[0], 17'd0, partition[3:0], slot[9:0]}, 1'b0, "SYMBOL_ENTRY");
         reg_read(SYMBOL_ENTRY, value);
         if (value != {valid[0], 17'd0, partition[3:0], slot[9:0]}) begin
           $error("SYMBOL_ENTRY %0d reads %h", index, value);
@@ -766,8 +739,8 @@ module tb_context;
         int unsigned index;
         logic [31:0] value;
         void'($fscanf(stim_fd, "%h", index));
-        reg_write(SYMBOL_INDEX, index, 1'b0);
-        reg_write(SYMBOL_ENTRY, {1'b1, 17'd0, 4'd0, 10'd20}, 1'b0);
+        reg_write(SYMBOL_INDEX, index, 1'b0, "SYMBOL_INDEX");
+        reg_write(SYMBOL_ENTRY, {1'b1, 17'd0, 4'd0, 10'd20}, 1'b0, "SYMBOL_ENTRY");
         reg_read(SYMBOL_ENTRY, value);
         if (value != 32'd0) begin
           $error("SYMBOL_ENTRY %0d with two flipped bits reads %h", index, value);
@@ -776,8 +749,8 @@ module tb_context;
       end else if (kind == "B") begin
         int unsigned index;
         void'($fscanf(stim_fd, "%h", index));
-        reg_write(SYMBOL_INDEX, index, 1'b0);
-        reg_write(SYMBOL_ENTRY, {1'b1, 17'd0, 4'd0, 10'd21}, 1'b0);
+        reg_write(SYMBOL_INDEX, index, 1'b0, "SYMBOL_INDEX");
+        reg_write(SYMBOL_ENTRY, {1'b1, 17'd0, 4'd0, 10'd21}, 1'b0, "SYMBOL_ENTRY");
       end else if (kind == "W") begin
         context_t window;
         logic [31:0] result, valid;

@@ -9,4 +9,5 @@ rtl/common/sgb_ecc_inject.sv
 rtl/common/sgb_scrub_walker.sv
 rtl/score/sgb_output_fifo.sv
 rtl/score/sgb_decision.sv
++incdir+dv/unit
 dv/unit/decision/tb_decision.sv

@@ -92,31 +92,8 @@ module tb_decision;
   // Register access
   // ===========================================================================
 
-  task automatic reg_access(logic write, logic [15:0] addr, logic [31:0] wdata,
-                            output logic [31:0] rdata);
-    reg_req_t request;
-    request       = '0;
-    request.valid = 1'b1;
-    request.write = write;
-    request.addr  = addr;
-    request.wdata = wdata;
-    @(negedge clk);
-    reg_req = request;
-    do @(posedge clk); while (!reg_rsp.ready);
-    rdata = reg_rsp.rdata;
-    check(!reg_rsp.error, $sformatf("access to %h answered an error", addr));
-    @(negedge clk);
-    reg_req = '0;
-  endtask
-
-  task automatic reg_write(logic [15:0] addr, logic [31:0] wdata);
-    logic [31:0] unused;
-    reg_access(1'b1, addr, wdata, unused);
-  endtask
-
-  task automatic reg_read(logic [15:0] addr, output logic [31:0] rdata);
-    reg_access(1'b0, addr, '0, rdata);
-  endtask
+  `include "tb_reg_bus.svh"
+  `include "tb_reg_checks.svh"
 
   // ===========================================================================
   // Scores and tokens, each due SCORE_DELAY cycles after its prefetch
@@ -231,13 +208,13 @@ module tb_decision;
     logic [31:0] status;
     while (due_item.size() != 0) @(posedge clk);
     repeat (4) @(posedge clk);
-    do reg_read(OUT_STATUS, status); while (status[5:0] != '0);
+    reg_poll(OUT_STATUS, 32'h3F, '0, 0, WATCHDOG_CYCLES, "output FIFO empty", status);
   endtask
 
   task automatic threshold(int instrument, logic [31:0] upper, logic [31:0] lower, int inject);
     logic [31:0] value;
-    reg_write(THR_UPPER, upper);
-    reg_write(THR_LOWER, lower);
+    reg_write(THR_UPPER, upper, 1'b0, "THR_UPPER");
+    reg_write(THR_LOWER, lower, 1'b0, "THR_LOWER");
     if (inject != 0) begin
       ecc_inject_t arming;
       arming            = '0;
@@ -249,7 +226,7 @@ module tb_decision;
       @(negedge clk);
       ecc_inject = arming;
     end
-    reg_write(THR_INSTR, 32'(instrument));
+    reg_write(THR_INSTR, 32'(instrument), 1'b0, "THR_INSTR commit");
     if (inject != 0) begin
       while (injections == 0) @(posedge clk);
       @(negedge clk);
@@ -264,7 +241,7 @@ module tb_decision;
     check(value == lower, $sformatf("lower readback %h, expected %h", value, lower));
 
     // READ set: select instrument 0, never written, without a commit
-    reg_write(THR_INSTR, 32'h8000_0000);
+    reg_write(THR_INSTR, 32'h8000_0000, 1'b0, "THR_INSTR read");
     reg_read(THR_UPPER_RB, value);
     check(value == FP_POS_INF, "READ write loads the upper threshold of instrument 0");
     reg_read(THR_LOWER_RB, value);
@@ -400,7 +377,7 @@ module tb_decision;
     check(value == FP_POS_INF, "first access after reset");
     check(!tvalid, "nothing sent after reset");
     do @(posedge clk); while (!init_done);
-    reg_write(THR_INSTR, 32'h8000_0009);
+    reg_write(THR_INSTR, 32'h8000_0009, 1'b0, "THR_INSTR read after reset");
     reg_read(THR_UPPER_RB, value);
     check(value == FP_POS_INF, "thresholds initialized again");
   endtask

@@ -198,48 +198,14 @@ module tb_error_mgr;
   // Register bus
   // ===========================================================================
 
-  // Tasks start and end at a falling edge. The request is held until the
-  // edge that ends the one-cycle ready, as the register file does.
+  `include "tb_reg_bus.svh"
+  `include "tb_reg_checks.svh"
+
+  // Ends a request presented by hand as reg_access ends its own
   task automatic release_request();
     @(posedge clk);
     reg_req <= '0;
     @(negedge clk);
-  endtask
-
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
-                            input logic [REG_DATA_W-1:0] wdata, output logic [REG_DATA_W-1:0] rdata,
-                            output logic error);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    @(negedge clk);
-    while (!reg_rsp.ready) @(negedge clk);
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    release_request();
-  endtask
-
-  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
-                           input logic expect_error, input string what);
-    logic [REG_DATA_W-1:0] unused;
-    logic                  error;
-    reg_access(1'b1, addr, data, unused, error);
-    check(error == expect_error, $sformatf("%s: write 0x%04h error %0d", what, addr, error));
-  endtask
-
-  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [REG_DATA_W-1:0] data);
-    logic error;
-    reg_access(1'b0, addr, '0, data, error);
-    check(!error, $sformatf("read 0x%04h answered with an error", addr));
-  endtask
-
-  task automatic read_expect(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
-                             input string what);
-    logic [REG_DATA_W-1:0] value;
-    reg_read(addr, value);
-    check(value == data, $sformatf("%s: read 0x%04h = 0x%08h, expected 0x%08h", what, addr, value,
-                                   data));
   endtask
 
   // Reads the head entry and compares it with the one the model removed

@@ -11,4 +11,5 @@ rtl/fp/sgb_fp_from_fixed.sv
 rtl/extract/sgb_field_lane.sv
 rtl/extract/sgb_field_tables.sv
 rtl/extract/sgb_field_extractor.sv
++incdir+dv/unit
 dv/unit/extractor/tb_extractor.sv

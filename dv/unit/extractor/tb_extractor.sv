@@ -276,23 +276,7 @@ module tb_extractor;
   // Register access
   // ===========================================================================
 
-  task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                            output logic [31:0] rdata, output logic error);
-    int unsigned wait_cycles;
-    @(negedge clk);
-    reg_req <= '{valid: 1'b1, write: write, addr: addr, wdata: data};
-    wait_cycles = 0;
-    do begin
-      @(negedge clk);
-      wait_cycles++;
-      if (wait_cycles > 100) begin
-        $fatal(1, "register access to %h never answered", addr);
-      end
-    end while (!reg_rsp.ready);
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    reg_req <= '0;
-  endtask
+  `include "tb_reg_bus.svh"
 
   function automatic void clear_ecc();
     type_corrected    = 0;

@@ -22,4 +22,5 @@ rtl/feature/sgb_feature_tables.sv
 rtl/feature/sgb_feature_update.sv
 rtl/feature/sgb_feature_results.sv
 rtl/feature/sgb_feature_unit.sv
++incdir+dv/unit
 dv/unit/feature/tb_feature.sv

@@ -260,24 +260,7 @@ module tb_feature;
   // Register bus
   // ===========================================================================
 
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
-                            input logic [REG_DATA_W-1:0] data,
-                            output logic [REG_DATA_W-1:0] rdata, output logic error);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = data;
-    @(negedge clk);
-    #1;
-    while (!reg_rsp.ready) begin
-      @(negedge clk);
-      #1;
-    end
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    @(negedge clk);
-    reg_req = '0;
-  endtask
+  `include "tb_reg_bus.svh"
 
   task automatic load_program();
     int                    fd;

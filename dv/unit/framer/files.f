@@ -2,4 +2,5 @@ rtl/sgb_pkg.sv
 rtl/common/sgb_fifo.sv
 rtl/ingress/sgb_msg_sequence.sv
 rtl/ingress/sgb_msg_framer.sv
++incdir+dv/unit
 dv/unit/framer/tb_framer.sv

@@ -334,18 +334,7 @@ module tb_framer;
   // Register access
   // ===========================================================================
 
-  task automatic reg_access(input logic write, input logic [15:0] addr,
-                            output logic [31:0] rdata, output logic error);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = 32'h5A5A_A5A5;
-    do @(negedge clk); while (!reg_rsp.ready);
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    reg_req = '0;
-    @(negedge clk);
-  endtask
+  `include "tb_reg_bus.svh"
 
   task automatic check_final();
     int          fd;
@@ -386,21 +375,21 @@ module tb_framer;
       end else begin
         code = $fscanf(fd, "%d %h %d %h", part, expected, synced, epoch);
         epoch += declared_part[part];
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part), rdata, error);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part), '0, rdata, error);
         if (error || rdata != expected[31:0]) $fatal(1, "EXPECTED_LO[%0d] %h", part, rdata);
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 4), rdata, error);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 4), '0, rdata, error);
         if (error || rdata != expected[63:32]) $fatal(1, "EXPECTED_HI[%0d] %h", part, rdata);
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 8), rdata, error);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 8), '0, rdata, error);
         if (error || rdata != epoch) $fatal(1, "EPOCH[%0d] %h", part, rdata);
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 12), rdata, error);
+        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 12), '0, rdata, error);
         if (error || rdata != 32'(synced)) $fatal(1, "SYNCED[%0d] %h", part, rdata);
       end
     end
     $fclose(fd);
 
-    reg_access(1'b1, REG_BASE_SEQUENCE, rdata, error);
+    reg_access(1'b1, REG_BASE_SEQUENCE, 32'h5A5A_A5A5, rdata, error);
     if (!error) $fatal(1, "write to the sequence window was not refused");
-    reg_access(1'b0, REG_BASE_SEQUENCE + 16'h2, rdata, error);
+    reg_access(1'b0, REG_BASE_SEQUENCE + 16'h2, '0, rdata, error);
     if (!error) $fatal(1, "unaligned read was not refused");
   endtask
 

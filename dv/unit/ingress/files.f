@@ -11,4 +11,5 @@ rtl/ingress/sgb_ingress_buffer.sv
 rtl/common/sgb_fifo.sv
 rtl/ingress/sgb_msg_sequence.sv
 rtl/ingress/sgb_msg_framer.sv
++incdir+dv/unit
 dv/unit/ingress/tb_ingress.sv

@@ -36,7 +36,7 @@ module tb_ingress;
   logic              busy_framer;
   logic              gap_event;
   reg_req_t          reg_req;
-  reg_rsp_t          parser_rsp;
+  reg_rsp_t          reg_rsp;
   reg_rsp_t          framer_rsp;
   count_inc_t        count_parser;
   count_inc_t        count_buffer;
@@ -67,7 +67,7 @@ module tb_ingress;
     .beat_valid_o     (parser_beat_valid),
     .busy_o           (busy_parser),
     .reg_req_i        (reg_req),
-    .reg_rsp_o        (parser_rsp),
+    .reg_rsp_o        (reg_rsp),
     .count_inc_o      (count_parser),
     .fault_o          (fault_parser),
     .scrub_cfg_i      (scrub_cfg),
@@ -239,18 +239,7 @@ module tb_ingress;
   // Stimulus
   // ===========================================================================
 
-  task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
-    reg_req.valid = 1'b1;
-    reg_req.write = 1'b1;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    do @(negedge clk); while (!parser_rsp.ready);
-    if (parser_rsp.error) begin
-      $fatal(1, "write %h refused", addr);
-    end
-    reg_req = '0;
-    @(negedge clk);
-  endtask
+  `include "tb_reg_bus.svh"
 
   task automatic run_stimulus();
     int          fd;
@@ -260,6 +249,8 @@ module tb_ingress;
     logic [63:0] data;
     logic [15:0] addr;
     logic [31:0] value;
+    logic [31:0] rdata;
+    logic        error;
 
     fd = $fopen("stim.txt", "r");
     if (fd == 0) begin
@@ -272,7 +263,10 @@ module tb_ingress;
       end
       if (kind == "W") begin
         code = $fscanf(fd, "%h %h", addr, value);
-        reg_write(addr, value);
+        reg_access(1'b1, addr, value, rdata, error);
+        if (error) begin
+          $fatal(1, "write %h refused", addr);
+        end
       end else if (kind == "L") begin
         while (busy_parser || busy_buffer || busy_framer || item_valid) @(negedge clk);
         latency_mode = 1'b1;

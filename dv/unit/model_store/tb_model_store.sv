@@ -385,43 +385,8 @@ module tb_model_store;
   // Register bus
   // ===========================================================================
 
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
-                            input logic [REG_DATA_W-1:0] wdata, output logic [REG_DATA_W-1:0] rdata,
-                            output logic error);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    @(negedge clk);
-    while (!reg_rsp.ready) @(negedge clk);
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    @(posedge clk);
-    reg_req <= '0;
-    @(negedge clk);
-  endtask
-
-  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
-                           input logic expect_error, input string what);
-    logic [REG_DATA_W-1:0] unused;
-    logic                  error;
-    reg_access(1'b1, addr, data, unused, error);
-    check(error == expect_error, $sformatf("%s: write 0x%04h error %0d", what, addr, error));
-  endtask
-
-  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [REG_DATA_W-1:0] data);
-    logic error;
-    reg_access(1'b0, addr, '0, data, error);
-    check(!error, $sformatf("read 0x%04h answered with an error", addr));
-  endtask
-
-  task automatic read_expect(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
-                             input string what);
-    logic [REG_DATA_W-1:0] value;
-    reg_read(addr, value);
-    check(value == data, $sformatf("%s: read 0x%04h = 0x%08h, expected 0x%08h", what, addr, value,
-                                   data));
-  endtask
+  `include "tb_reg_bus.svh"
+  `include "tb_reg_checks.svh"
 
   function automatic logic [31:0] address_of(logic slot, logic leaf, int unsigned tree,
                                               int unsigned index);
@@ -456,13 +421,9 @@ module tb_model_store;
 
   task automatic wait_verify(input string what);
     logic [31:0] word;
-    int unsigned polls = 0;
-    do begin
-      repeat (200) @(negedge clk);
-      status(word);
-      polls++;
-    end while (word[ST_BUSY] && polls < WALK_CYCLES / 200);
-    check(!word[ST_BUSY] && word[ST_DONE], $sformatf("%s: verify walk ended", what));
+    reg_poll(MODEL_STATUS, 32'(1) << ST_BUSY, '0, 200, WALK_CYCLES / 200,
+             $sformatf("%s: verify walk ended", what), word);
+    check(word[ST_DONE], $sformatf("%s: verify walk done", what));
   endtask
 
   task automatic pulse_frame_start();

@@ -171,19 +171,7 @@ module tb_parser;
   // Host and injection
   // ===========================================================================
 
-  task automatic reg_access(input logic write, input logic [15:0] addr,
-                            input logic [31:0] wdata, output logic [31:0] rdata,
-                            output logic error);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    do @(negedge clk); while (!reg_rsp.ready);
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    reg_req = '0;
-    @(negedge clk);
-  endtask
+  `include "tb_reg_bus.svh"
 
   always @(posedge clk) begin
     if (inject_done) begin
