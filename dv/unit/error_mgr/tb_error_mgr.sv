@@ -63,22 +63,7 @@ module tb_error_mgr;
     .fault_overflow_o (fault_overflow)
   );
 
-  int unsigned errors = 0;
-  int unsigned cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
-    end
-  end
-
-  task automatic check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $error("check failed: %s", what);
-    end
-  endtask
+  `include "tb_check.svh"
 
   bit expect_pending = 1'b0;
 
@@ -789,12 +774,7 @@ module tb_error_mgr;
 
     repeat (5) @(negedge clk);
     $display("%0d cycles", cycle);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

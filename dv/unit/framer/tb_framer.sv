@@ -6,6 +6,7 @@
 
 module tb_framer;
   import sgb_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 5000;
   localparam int unsigned SEED            = 7;
@@ -266,14 +267,6 @@ module tb_framer;
       end
     end
   end
-
-  function automatic logic [63:0] keep_mask(logic [7:0] keep);
-    logic [63:0] mask;
-    for (int i = 0; i < 8; i++) begin
-      mask[8*i +: 8] = {8{keep[i]}};
-    end
-    return mask;
-  endfunction
 
   always @(posedge clk) begin
     string       tag;

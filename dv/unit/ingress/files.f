@@ -11,5 +11,6 @@ rtl/ingress/sgb_ingress_buffer.sv
 rtl/common/sgb_fifo.sv
 rtl/ingress/sgb_msg_sequence.sv
 rtl/ingress/sgb_msg_framer.sv
+dv/unit/tb_unit_pkg.sv
 +incdir+dv/unit
 dv/unit/ingress/tb_ingress.sv

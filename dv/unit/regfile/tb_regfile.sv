@@ -115,22 +115,7 @@ module tb_regfile;
     .irq_o             (irq)
   );
 
-  int unsigned errors = 0;
-  int unsigned cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
-    end
-  end
-
-  task automatic check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $error("check failed: %s", what);
-    end
-  endtask
+  `include "tb_check.svh"
 
   // ===========================================================================
   // Register clients
@@ -973,12 +958,7 @@ module tb_regfile;
 
     repeat (5) @(negedge clk);
     $display("%0d cycles, %0d client requests", cycle, total_requests());
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
