@@ -1305,6 +1305,12 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 | tree_lane   | sgb_tree_array at 16 and 4 lanes             | gen.py, with SoftFloat                 |
 +-------------+----------------------------------------------+----------------------------------------+
 
+The testbenches share the files in dv/unit itself. tb_reg_bus.svh is the host of the register
+bus. It presents each request at a falling edge and holds it until the rising edge that ends
+the one-cycle ready, as the register file does. tb_reg_checks.svh adds checked writes, reads
+and polls, tb_check.svh the error count, watchdog and verdict, and tb_unit_pkg.sv the byte
+mask of a beat.
+
 2.6 Mutants
 -----------
 
