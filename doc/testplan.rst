@@ -1326,6 +1326,12 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 | tree_lane   | sgb_tree_array at 16 and 4 lanes             | gen.py, with SoftFloat                 |
 +-------------+----------------------------------------------+----------------------------------------+
 
+The testbenches share the files in dv/unit itself. tb_reg_bus.svh is the host of the register
+bus. It presents each request at a falling edge and holds it until the rising edge that ends
+the one-cycle ready, as the register file does. tb_reg_checks.svh adds checked writes, reads
+and polls, tb_check.svh the error count, watchdog and verdict, and tb_unit_pkg.sv the byte
+mask of a beat.
+
 2.6 Mutants
 -----------
 
@@ -1609,9 +1615,8 @@ rows fall into the groups in the following table.
 +----------------------------------------------+--------------------------------------------+--------+
 | Group                                        | Files                                      | Points |
 +==============================================+============================================+========+
-| Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     51 |
-| localparams at elaboration                   | sgb_tree_level, sgb_ram_1rw_macro,         |        |
-|                                              | sgb_ram_1r1w_macro                         |        |
+| Constant functions that size or fill         | sgb_secded_enc, sgb_secded_dec,            |     13 |
+| localparams at elaboration                   | sgb_tree_level                             |        |
 +----------------------------------------------+--------------------------------------------+--------+
 | Simulation-only code under ```ifndef         | sgb_secded_enc, sgb_secded_dec, sgb_crc32, |     33 |
 | SYNTHESIS`` (assertion helpers and the       | sgb_context_ring, sgb_tree_array,          |        |

@@ -6,6 +6,7 @@
 
 module tb_parser;
   import sgb_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned SCRUB_INTERVAL  = 8;
@@ -127,14 +128,6 @@ module tb_parser;
   // Payload beat check
   // ===========================================================================
 
-  function automatic logic [63:0] keep_mask(logic [7:0] keep);
-    logic [63:0] mask;
-    for (int i = 0; i < 8; i++) begin
-      mask[8*i +: 8] = {8{keep[i]}};
-    end
-    return mask;
-  endfunction
-
   always @(posedge clk) begin
     string       tag;
     int          code;
@@ -171,19 +164,7 @@ module tb_parser;
   // Host and injection
   // ===========================================================================
 
-  task automatic reg_access(input logic write, input logic [15:0] addr,
-                            input logic [31:0] wdata, output logic [31:0] rdata,
-                            output logic error);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    do @(negedge clk); while (!reg_rsp.ready);
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    reg_req = '0;
-    @(negedge clk);
-  endtask
+  `include "tb_reg_bus.svh"
 
   always @(posedge clk) begin
     if (inject_done) begin
