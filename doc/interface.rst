@@ -1185,6 +1185,12 @@ a WRITE or a verify walk, affects its slot as follows:
   (section 13.3). A pending activation of that slot is refused at the next frame start
   (section 13.4).
 
+A packet keeps its slot after a swap (section 13.4), so its evaluations can read a slot that
+has just become inactive. An evaluation that finds an uncorrectable word there is suppressed
+(EVAL_SUPPRESSED_ECC), and the word is counted and queued as ECC_UNCORRECTED with the packet's
+ID, as for any reader. The slot is affected as an inactive slot. It loses VERIFIED but is not
+retired, and neither SLOT_RETIRED nor IRQ_STATUS.RETIRED follows.
+
 SLOT_RETIRED carries the packet ID of the evaluation whose read found the word, and 0 when a
 scrub, host or walk read found it. When several uncorrectable words of the slot are found in
 one cycle, the packet is taken from the NODE words before the LEAF words. Among NODE words an
@@ -2116,6 +2122,15 @@ resource, or states that their order is free.
 | Uncorrectable word in the active slot    | Both take effect. The active slot is retired, and the swap      |
 | and a pending activation of the other    | still happens at the next frame start.                          |
 | slot                                     |                                                                 |
++------------------------------------------+-----------------------------------------------------------------+
+| Uncorrectable node or leaf word found by | Order free for an evaluation issued to the trees before the     |
+| an evaluation of a packet in flight and  | frame start of the swap. A read before the swap finds the word  |
+| the swap away from that packet's slot    | in the active slot, which is retired, and the swap still takes  |
+|                                          | place. A read after it finds the word in the inactive slot,     |
+|                                          | which is not retired (section 13.5). In both orders the         |
+|                                          | evaluation is suppressed (EVAL_SUPPRESSED_ECC), the word enters |
+|                                          | one ECC_UNCORRECTED fault with the packet's ID, and the slot    |
+|                                          | loses VERIFIED.                                                 |
 +------------------------------------------+-----------------------------------------------------------------+
 | HOST_CLEAR or HOST_READ and traffic on   | The operation is placed between two packets in order with the   |
 | the same instrument                      | messages (section 8.5).                                         |
