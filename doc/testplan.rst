@@ -202,9 +202,9 @@ built in the three configurations of the following table.
 | full       | 16    | 1,024       | every test not named below, test_edge_full_limits, and       |
 |            |       |             | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet,                              |
-|            |       |             | test_edge_tree_compare_values, test_edge_reduction_order and |
-|            |       |             | test_register_fields, which also run in the reduced          |
-|            |       |             | configuration                                                |
+|            |       |             | test_edge_tree_compare_values, test_edge_reduction_order,    |
+|            |       |             | test_register_fields and test_err_slot_word_after_swap,      |
+|            |       |             | which also run in the reduced configuration                  |
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
@@ -214,7 +214,8 @@ built in the three configurations of the following table.
 |            |       |             | test_err_eval_writeback_flip, test_err_map_rewrite_flip,     |
 |            |       |             | test_err_map_scrub_flip, test_err_host_clear_scb,            |
 |            |       |             | test_err_host_read_scb, test_err_drain_commit_order,         |
-|            |       |             | test_err_pending_slot_error, test_err_update_corrected,      |
+|            |       |             | test_err_pending_slot_error, test_err_slot_word_after_swap,  |
+|            |       |             | test_err_update_corrected,                                   |
 |            |       |             | test_err_fault_queue_corrected, test_err_map_first_lookup,   |
 |            |       |             | the random tests of seeds 4 and 7 to 10, every test_cross    |
 |            |       |             | test, every test_edge test but test_edge_full_limits,        |
@@ -226,7 +227,7 @@ built in the three configurations of the following table.
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 125 runs of 119 tests. full_lanes has the tree array, and with it the node and
+The list holds 127 runs of 120 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -914,14 +915,16 @@ The checks and corner cases that the requirements name are covered as in the fol
 +------------------------------------------+-------------------------------------------------------+
 | A model swap requested mid-packet        | test_model_swap_mid_packet,                           |
 |                                          | test_cross_swap_stall_retract,                        |
-|                                          | test_cross_swap_next_frame_at_once and                |
-|                                          | test_cross_swap_after_frame_start                     |
+|                                          | test_cross_swap_next_frame_at_once,                   |
+|                                          | test_cross_swap_after_frame_start and                 |
+|                                          | test_err_slot_word_after_swap                         |
 +------------------------------------------+-------------------------------------------------------+
 | Two messages for one instrument in a     | test_two_msgs_failing_frame                           |
 | frame that fails                         |                                                       |
 +------------------------------------------+-------------------------------------------------------+
-| A double-bit error in a node read during | test_node_double_error, test_err_node and             |
-| evaluation                               | test_err_eval_writeback_flip                          |
+| A double-bit error in a node read during | test_node_double_error, test_err_node,                |
+| evaluation                               | test_err_eval_writeback_flip and                      |
+|                                          | test_err_slot_word_after_swap                         |
 +------------------------------------------+-------------------------------------------------------+
 | NaN, infinities and signed zeros         | test_thresholds_special_values and                    |
 | compared against thresholds              | test_edge_tree_compare_values                         |
@@ -1160,6 +1163,18 @@ The tests are listed in the following table.
 |                                | reaches tree 3, so the READ alone counts the word and queues      |
 |                                | ECC_UNCORRECTED, and the walk queues VERIFY_FAILED. After the     |
 |                                | word is rewritten the slot verifies and takes over.               |
++--------------------------------+-------------------------------------------------------------------+
+| test_err_slot_word_after_swap  | Full and reduced configurations. Slot 0 is active with one        |
+|                                | uncorrectable word, left by the verify walk's write-back on the   |
+|                                | path of instrument a only (leaf 0 of tree 127, then node 31 after |
+|                                | the leaf is rewritten). ACTIVATE of slot 1 is written in the      |
+|                                | middle of a packet that ends with three ticks of b and one of a,  |
+|                                | and the next frame follows at once. a's evaluation waits behind   |
+|                                | b's three, so it reads the word after the swap. It is suppressed  |
+|                                | (EVAL_SUPPRESSED_ECC) and queues ECC_UNCORRECTED with its packet  |
+|                                | ID, and slot 0 loses VERIFIED0 with no SLOT_RETIRED, RETIRED or   |
+|                                | IRQ_STATUS.RETIRED. REVERT is then refused, and a scores with     |
+|                                | slot 1.                                                           |
 +--------------------------------+-------------------------------------------------------------------+
 | test_err_drain_commit_order    | Reduced configuration. The first message of instrument a          |
 |                                | modifies nothing and gets a double MAP flip at its allocation. A  |

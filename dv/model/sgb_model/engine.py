@@ -1522,6 +1522,18 @@ class Engine(errors.ErrorPaths):
                 self.hit(f"evaluation_writeback_flip_{word[0]}")
                 (slot.bad_words if armed["double"] else slot.corrected_words).add(word)
 
+    def _swapped_before_read(self, packet, index):
+        """The model takes a packet's evaluations before the next frame start. A test
+        names in frame.reads_after_swap the messages whose evaluations reach the node and
+        leaf banks only after the frame that follows at once has started, and for them a
+        pending activation that will succeed has already moved the active slot."""
+        if index not in getattr(packet["frame"], "reads_after_swap", ()):
+            return False
+        if self.pending is None or not self.slots[self.pending[1]].verified:
+            raise ValueError(f"packet {packet['id']} message {index}: no swap is due at "
+                             "the next frame start")
+        return True
+
     def _evaluate(self, packet, index, instrument, symbol, features, missing, handover_byte):
         frame = packet["frame"]
         if self.table_corrupt():
@@ -1555,17 +1567,23 @@ class Engine(errors.ErrorPaths):
         if slot.bad_words and slot.bad_words & slot.image.path_words(features, missing):
             if slot.corrected_words & slot.image.path_words(features, missing):
                 raise ValueError("an evaluation path holds correctable and uncorrectable words")
-            self.hit("model_slot_retired")
             for word in sorted(slot.bad_words & slot.image.path_words(features, missing),
                                key=word_order):
                 self.ecc_event(word_array(word), True, word_index(packet["slot"], word),
                                packet["id"])
                 break
+            slot.verified = False
+            self.count("EVAL_SUPPRESSED_ECC")
+            if self._swapped_before_read(packet, index):
+                # only the active slot is retired
+                self.hit("model_word_after_swap")
+                self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
+                                                   "suppressed, slot inactive"))
+                return
+            self.hit("model_slot_retired")
             self.fault(regs.F_SLOT_RETIRED, 0, packet["slot"], packet["id"])
             slot.retired = True
-            slot.verified = False
             self.irq_retired = True
-            self.count("EVAL_SUPPRESSED_ECC")
             self.evaluations.append(Evaluation(packet["id"], index, instrument, None, 0,
                                                "suppressed, slot retired"))
             return

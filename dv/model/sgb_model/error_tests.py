@@ -698,6 +698,99 @@ def test_err_pending_slot_error(sc):
     finish(sc, items)
 
 
+def split_tree(image, tree, low, high):
+    """Tree whose root sends symbol low left and symbol high right (feature 14 copies
+    the symbol field). Feature 15 is always missing, so the left side ends at leaf 0
+    and the right side at leaf 63, and the two paths share only nodes 0 to 2."""
+    image.threshold[tree][0] = fp.from_float((low + high) / 2)
+    image.ctrl[tree][0] = 14
+    left, right = 1, 2
+    for _ in range(5):
+        image.threshold[tree][left] = fp.from_float(1.0)
+        image.ctrl[tree][left] = 15
+        image.threshold[tree][right] = fp.from_float(1.0)
+        image.ctrl[tree][right] = 15 | 1 << 8
+        left, right = 2 * left + 1, 2 * right + 2
+    image.leaf[tree][0] = fp.from_float(0.5)
+    image.leaf[tree][63] = fp.from_float(-0.25)
+    image.touch()
+    return image
+
+
+@test
+def test_err_slot_word_after_swap(sc):
+    """Slot 0 is active with one uncorrectable word on the path of instrument a only, in
+    the last issue slot of tree 127. ACTIVATE of slot 1 is written in the middle of a
+    packet that ends with three ticks of b and one of a, and the next frame follows at
+    once. The tree array issues one evaluation every 128 / LANES cycles, so a's
+    evaluation reaches the word well after that frame has made slot 0 inactive. It is
+    suppressed and enters ECC_UNCORRECTED, and slot 0 loses VERIFIED but is not retired.
+    The word is a leaf word, and then, after a rewrite of the leaf, a node word."""
+    rng = random.Random(232)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    tree = 127
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng)])])
+    sc.wait_records()
+    status_bits = (regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1
+                   | regs.MST_RETIRED | regs.MST_ACTIVATE_PENDING | regs.MST_ACTIVATE_REFUSED)
+    image = split_tree(pf.model_image(38), tree, a.symbol, b.symbol)
+
+    def swap_under_evaluation(word, leaf, label):
+        sc.comment(f"{label} of tree {tree} uncorrectable in slot 0, which b alone uses")
+        sc.set_enable(False)
+        bad_slot(sc, 0, image, (tree, word, leaf), leaf)
+        sc.activate()
+        sc.set_enable(True)
+        sc.send([feed.frame(0, [pf.tick(b, rng)])])
+        sc.wait_records()
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS with slot 0 active, {label}",
+                mask=status_bits)
+        check_ecc(sc, f"slot 0 active, {label}")
+        drain_faults(sc, f"slot 0 active, {label}")
+
+        sc.comment("ACTIVATE of slot 1 in mid-packet, the next frame at once")
+        sc.idle(2000)
+        messages = [pf.status(b, rng) for _ in range(12)]
+        messages += [pf.tick(b, rng) for _ in range(3)] + [pf.tick(a, rng)]
+        packet = feed.frame(0, messages)
+        packet.reads_after_swap = {15}
+        sc.write_in_packet(packet, 6, regs.MODEL_CMD, regs.MCMD_ACTIVATE)
+        sc.spacing = False
+        batch = sc.send([packet, feed.frame(0, [pf.status(b, rng)])], wait=False)
+        sc.spacing = True
+        sc.wait_beat(packet, 11)
+        sc.issue_in_packet(packet, 6)
+        sc.wait_sent(batch)
+        sc.wait_records()
+        sc.idle(500)
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after the swap, {label}", mask=status_bits)
+        check_ecc(sc, f"after the swap, {label}")
+        check_irq(sc, f"after the swap, {label}")
+        drain_faults(sc, f"after the swap, {label}")
+
+        sc.comment("REVERT to slot 0 is refused, and a scores with slot 1")
+        sc.model_command(regs.MCMD_REVERT)
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after REVERT, {label}", mask=status_bits)
+        sc.send([feed.frame(0, [pf.tick(a, rng), pf.tick(b, rng)])])
+        sc.wait_records()
+
+    swap_under_evaluation(0, True, "leaf 0")
+
+    sc.comment("leaf 0 rewritten, which reads its uncorrectable word first")
+    sc.write(regs.MODEL_ADDR, regs.encode_model_addr(0, tree, 0, True))
+    sc.write(regs.MODEL_DATA0, image.leaf[tree][0])
+    sc.model_command(regs.MCMD_WRITE)
+    check_ecc(sc, "leaf rewrite")
+    drain_faults(sc, "leaf rewrite")
+    swap_under_evaluation(31, False, "node 31")
+    finish(sc, items)
+
+
 @test
 def test_err_threshold(sc):
     rng = random.Random(309)
