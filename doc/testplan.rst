@@ -1674,6 +1674,15 @@ is checked instead.
 |                                          | EVAL_DROPPED. The scrub tests, which the model does   |
 |                                          | not follow, report it too.                            |
 +------------------------------------------+-------------------------------------------------------+
+| Whether an evaluation reads a node or    | The model takes every evaluation of a packet before   |
+| leaf word before or after a swap at the  | the next frame start. test_err_node lets the          |
+| next frame start                         | evaluation end long before the swap.                  |
+|                                          | test_err_slot_word_after_swap queues the evaluation   |
+|                                          | behind three others, so that it is issued to the      |
+|                                          | trees after the next frame has started, and names it  |
+|                                          | to the model (reads_after_swap of the frame), which   |
+|                                          | then takes the swap first.                            |
++------------------------------------------+-------------------------------------------------------+
 | The side of a host operation that a      | The Interface Specification, section 8.5, orders an   |
 | packet still arriving at the command     | operation only against the packets framed when the    |
 | falls on                                 | command is written and those that start after BUSY    |
