@@ -77,7 +77,7 @@ failure, so it does not fail the run.
 |        | macros), synthesized from the revision before the release    | beside them, so only one netlist has been run. |
 |        | clean-up, the reset of the RAM wrappers and the fixes of the | Verilator holds the whole flattened netlist in |
 |        | FORMAT index, the fault queue entry, the injection refusal,  | one process, which Icarus does not. Cell       |
-|        | the verify walk fault and the frame cut inside a message,    | modules with assignments, measured by hand on  |
+|        | the verify walk fault and the frame cut inside a message,    | modules with assignments, measured alone on    |
 |        | none of which has been simulated at gate level. The reset    | the first tree lane, took 2.0 GB to verilate,  |
 |        | from unknown state passed in Icarus: in 1,025 cycles no      | and primitives expand their table in every     |
 |        | control output (s_axis_tready_o, m_axis_tvalid_o,            | instance in Verilator (394 MB of C++ for       |
