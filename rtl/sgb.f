@@ -31,6 +31,7 @@ rtl/extract/sgb_field_lane.sv
 rtl/extract/sgb_field_extractor.sv
 rtl/context/sgb_context_row_enc.sv
 rtl/context/sgb_context_row_dec.sv
+rtl/context/sgb_context_init.sv
 rtl/context/sgb_context_symtab.sv
 rtl/context/sgb_context_state.sv
 rtl/context/sgb_context_drain.sv

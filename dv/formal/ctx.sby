@@ -28,7 +28,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_context_mgr -G INSTRUMENTS=4 -G SYMTAB_DEPTH=4 -G RING_ENTRIES=4 rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1r1w_small.sv dv/formal/sgb_ram_1rw_free.sv rtl/context/sgb_context_row_enc.sv rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_symtab.sv rtl/context/sgb_context_state.sv rtl/context/sgb_context_drain.sv rtl/context/sgb_context_regs.sv rtl/context/sgb_context_faults.sv rtl/context/sgb_context_map.sv rtl/context/sgb_context_ring.sv rtl/context/sgb_context_lookup.sv rtl/context/sgb_context_mgr.sv dv/formal/sgb_context_props.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_context_mgr -G INSTRUMENTS=4 -G SYMTAB_DEPTH=4 -G RING_ENTRIES=4 rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1r1w_small.sv dv/formal/sgb_ram_1rw_free.sv rtl/context/sgb_context_row_enc.sv rtl/context/sgb_context_row_dec.sv rtl/context/sgb_context_init.sv rtl/context/sgb_context_symtab.sv rtl/context/sgb_context_state.sv rtl/context/sgb_context_drain.sv rtl/context/sgb_context_regs.sv rtl/context/sgb_context_faults.sv rtl/context/sgb_context_map.sv rtl/context/sgb_context_ring.sv rtl/context/sgb_context_lookup.sv rtl/context/sgb_context_mgr.sv dv/formal/sgb_context_props.sv
 prep -top sgb_context_mgr
 cutpoint w:u_symtab.u_dec.*_o w:u_state.u_dec.*_o w:u_ring.u_dec.*_o w:u_ring.u_drain.u_dec.*_o
 
@@ -46,6 +46,7 @@ rtl/common/sgb_ecc_inject.sv         rtl/common/sgb_ecc_inject.sv
 rtl/common/sgb_scrub_walker.sv       rtl/common/sgb_scrub_walker.sv
 rtl/context/sgb_context_row_enc.sv   rtl/context/sgb_context_row_enc.sv
 rtl/context/sgb_context_row_dec.sv   rtl/context/sgb_context_row_dec.sv
+rtl/context/sgb_context_init.sv      rtl/context/sgb_context_init.sv
 rtl/context/sgb_context_symtab.sv    rtl/context/sgb_context_symtab.sv
 rtl/context/sgb_context_state.sv     rtl/context/sgb_context_state.sv
 rtl/context/sgb_context_drain.sv     rtl/context/sgb_context_drain.sv

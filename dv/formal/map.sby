@@ -24,7 +24,7 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_context_map -G INSTRUMENTS=4 rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_map.sv dv/formal/sgb_context_map_props.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_context_map -G INSTRUMENTS=4 rtl/sgb_pkg.sv rtl/context/sgb_context_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv rtl/common/sgb_ram_1r1w.sv rtl/common/sgb_ram_1r1w_macro.sv rtl/common/sgb_ram_1r1w_tile.sv rtl/context/sgb_context_init.sv rtl/context/sgb_context_map.sv dv/formal/sgb_context_map_props.sv
 prep -top sgb_context_map
 
 [files]
@@ -38,6 +38,7 @@ rtl/common/sgb_scrub_walker.sv        rtl/common/sgb_scrub_walker.sv
 rtl/common/sgb_ram_1r1w.sv            rtl/common/sgb_ram_1r1w.sv
 rtl/common/sgb_ram_1r1w_macro.sv      rtl/common/sgb_ram_1r1w_macro.sv
 rtl/common/sgb_ram_1r1w_tile.sv       rtl/common/sgb_ram_1r1w_tile.sv
+rtl/context/sgb_context_init.sv       rtl/context/sgb_context_init.sv
 rtl/context/sgb_context_map.sv        rtl/context/sgb_context_map.sv
 dv/formal/sgb_formal.svh              dv/formal/sgb_formal.svh
 dv/formal/sgb_context_map_props.sv    dv/formal/sgb_context_map_props.sv

@@ -22,8 +22,8 @@ module sgb_context_map_props
   input logic       [ROW_ADDR_W-1:0] write_index_i,
   input map_entry_t                  write_entry_i,
 
-  input logic                          map_init_done_q,
-  input logic         [ROW_ADDR_W-1:0] map_init_index_q,
+  input logic                          init_done,
+  input logic         [ROW_ADDR_W-1:0] init_index,
   input logic                          ram_we,
   input logic         [ROW_ADDR_W-1:0] ram_waddr,
   input map_entry_t                    ram_wentry,
@@ -46,8 +46,8 @@ module sgb_context_map_props
 
   // The lookup reads and allocates only after initialization, and the
   // allocation writes the word it read in the cycle before or later
-  `SGB_ENV(env_read_after_init, !read_i || map_init_done_q)
-  `SGB_ENV(env_write_after_init, !write_i || map_init_done_q)
+  `SGB_ENV(env_read_after_init, !read_i || init_done)
+  `SGB_ENV(env_write_after_init, !write_i || init_done)
   `SGB_ENV(env_write_not_damaged, !write_i || !write_entry_i.damaged)
 
   // ===========================================================================
@@ -101,7 +101,7 @@ module sgb_context_map_props
       read_expected_q <= expected_q;
       read_lost_q     <= lost_q;
 
-      if (ram_we && !map_init_done_q && (ram_waddr == watch_q)) begin
+      if (ram_we && !init_done && (ram_waddr == watch_q)) begin
         known_q    <= 1'b1;
         expected_q <= '0;
         lost_q     <= 1'b0;
@@ -122,7 +122,7 @@ module sgb_context_map_props
   logic read_sound;
   logic fix_sound;
 
-  assign fix_write = ram_we && map_init_done_q && !write_i && (ram_waddr == watch_q);
+  assign fix_write = ram_we && init_done && !write_i && (ram_waddr == watch_q);
 
   // A good read of the watched word returns its latest allocation, or the
   // empty rewrite after a lookup found it bad
@@ -136,8 +136,8 @@ module sgb_context_map_props
 
   `SGB_PROVE(map_read_latest, read_sound)
   `SGB_PROVE(map_fix_never_older, fix_sound)
-  `SGB_PROVE(map_known_after_init, !map_init_done_q || known_q)
-  `SGB_PROVE(map_fix_after_init, !fix_valid_q || map_init_done_q)
+  `SGB_PROVE(map_known_after_init, !init_done || known_q)
+  `SGB_PROVE(map_fix_after_init, !fix_valid_q || init_done)
 
   // ===========================================================================
   // Inductive strengthening
@@ -189,7 +189,7 @@ module sgb_context_map_props
              !(read_watched_q && read_known_q) || register_ue
              || (register_entry == read_expected_q) || (register_entry == DAMAGED)
              || (read_lost_q && (register_entry == '0)))
-  `SGB_PROVE(map_known_in_init, map_init_done_q || (known_q == (map_init_index_q > watch_q)))
+  `SGB_PROVE(map_known_in_init, init_done || (known_q == (init_index > watch_q)))
 `endif
 
   `SGB_REACH(reach_lost_read, read_watched_q && read_lost_q && !entry_bad_o)

@@ -753,7 +753,7 @@ module sgb_context_props
   logic [INSTRUMENTS-1:0] map_written;
 
   for (genvar i = 0; i < INSTRUMENTS; i++) begin : g_written
-    assign map_written[i] = u_map.map_init_done_q || (ROW_ADDR_W'(i) < u_map.map_init_index_q);
+    assign map_written[i] = u_map.init_done || (ROW_ADDR_W'(i) < u_map.init_index);
   end
 
   `SGB_PROVE(map_words_clean, ((map_clean | ~map_written) == '1) && !u_map.fix_valid_q)

@@ -42,22 +42,19 @@ module sgb_context_map
   // Initialization
   // ===========================================================================
 
-  logic                  map_init_done_q;
-  logic [ROW_ADDR_W-1:0] map_init_index_q;
+  logic                  init_done;
+  logic [ROW_ADDR_W-1:0] init_index;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      map_init_done_q  <= 1'b0;
-      map_init_index_q <= '0;
-    end else if (!map_init_done_q) begin
-      map_init_index_q <= map_init_index_q + 1'b1;
-      if (map_init_index_q == ROW_ADDR_W'(INSTRUMENTS - 1)) begin
-        map_init_done_q <= 1'b1;
-      end
-    end
-  end
+  sgb_context_init #(
+    .DEPTH(INSTRUMENTS)
+  ) u_init (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .index_o(init_index),
+    .done_o (init_done)
+  );
 
-  assign init_done_o = map_init_done_q;
+  assign init_done_o = init_done;
 
   // ===========================================================================
   // Ports
@@ -81,8 +78,8 @@ module sgb_context_map
   logic       [ROW_ADDR_W-1:0] ram_raddr;
   logic       [MAP_CODE_W-1:0] ram_rcode;
 
-  assign fix_go     = map_init_done_q && !write_i && fix_valid_q;
-  assign scrub_idle = map_init_done_q && !read_i && !fix_valid_q;
+  assign fix_go     = init_done && !write_i && fix_valid_q;
+  assign scrub_idle = init_done && !read_i && !fix_valid_q;
 
   sgb_scrub_walker #(
     .DEPTH(INSTRUMENTS)
@@ -100,9 +97,9 @@ module sgb_context_map
     ram_we     = 1'b0;
     ram_waddr  = write_index_i;
     ram_wentry = write_entry_i;
-    if (!map_init_done_q) begin
+    if (!init_done) begin
       ram_we     = 1'b1;
-      ram_waddr  = map_init_index_q;
+      ram_waddr  = init_index;
       ram_wentry = '0;
     end else if (write_i) begin
       ram_we = 1'b1;
@@ -269,8 +266,8 @@ module sgb_context_map
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(read_after_init, read_i |-> map_init_done_q)
-  `SGB_ASSERT(write_after_init, write_i |-> map_init_done_q)
+  `SGB_ASSERT(read_after_init, read_i |-> init_done)
+  `SGB_ASSERT(write_after_init, write_i |-> init_done)
   `SGB_ASSERT(scrub_only_when_free, scrub_req |-> !read_i)
   `SGB_ASSERT(ce_and_ue_exclusive, !(ce_o && ue_o))
   `SGB_ASSERT_KNOWN(read_known, read_i)

@@ -43,11 +43,26 @@ module sgb_context_state
   `include "sgb_assert.svh"
 
   // ===========================================================================
-  // Port selection
+  // Initialization
   // ===========================================================================
 
-  logic                       init_done_q;
-  logic     [ ROW_ADDR_W-1:0] init_index_q;
+  logic                  init_done;
+  logic [ROW_ADDR_W-1:0] init_index;
+
+  sgb_context_init #(
+    .DEPTH(INSTRUMENTS)
+  ) u_init (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .index_o(init_index),
+    .done_o (init_done)
+  );
+
+  assign init_done_o = init_done;
+
+  // ===========================================================================
+  // Port selection
+  // ===========================================================================
 
   logic                       fix_valid_q;
   logic     [ ROW_ADDR_W-1:0] fix_index_q;
@@ -70,9 +85,9 @@ module sgb_context_state
   logic     [WORD_CODE_W-1:0] ram_word0_injected;
   logic     [      ROW_W-1:0] ram_rrow;
 
-  assign fix_go        = init_done_q && !read_i && fix_valid_q;
-  assign write_go      = init_done_q && !read_i && !fix_valid_q && write_i;
-  assign scrub_idle    = init_done_q && !read_i && !fix_valid_q && !write_i && !hold_i;
+  assign fix_go        = init_done && !read_i && fix_valid_q;
+  assign write_go      = init_done && !read_i && !fix_valid_q && write_i;
+  assign scrub_idle    = init_done && !read_i && !fix_valid_q && !write_i && !hold_i;
 
   assign write_grant_o = write_go;
 
@@ -94,10 +109,10 @@ module sgb_context_state
     ram_addr    = read_index_i;
     ram_wctx    = '0;
     ram_wpoison = 1'b0;
-    if (!init_done_q) begin
+    if (!init_done) begin
       ram_req  = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = init_index_q;
+      ram_addr = init_index;
     end else if (read_i) begin
       ram_req = 1'b1;
     end else if (fix_go) begin
@@ -155,24 +170,6 @@ module sgb_context_state
   );
 
   // ===========================================================================
-  // Initialization
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q  <= 1'b0;
-      init_index_q <= '0;
-    end else if (!init_done_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == ROW_ADDR_W'(INSTRUMENTS - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
-  // ===========================================================================
   // Read check
   // ===========================================================================
 
@@ -193,7 +190,7 @@ module sgb_context_state
       read_pkt_id_q <= '0;
     end else begin
       read_source_q <= READ_NONE;
-      if (init_done_q && ram_req && !ram_we) begin
+      if (init_done && ram_req && !ram_we) begin
         read_index_q  <= ram_addr;
         read_pkt_id_q <= read_i ? read_pkt_id_i : '0;
         if (!read_i) begin
@@ -272,7 +269,7 @@ module sgb_context_state
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(read_after_init, read_i |-> init_done_q)
+  `SGB_ASSERT(read_after_init, read_i |-> init_done)
   `SGB_ASSERT(no_read_while_held, hold_i |-> !read_i)
   `SGB_ASSERT_KNOWN(read_known, read_i)
   `SGB_ASSERT_KNOWN(write_known, write_i)

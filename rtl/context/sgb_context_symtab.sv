@@ -38,11 +38,26 @@ module sgb_context_symtab
   `include "sgb_assert.svh"
 
   // ===========================================================================
-  // Port selection
+  // Initialization
   // ===========================================================================
 
-  logic                            init_done_q;
-  logic         [SYMBOL_IDX_W-1:0] init_index_q;
+  logic                    init_done;
+  logic [TABLE_ADDR_W-1:0] init_index;
+
+  sgb_context_init #(
+    .DEPTH(SYMTAB_DEPTH)
+  ) u_init (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .index_o(init_index),
+    .done_o (init_done)
+  );
+
+  assign init_done_o = init_done;
+
+  // ===========================================================================
+  // Port selection
+  // ===========================================================================
 
   logic                            fix_valid_q;
   logic         [SYMBOL_IDX_W-1:0] fix_index_q;
@@ -67,10 +82,10 @@ module sgb_context_symtab
   logic         [SYMBOL_IDX_W-1:0] read_index_q;
   pkt_id_t                         read_pkt_id_q;
 
-  assign fix_go = init_done_q && !lookup_i && fix_valid_q;
-  assign host_go    = init_done_q && !lookup_i && !fix_valid_q
+  assign fix_go = init_done && !lookup_i && fix_valid_q;
+  assign host_go    = init_done && !lookup_i && !fix_valid_q
                    && (host_write_i || host_read_i) && !host_pending_q;
-  assign scrub_idle = init_done_q && !lookup_i && !fix_valid_q
+  assign scrub_idle = init_done && !lookup_i && !fix_valid_q
                    && !((host_write_i || host_read_i) && !host_pending_q);
 
   sgb_scrub_walker #(
@@ -90,10 +105,10 @@ module sgb_context_symtab
     ram_we     = 1'b0;
     ram_addr   = lookup_index_i;
     ram_wentry = '0;
-    if (!init_done_q) begin
+    if (!init_done) begin
       ram_req  = 1'b1;
       ram_we   = 1'b1;
-      ram_addr = init_index_q;
+      ram_addr = SYMBOL_IDX_W'(init_index);
     end else if (lookup_i) begin
       ram_req = 1'b1;
     end else if (fix_go) begin
@@ -147,24 +162,6 @@ module sgb_context_symtab
   );
 
   // ===========================================================================
-  // Initialization
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_done_q  <= 1'b0;
-      init_index_q <= '0;
-    end else if (!init_done_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == SYMBOL_IDX_W'(SYMTAB_DEPTH - 1)) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
-  // ===========================================================================
   // Read check
   // ===========================================================================
 
@@ -190,7 +187,7 @@ module sgb_context_symtab
       read_pkt_id_q <= '0;
     end else begin
       read_source_q <= READ_NONE;
-      if (init_done_q && ram_req && !ram_we) begin
+      if (init_done && ram_req && !ram_we) begin
         read_index_q  <= ram_addr;
         read_pkt_id_q <= lookup_i ? lookup_pkt_id_i : '0;
         if (lookup_i) begin
@@ -277,7 +274,7 @@ module sgb_context_symtab
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(lookup_after_init, lookup_i |-> init_done_q)
+  `SGB_ASSERT(lookup_after_init, lookup_i |-> init_done)
   `SGB_ASSERT(host_not_both, !(host_write_i && host_read_i))
   `SGB_ASSERT_KNOWN(lookup_known, lookup_i)
 

@@ -12,6 +12,7 @@ rtl/common/sgb_ram_1r1w_macro.sv
 rtl/common/sgb_ram_1r1w_tile.sv
 rtl/context/sgb_context_row_enc.sv
 rtl/context/sgb_context_row_dec.sv
+rtl/context/sgb_context_init.sv
 rtl/context/sgb_context_symtab.sv
 rtl/context/sgb_context_state.sv
 rtl/context/sgb_context_drain.sv
