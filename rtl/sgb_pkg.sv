@@ -476,7 +476,7 @@ package sgb_pkg;
     logic              gapped;
     logic              commit;
     logic              lost;       // aborted on a corrupt table, sequence advanced
-  } token_t;
+  } ctx_token_t;
 
   // Gap declared after the framer's commit, by the context manager
   typedef struct packed {
@@ -502,6 +502,12 @@ package sgb_pkg;
     logic [FEATURES-1:0]           missing;
     logic [FEATURES-1:0][FP_W-1:0] feature;
   } eval_item_t;
+
+  // Packet end behind the packet's evaluations, closing its records
+  typedef struct packed {
+    pkt_id_t pkt_id;
+    logic    commit;
+  } token_t;
 
   // Threshold prefetch, sent when an evaluation is issued to the lanes
   typedef struct packed {

@@ -178,7 +178,7 @@ module sgb_top
   ctx_wb_t                                            ctx_wb;
   logic                                               ctx_wb_valid;
 
-  token_t                                             ctx_token;
+  ctx_token_t                                         ctx_token;
   ecc_counts_t    [FAULT_SOURCES-1:0]                 ecc_count;
   gap_declare_t                                       gap_declare;
   logic                                               ctx_token_valid;

@@ -25,8 +25,8 @@ module sgb_context_props
   input ctx_wb_t wb_i,
   input logic    wb_valid_i,
 
-  input token_t token_i,
-  input logic   token_valid_i,
+  input ctx_token_t token_i,
+  input logic       token_valid_i,
 
   input reg_req_t    reg_req_i,
   input ecc_inject_t ecc_inject_i,

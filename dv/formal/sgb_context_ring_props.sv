@@ -22,8 +22,8 @@ module sgb_context_ring_props
   input ctx_wb_t wb_i,
   input logic    wb_valid_i,
 
-  input token_t token_i,
-  input logic   token_valid_i,
+  input ctx_token_t token_i,
+  input logic       token_valid_i,
 
   input logic                  state_write_o,
   input logic [ROW_ADDR_W-1:0] state_write_index_o,

@@ -28,7 +28,7 @@ module tb_context_props;
   logic                      rsp_ready;
   ctx_wb_t                   wb;
   logic                      wb_valid;
-  token_t                    token;
+  ctx_token_t                token;
   logic                      token_valid;
   logic                      token_ready;
   gap_declare_t              gap_declare;
@@ -109,9 +109,9 @@ module tb_context_props;
   // ===========================================================================
 
   typedef struct packed {
-    logic     is_token;
-    sym_req_t req;
-    token_t   token;
+    logic       is_token;
+    sym_req_t   req;
+    ctx_token_t token;
   } item_t;
 
   typedef struct packed {

@@ -40,7 +40,7 @@ module tb_context_ring_props;
   logic                           read_ue;
   logic         [ECC_COUNT_W-1:0] read_ce_count;
   logic         [ECC_COUNT_W-1:0] read_ue_count;
-  token_t                         token;
+  ctx_token_t                     token;
   logic                           token_valid;
   logic                           token_ready;
   logic         [TOKEN_SEQ_W-1:0] tokens_done;

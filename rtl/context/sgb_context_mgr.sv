@@ -25,9 +25,9 @@ module sgb_context_mgr
   input ctx_wb_t wb_i,
   input logic    wb_valid_i,
 
-  input  token_t token_i,
-  input  logic   token_valid_i,
-  output logic   token_ready_o,
+  input  ctx_token_t token_i,
+  input  logic       token_valid_i,
+  output logic       token_ready_o,
 
   output gap_declare_t gap_declare_o,
 

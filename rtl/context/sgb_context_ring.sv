@@ -47,7 +47,7 @@ module sgb_context_ring
   output logic     [ECC_COUNT_W-1:0] read_ue_count_o,
 
   // Packet-end tokens and partition epochs
-  input  token_t                         token_i,
+  input  ctx_token_t                     token_i,
   input  logic                           token_valid_i,
   output logic                           token_ready_o,
   output logic         [TOKEN_SEQ_W-1:0] tokens_done_o,

@@ -20,9 +20,9 @@ module sgb_feature_unit
   output ctx_wb_t wb_o,
   output logic    wb_valid_o,
 
-  output token_t token_o,
-  output logic   token_valid_o,
-  input  logic   token_ready_i,
+  output ctx_token_t token_o,
+  output logic       token_valid_o,
+  input  logic       token_ready_i,
 
   output eval_item_t eval_o,
   output logic       eval_valid_o,
@@ -48,20 +48,19 @@ module sgb_feature_unit
   // Intake
   // ===========================================================================
 
-  logic   [FEATURE_STAGES:1] stage_q;
-  logic                      token_valid_q;
-  token_t                    token_q;
-  logic                      eval_valid_q;
-  logic                      eval_token_q;
-  logic                      table_bad;
+  logic [FEATURE_STAGES:1] stage_q;
+  logic                    token_valid_q;
+  logic                    eval_valid_q;
+  logic                    eval_token_q;
+  logic                    table_bad;
 
-  logic                      token_in;
-  logic                      token_held;
-  logic                      pipe_empty;
-  logic                      spacing_ok;
-  logic                      take_token;
-  logic                      take_item;
-  logic                      row_ready;
+  logic                    token_in;
+  logic                    token_held;
+  logic                    pipe_empty;
+  logic                    spacing_ok;
+  logic                    take_token;
+  logic                    take_item;
+  logic                    row_ready;
 
   assign token_in = fld_i.kind == FLD_TOKEN;
   assign token_held = token_valid_q || (eval_valid_q && eval_token_q);
@@ -366,7 +365,8 @@ module sgb_feature_unit
   token_t     eval_token_value_q;
   eval_tag_t  eval_tag_q;
   count_inc_t count_q;
-  token_t     token_in_value;
+  ctx_token_t token_q;
+  ctx_token_t token_in_value;
 
   assign token_in_value.pkt_id    = fld_i.tag.pkt_id;
   assign token_in_value.partition = fld_i.tag.partition;
@@ -408,7 +408,7 @@ module sgb_feature_unit
   always_ff @(posedge clk_i) begin
     if (take_token) begin
       token_q            <= token_in_value;
-      eval_token_value_q <= token_in_value;
+      eval_token_value_q <= '{pkt_id: token_in_value.pkt_id, commit: token_in_value.commit};
       eval_tag_q         <= '0;
       eval_tag_q.tag     <= fld_i.tag;
     end

@@ -31,7 +31,7 @@ module tb_context;
   logic                     rsp_ready;
   ctx_wb_t                  wb;
   logic                     wb_valid;
-  token_t                   token;
+  ctx_token_t               token;
   logic                     token_valid;
   logic                     token_ready;
   gap_declare_t             gap_declare;
@@ -111,7 +111,7 @@ module tb_context;
   typedef struct {
     item_e       kind;
     logic [31:0] symbol;
-    token_t      token;
+    ctx_token_t  token;
     logic        has_window;
     logic        window_result;
     context_t    window;
