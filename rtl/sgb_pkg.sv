@@ -397,6 +397,14 @@ package sgb_pkg;
   // Extractor -> context manager and feature unit
   // ===========================================================================
 
+  // KIND of a FIELD word
+  typedef enum logic [1:0] {
+    FIELD_UNSIGNED = 2'd0,
+    FIELD_SIGNED   = 2'd1,
+    FIELD_RAW      = 2'd2,
+    FIELD_SYMBOL   = 2'd3
+  } field_kind_e;
+
   // token_seq counts the packet-end tokens the extractor passed before this
   // request (modulo 2^TOKEN_SEQ_W). The context manager holds the request until
   // it has processed as many, because a packet without lookups is otherwise
@@ -422,7 +430,7 @@ package sgb_pkg;
   typedef struct packed {
     fld_kind_e kind;
     msg_tag_t tag;
-    logic [TYPE_W-1:0] msg_type;
+    logic [TYPE_W-1:0] msg_type;  // FLD_MSG: only checked against the context response
     logic evaluate;
     logic snapshot;
     host_op_e host_op;
@@ -495,6 +503,12 @@ package sgb_pkg;
     logic [SYMBOL_IDX_W-1:0] symbol;
   } eval_tag_t;
 
+  // Packet end behind the packet's evaluations, closing its records
+  typedef struct packed {
+    pkt_id_t pkt_id;
+    logic    commit;
+  } token_t;
+
   typedef struct packed {
     logic                          is_token;
     token_t                        token;
@@ -502,12 +516,6 @@ package sgb_pkg;
     logic [FEATURES-1:0]           missing;
     logic [FEATURES-1:0][FP_W-1:0] feature;
   } eval_item_t;
-
-  // Packet end behind the packet's evaluations, closing its records
-  typedef struct packed {
-    pkt_id_t pkt_id;
-    logic    commit;
-  } token_t;
 
   // Threshold prefetch, sent when an evaluation is issued to the lanes
   typedef struct packed {

@@ -42,7 +42,6 @@ module sgb_field_extractor
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned END_W = 7;
   localparam int unsigned BEAT_W = 3;
-  localparam logic [1:0] KIND_SYMBOL = 2'd3;
   localparam logic [3:0] FIRST_BEAT_START = {1'b1, 3'(MSG_HDR_BYTES)};
 
   // ===========================================================================
@@ -58,12 +57,12 @@ module sgb_field_extractor
   } type_entry_t;
 
   typedef struct packed {
-    logic [5:0] frac;
-    logic       big_endian;
-    logic [1:0] kind;
-    logic       size8;
-    logic [5:0] offset;
-    logic       valid;
+    logic [5:0]  frac;
+    logic        big_endian;
+    field_kind_e kind;
+    logic        size8;
+    logic [5:0]  offset;
+    logic        valid;
   } field_entry_t;
 
   // Per-field layout of the current message
@@ -73,7 +72,7 @@ module sgb_field_extractor
     logic [3:0]        start;       // first byte in the two-beat window
     logic              size8;
     logic              big_endian;
-    logic [1:0]        kind;
+    field_kind_e       kind;
     logic [5:0]        frac;
   } field_plan_t;
 
@@ -88,18 +87,6 @@ module sgb_field_extractor
     logic [BEAT_W-1:0]        handover_beat;
     field_plan_t [FIELDS-1:0] field;
   } msg_plan_t;
-
-  typedef struct packed {
-    item_kind_e        kind;
-    msg_tag_t          tag;
-    logic [DATA_W-1:0] data;
-    logic [KEEP_W-1:0] keep;
-    logic [BEAT_W-1:0] beat;
-    logic              first;
-    logic              last;
-    logic              commit;
-    host_op_e          host_op;
-  } in_beat_t;
 
   typedef struct packed {
     fld_kind_e         kind;
@@ -183,10 +170,10 @@ module sgb_field_extractor
   // Input stage
   // ===========================================================================
 
-  logic                  in_valid_q;
-  in_beat_t              in_item_q;
-  logic     [DATA_W-1:0] previous_q;
-  logic                  in_message_q;
+  logic                   in_valid_q;
+  frm_item_t              in_item_q;
+  logic      [DATA_W-1:0] previous_q;
+  logic                   in_message_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,15 +189,7 @@ module sgb_field_extractor
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      in_item_q.kind    <= item_i.kind;
-      in_item_q.tag     <= item_i.tag;
-      in_item_q.data    <= item_i.data;
-      in_item_q.keep    <= item_i.keep;
-      in_item_q.beat    <= item_i.beat;
-      in_item_q.first   <= item_i.first;
-      in_item_q.last    <= item_i.last;
-      in_item_q.commit  <= item_i.commit;
-      in_item_q.host_op <= item_i.host_op;
+      in_item_q <= item_i;
     end
     if (in_valid_q && (in_item_q.kind == ITEM_MSG)) begin
       previous_q <= in_item_q.data;
@@ -251,7 +230,8 @@ module sgb_field_extractor
       field_end[f] = END_W'(field_entry[f].offset) + (field_entry[f].size8 ? END_W'(8) : END_W'(4));
       // Header bytes are never a field, and raw FP32 and symbol fields are four bytes
       field_legal[f] = (field_entry[f].offset >= 6'(MSG_HDR_BYTES))
-                    && !(field_entry[f].kind[1] && field_entry[f].size8);
+                    && !(field_entry[f].size8 && ((field_entry[f].kind == FIELD_RAW)
+                                                  || (field_entry[f].kind == FIELD_SYMBOL)));
     end
   end
 
@@ -306,7 +286,7 @@ module sgb_field_extractor
                           || !field_entry[type_entry.marker].valid
                           || !field_legal[type_entry.symbol]
                           || !field_legal[type_entry.marker]
-                          || (field_entry[type_entry.symbol].kind != KIND_SYMBOL)
+                          || (field_entry[type_entry.symbol].kind != FIELD_SYMBOL)
                           || (16'(handover) > msg_length_q));
     plan.msg_type = type_byte_q[TYPE_W-1:0];
     plan.evaluate = type_entry.evaluate;
@@ -616,7 +596,7 @@ module sgb_field_extractor
   `SGB_ASSERT(a_row_at_first_beat,
               is_msg && in_item_q.first && (type_byte_q < 8'(TYPES)) |-> fields_valid)
   `SGB_ASSERT(a_symbol_field_kind,
-              symbol_ready |-> plan.field[plan.symbol_field].kind == KIND_SYMBOL)
+              symbol_ready |-> plan.field[plan.symbol_field].kind == FIELD_SYMBOL)
   `SGB_ASSERT(a_lookup_closed_by_message,
               (is_msg && in_item_q.first) || is_token |-> !lookup_open_q)
   `SGB_ASSERT(a_handover_after_symbol, handover_now |-> lookup_open_q || symbol_ready)

@@ -9,14 +9,14 @@ module sgb_field_lane
   input logic rst_ni,
 
   // Field bytes, launched in the beat that completes the field
-  input  logic                launch_i,
-  input  logic [2*DATA_W-1:0] window_i,
-  input  logic [         3:0] start_i,
-  input  logic                size8_i,
-  input  logic                big_endian_i,
-  input  logic [         1:0] kind_i,
-  input  logic [         5:0] frac_i,
-  output logic [SYMBOL_W-1:0] raw_o,
+  input  logic                       launch_i,
+  input  logic        [2*DATA_W-1:0] window_i,
+  input  logic        [         3:0] start_i,
+  input  logic                       size8_i,
+  input  logic                       big_endian_i,
+  input  field_kind_e                kind_i,
+  input  logic        [         5:0] frac_i,
+  output logic        [SYMBOL_W-1:0] raw_o,
 
   // Value two cycles after the launch, held until the next one
   output fp32_t value_o
@@ -25,8 +25,6 @@ module sgb_field_lane
   `include "sgb_assert.svh"
 
   localparam int unsigned WINDOW_BYTES = 2 * KEEP_W;
-  localparam logic [1:0] KIND_SIGNED = 2'd1;
-  localparam logic [1:0] KIND_RAW = 2'd2;
 
   // ===========================================================================
   // Byte selection and order
@@ -77,14 +75,14 @@ module sgb_field_lane
   logic  converted_valid;
   fp32_t converted;
 
-  assign convert = launch_i && (kind_i != KIND_RAW);
+  assign convert = launch_i && (kind_i != FIELD_RAW);
 
   sgb_fp_from_fixed u_from_fixed (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (convert),
     .value_i (ordered),
-    .signed_i(kind_i == KIND_SIGNED),
+    .signed_i(kind_i == FIELD_SIGNED),
     .wide_i  (size8_i),
     .frac_i  (frac_i),
     .valid_o (converted_valid),
@@ -102,7 +100,7 @@ module sgb_field_lane
       raw_valid_q    <= 1'b0;
       raw_valid_d2_q <= 1'b0;
     end else begin
-      raw_valid_q    <= launch_i && (kind_i == KIND_RAW);
+      raw_valid_q    <= launch_i && (kind_i == FIELD_RAW);
       raw_valid_d2_q <= raw_valid_q;
     end
   end
