@@ -44,14 +44,18 @@ module sgb_context_faults
     end
   end
 
+  fault_t fault_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_o <= '0;
+      fault_q <= '0;
     end else begin
-      fault_o <= pick;
+      fault_q <= pick;
     end
   end
 
-  `SGB_ASSERT(entry_when_event, event_valid != '0 |=> fault_o.valid)
+  assign fault_o = fault_q;
+
+  `SGB_ASSERT(entry_when_event, event_valid != '0 |=> fault_q.valid)
 
 endmodule

@@ -371,13 +371,17 @@ module sgb_context_mgr
   // Host operations and register window
   // ===========================================================================
 
+  logic host_op_done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      host_op_done_o <= 1'b0;
+      host_op_done_q <= 1'b0;
     end else begin
-      host_op_done_o <= host_read_done || host_skip_done || host_clear_done;
+      host_op_done_q <= host_read_done || host_skip_done || host_clear_done;
     end
   end
+
+  assign host_op_done_o = host_op_done_q;
 
   sgb_context_regs #(
     .INSTRUMENTS (INSTRUMENTS),
@@ -403,19 +407,23 @@ module sgb_context_mgr
   // Counters
   // ===========================================================================
 
+  count_inc_t count_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_inc_o <= '0;
+      count_q <= '0;
     end else begin
-      count_inc_o                             <= '0;
-      count_inc_o[CNT_STATE_READS]            <= count_read;
-      count_inc_o[CNT_STATE_WRITES]           <= drain_done;
-      count_inc_o[CNT_MSG_UNKNOWN_SYMBOL]     <= count_unknown;
-      count_inc_o[CNT_MSG_PARTITION_MISMATCH] <= count_mismatch;
-      count_inc_o[CNT_PKT_COMMITTED]          <= token_valid_i && token_ready_o && token_i.commit;
-      count_inc_o[CNT_PKT_ABORTED]            <= token_valid_i && token_ready_o && !token_i.commit;
+      count_q                             <= '0;
+      count_q[CNT_STATE_READS]            <= count_read;
+      count_q[CNT_STATE_WRITES]           <= drain_done;
+      count_q[CNT_MSG_UNKNOWN_SYMBOL]     <= count_unknown;
+      count_q[CNT_MSG_PARTITION_MISMATCH] <= count_mismatch;
+      count_q[CNT_PKT_COMMITTED]          <= token_valid_i && token_ready_o && token_i.commit;
+      count_q[CNT_PKT_ABORTED]            <= token_valid_i && token_ready_o && !token_i.commit;
     end
   end
+
+  assign count_inc_o = count_q;
 
   // ===========================================================================
   // Faults and ECC events
@@ -472,16 +480,20 @@ module sgb_context_mgr
   assign inject_done_o = inject_symtab || inject_state || inject_scb || inject_map;
 
   // Registered, so that a unit's port arbitration does not reach the error manager
+  logic [ARRAYS-1:0] scrub_wrap_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_wrap_o <= '0;
+      scrub_wrap_q <= '0;
     end else begin
-      scrub_wrap_o <= (ARRAYS'(symtab_wrap) << ARR_SYMBOL) | (ARRAYS'(state_wrap) << ARR_STATE)
+      scrub_wrap_q <= (ARRAYS'(symtab_wrap) << ARR_SYMBOL) | (ARRAYS'(state_wrap) << ARR_STATE)
                       | (ARRAYS'(map_wrap) << ARR_MAP);
     end
   end
 
-  assign busy_o = lookup_busy || ring_busy;
+  assign scrub_wrap_o = scrub_wrap_q;
+
+  assign busy_o       = lookup_busy || ring_busy;
 
   // ===========================================================================
   // Assertions

@@ -303,14 +303,18 @@ module sgb_field_tables
   );
 
   // Registered, so that a unit's port arbitration does not reach the error manager
+  logic [ARRAYS-1:0] scrub_wrap_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_wrap_o <= '0;
+      scrub_wrap_q <= '0;
     end else begin
-      scrub_wrap_o <= (ARRAYS'(scrub_type_wrap) << ARR_TYPE)
+      scrub_wrap_q <= (ARRAYS'(scrub_type_wrap) << ARR_TYPE)
                       | (ARRAYS'(scrub_field_wrap) << ARR_FIELD);
     end
   end
+
+  assign scrub_wrap_o = scrub_wrap_q;
 
   logic                   row_read;
   logic [     TYPE_W-1:0] row_read_type;

@@ -172,13 +172,17 @@ module sgb_ingress_filter
   );
 
   // Registered, so that a unit's port arbitration does not reach the error manager
+  logic scrub_wrap_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_wrap_o <= 1'b0;
+      scrub_wrap_q <= 1'b0;
     end else begin
-      scrub_wrap_o <= scrub_wrap;
+      scrub_wrap_q <= scrub_wrap;
     end
   end
+
+  assign scrub_wrap_o = scrub_wrap_q;
 
   // A lookup reads every word, a host read and a scrub read one each. Every
   // read that finds an error counts, a word already known to be bad included.
@@ -338,22 +342,28 @@ module sgb_ingress_filter
   // Faults
   // ===========================================================================
 
+  fault_t      fault_q;
+  ecc_counts_t ecc_count_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_o     <= '0;
-      ecc_count_o <= '0;
+      fault_q     <= '0;
+      ecc_count_q <= '0;
     end else begin
-      fault_o                             <= '0;
-      fault_o.valid                       <= check_ce || check_ue;
-      fault_o.code                        <= check_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
-      fault_o.array                       <= 8'(ARR_FILTER);
-      fault_o.index                       <= 16'(check_word >> 1);
+      fault_q                             <= '0;
+      fault_q.valid                       <= check_ce || check_ue;
+      fault_q.code                        <= check_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
+      fault_q.array                       <= 8'(ARR_FILTER);
+      fault_q.index                       <= 16'(check_word >> 1);
 
-      ecc_count_o                         <= '0;
-      ecc_count_o[ARR_FILTER].corrected   <= ce_count;
-      ecc_count_o[ARR_FILTER].uncorrected <= ue_count;
+      ecc_count_q                         <= '0;
+      ecc_count_q[ARR_FILTER].corrected   <= ce_count;
+      ecc_count_q[ARR_FILTER].uncorrected <= ue_count;
     end
   end
+
+  assign fault_o     = fault_q;
+  assign ecc_count_o = ecc_count_q;
 
   // ===========================================================================
   // Assertions
@@ -369,6 +379,6 @@ module sgb_ingress_filter
   `SGB_COVER(write_back_waits, wb_valid && write_en && (write_word != wb_word))
   `SGB_ASSERT(write_back_only_when_free, |wb_pending_q |-> init_done_q)
   `SGB_ASSERT_KNOWN(hit_known, lookup_i && init_done_q ? hit_o : 1'b0)
-  `SGB_ASSERT_KNOWN(fault_known, fault_o.valid)
+  `SGB_ASSERT_KNOWN(fault_known, fault_q.valid)
 
 endmodule
