@@ -346,9 +346,9 @@ package sgb_pkg;
     logic ecc_error;     // uncorrectable ingress buffer word
   } pkt_status_t;
 
-  // One payload beat. Payload byte 8k+i of the UDP payload sits in lane i of
-  // beat k only when sop_lane is 0; the first beat carries payload bytes from
-  // lane sop_lane on. keep marks payload bytes. An eop beat may carry no byte.
+  // One payload beat. The sop beat carries payload from its lowest kept lane
+  // on (lane 2, or lane 6 behind a VLAN tag), every later beat from lane 0.
+  // keep marks payload bytes. An eop beat may carry no byte.
   typedef struct packed {
     logic [DATA_W-1:0]    data;
     logic [KEEP_W-1:0]    keep;
@@ -427,17 +427,21 @@ package sgb_pkg;
     FLD_HOST  = 2'd2
   } fld_kind_e;
 
+  // FLD_TOKEN: commit, or lost for a packet that aborts on a corrupt table
+  // after its sequence advanced. FLD_MSG: suppress when a TYPE or FIELD word
+  // is corrupt, which prevents the evaluation. msg_type is only checked
+  // against the context response.
   typedef struct packed {
-    fld_kind_e kind;
-    msg_tag_t tag;
-    logic [TYPE_W-1:0] msg_type;  // FLD_MSG: only checked against the context response
-    logic evaluate;
-    logic snapshot;
-    host_op_e host_op;
-    logic commit;  // FLD_TOKEN
-    logic lost;  // FLD_TOKEN: aborted on a corrupt table, sequence advanced
-    logic suppress;  // FLD_MSG: TYPE or FIELD table corrupt, no evaluation
-    logic [FIELDS-1:0] present;
+    fld_kind_e                   kind;
+    msg_tag_t                    tag;
+    logic [TYPE_W-1:0]           msg_type;
+    logic                        evaluate;
+    logic                        snapshot;
+    host_op_e                    host_op;
+    logic                        commit;
+    logic                        lost;
+    logic                        suppress;
+    logic [FIELDS-1:0]           present;
     logic [FIELDS-1:0][FP_W-1:0] value;
   } fld_item_t;
 
@@ -452,12 +456,12 @@ package sgb_pkg;
   } context_t;
 
   // One response per sym_req, in order. skip: the message must not update or
-  // evaluate (unknown symbol, partition mismatch, uncorrectable state).
-  // same_as_prev: the previous non-skipped response named the same
-  // instrument, so the feature unit uses its own updated copy, not ctx.
+  // evaluate (unknown or uncorrectable symbol entry, partition mismatch).
+  // same_as_prev: the previous non-skipped response of the packet named the
+  // same instrument, so the feature unit uses its own updated copy, not ctx.
   typedef struct packed {
     logic                    skip;
-    logic                    suppress_eval;  // uncorrectable state row
+    logic                    suppress_eval;  // uncorrectable state row, SCB entry or map word
     logic                    stale;
     logic                    same_as_prev;
     logic [SCB_IDX_W-1:0]    ctx_id;
