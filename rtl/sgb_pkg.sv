@@ -49,6 +49,7 @@ package sgb_pkg;
   localparam int unsigned MSG_MAX_BYTES = 64;
   localparam int unsigned PKT_HDR_BYTES = 16;
   localparam int unsigned MSG_HDR_BYTES = 4;
+  localparam int unsigned MSG_BEAT_W = 3;
   localparam int unsigned IP_TOTAL_MAX = 1500;
   localparam int unsigned PAY_LEN_W = 11;
 
@@ -382,15 +383,15 @@ package sgb_pkg;
   // ITEM_TOKEN: commit says whether the packet commits.
   // ITEM_HOST: host_op and the symbol in data[31:0].
   typedef struct packed {
-    item_kind_e        kind;
-    msg_tag_t          tag;
-    logic [DATA_W-1:0] data;
-    logic [KEEP_W-1:0] keep;
-    logic [2:0]        beat;
-    logic              first;
-    logic              last;
-    logic              commit;
-    host_op_e          host_op;
+    item_kind_e            kind;
+    msg_tag_t              tag;
+    logic [DATA_W-1:0]     data;
+    logic [KEEP_W-1:0]     keep;
+    logic [MSG_BEAT_W-1:0] beat;
+    logic                  first;
+    logic                  last;
+    logic                  commit;
+    host_op_e              host_op;
   } frm_item_t;
 
   // ===========================================================================

@@ -41,7 +41,6 @@ module sgb_field_extractor
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned END_W = 7;
-  localparam int unsigned BEAT_W = 3;
   localparam logic [3:0] FIRST_BEAT_START = {1'b1, 3'(MSG_HDR_BYTES)};
 
   // ===========================================================================
@@ -67,13 +66,13 @@ module sgb_field_extractor
 
   // Per-field layout of the current message
   typedef struct packed {
-    logic              present;
-    logic [BEAT_W-1:0] beat;        // beat that holds the last byte
-    logic [3:0]        start;       // first byte in the two-beat window
-    logic              size8;
-    logic              big_endian;
-    field_kind_e       kind;
-    logic [5:0]        frac;
+    logic                  present;
+    logic [MSG_BEAT_W-1:0] beat;        // beat that holds the last byte
+    logic [3:0]            start;       // first byte in the two-beat window
+    logic                  size8;
+    logic                  big_endian;
+    field_kind_e           kind;
+    logic [5:0]            frac;
   } field_plan_t;
 
   typedef struct packed {
@@ -83,8 +82,8 @@ module sgb_field_extractor
     logic                     evaluate;
     logic                     snapshot;
     logic [FIELD_W-1:0]       symbol_field;
-    logic [BEAT_W-1:0]        symbol_beat;
-    logic [BEAT_W-1:0]        handover_beat;
+    logic [MSG_BEAT_W-1:0]    symbol_beat;
+    logic [MSG_BEAT_W-1:0]    handover_beat;
     field_plan_t [FIELDS-1:0] field;
   } msg_plan_t;
 
@@ -218,8 +217,8 @@ module sgb_field_extractor
   msg_plan_t                            plan;
 
   // Beat that holds the byte before a field end
-  function automatic logic [BEAT_W-1:0] last_beat(logic [END_W-1:0] field_end_byte);
-    return BEAT_W'((field_end_byte - END_W'(1)) >> 3);
+  function automatic logic [MSG_BEAT_W-1:0] last_beat(logic [END_W-1:0] field_end_byte);
+    return MSG_BEAT_W'((field_end_byte - END_W'(1)) >> 3);
   endfunction
 
   assign type_entry = type_entry_t'(type_data_q);

@@ -108,7 +108,7 @@ module sgb_msg_framer
   logic                                    msg_len_valid_q;
   logic           [        LEN_W-1:0]      msg_len_q;
   logic                                    msg_head_q;
-  logic           [              2:0]      msg_beat_q;
+  logic           [   MSG_BEAT_W-1:0]      msg_beat_q;
   count_t                                  msg_count_q;
   pos_t                                    next_start_q;
   logic                                    next_done_q;
@@ -232,31 +232,31 @@ module sgb_msg_framer
   // Current message
   // ===========================================================================
 
-  logic             msg_open;
-  logic             msg_en;
-  logic             skipped;
-  logic             len_ready;
-  logic [     15:0] len_field;
-  logic             len_new;
-  logic             len_bad;
-  logic             len_ok;
-  logic             head_ready;
-  logic             head_new;
-  logic             head_open;
-  logic             msg_ok;
-  logic [LEN_W-1:0] msg_len;
-  logic [      2:0] last_beat;
-  pos_t             msg_last;
-  pos_t             beat_start;
-  pos_t             beat_end;
-  logic             beat_last;
-  logic             beat_due;
-  logic             last_arrived;
-  logic             tail_due;
-  logic             msg_end;
-  logic             started;
-  pos_t             next_start;
-  logic             last_of_count;
+  logic                  msg_open;
+  logic                  msg_en;
+  logic                  skipped;
+  logic                  len_ready;
+  logic [          15:0] len_field;
+  logic                  len_new;
+  logic                  len_bad;
+  logic                  len_ok;
+  logic                  head_ready;
+  logic                  head_new;
+  logic                  head_open;
+  logic                  msg_ok;
+  logic [     LEN_W-1:0] msg_len;
+  logic [MSG_BEAT_W-1:0] last_beat;
+  pos_t                  msg_last;
+  pos_t                  beat_start;
+  pos_t                  beat_end;
+  logic                  beat_last;
+  logic                  beat_due;
+  logic                  last_arrived;
+  logic                  tail_due;
+  logic                  msg_end;
+  logic                  started;
+  pos_t                  next_start;
+  logic                  last_of_count;
 
   // A message is counted once its four header bytes have arrived with a good
   // LENGTH. The second pass of a cut last beat sends no full message beat and
@@ -277,7 +277,7 @@ module sgb_msg_framer
   assign head_open = msg_open && head_ready && len_ok;
   assign msg_ok = msg_en && len_ok;
   assign msg_len = msg_len_valid_q ? msg_len_q : len_field[LEN_W-1:0];
-  assign last_beat = 3'((msg_len - 1'b1) >> 3);
+  assign last_beat = MSG_BEAT_W'((msg_len - 1'b1) >> 3);
   assign msg_last = msg_start_q + pos_t'(msg_len) - 1'b1;
   assign beat_start = msg_start_q + pos_t'({msg_beat_q, 3'b000});
   assign beat_last = msg_beat_q == last_beat;
@@ -415,10 +415,10 @@ module sgb_msg_framer
   end
 
   always_comb begin
-    pos_t       start;
-    logic [2:0] index;
-    logic [3:0] offset;
-    pos_t       remain;
+    pos_t                  start;
+    logic [MSG_BEAT_W-1:0] index;
+    logic [           3:0] offset;
+    pos_t                  remain;
 
     item_d     = '0;
     item_d.tag = tag;
