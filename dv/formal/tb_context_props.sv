@@ -148,12 +148,12 @@ module tb_context_props;
     pkt_count++;
     messages = $urandom_range(0, 6);
     for (int unsigned m = 0; m < messages; m++) begin
-      item                   = '0;
-      item.req.symbol        = SYMBOL_W'($urandom_range(0, SYMBOLS_USED - 1));
-      item.req.token_seq     = TOKEN_SEQ_W'(tokens_passed);
-      item.req.tag.pkt_id    = pkt_id_t'(pkt_count);
-      item.req.tag.partition = PART_W'($urandom_range(0, 15) == 0);
-      item.req.snapshot      = $urandom_range(0, 7) == 0;
+      item               = '0;
+      item.req.symbol    = SYMBOL_W'($urandom_range(0, SYMBOLS_USED - 1));
+      item.req.token_seq = TOKEN_SEQ_W'(tokens_passed);
+      item.req.pkt_id    = pkt_id_t'(pkt_count);
+      item.req.partition = PART_W'($urandom_range(0, 15) == 0);
+      item.req.snapshot  = $urandom_range(0, 7) == 0;
       sym_queue.push_back(item.req);
       fu_queue.push_back(item);
     end

@@ -145,7 +145,7 @@ module sgb_context_lookup
 
   assign a_unknown  = !a_known_q || !symtab_entry_i.valid
                    || (32'(symtab_entry_i.slot) >= INSTRUMENTS) || symtab_ue_i;
-  assign a_mismatch = !a_req_q.host && (symtab_entry_i.partition != a_req_q.tag.partition);
+  assign a_mismatch = !a_req_q.host && (symtab_entry_i.partition != a_req_q.partition);
 
   // A request waits until every earlier token and host clear is processed
   assign barrier_ok = (b_req_q.token_seq == tokens_done_i) && !clear_pending_i;
@@ -213,7 +213,7 @@ module sgb_context_lookup
   assign ram_check_o = look_phase_q != LOOK_READ;
   assign ram_index_o     = (look_phase_q == LOOK_READ) ? look_slot_q[ROW_ADDR_W-1:0]
                                                        : b_slot_q[ROW_ADDR_W-1:0];
-  assign ram_pkt_id_o = (look_phase_q == LOOK_READ) ? look_req_q.tag.pkt_id : b_req_q.tag.pkt_id;
+  assign ram_pkt_id_o = (look_phase_q == LOOK_READ) ? look_req_q.pkt_id : b_req_q.pkt_id;
 
   // A bad map word or row found by the first read stays bad through the retries
   assign map_bad = map_bad_i || look_map_bad_q;
@@ -294,7 +294,7 @@ module sgb_context_lookup
     end
   end
 
-  assign epoch_partition_o = b_req_q.host ? b_partition_q : b_req_q.tag.partition;
+  assign epoch_partition_o = b_req_q.host ? b_partition_q : b_req_q.partition;
 
   // Flags that steer the lookup's later phases
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -321,7 +321,7 @@ module sgb_context_lookup
     if (look_issue) begin
       look_req_q  <= b_req_q;
       look_slot_q <= b_slot_q;
-      look_eff_q  <= epoch_i + EPOCH_W'(!b_req_q.host && b_req_q.tag.gapped);
+      look_eff_q  <= epoch_i + EPOCH_W'(!b_req_q.host && b_req_q.gapped);
     end else if (resolve_ok && !look_skip_q) begin
       look_entry_q  <= resolved_entry;
       look_ctx_id_q <= need_alloc ? tail_index_i : resolved_entry;
@@ -346,7 +346,7 @@ module sgb_context_lookup
   assign alloc_slot_o = look_slot_q;
   assign alloc_clear_o = look_host_clear;
   assign alloc_lost_o = map_bad && !look_req_q.host;
-  assign alloc_pkt_id_o = look_req_q.host ? '0 : look_req_q.tag.pkt_id;
+  assign alloc_pkt_id_o = look_req_q.host ? '0 : look_req_q.pkt_id;
 
   assign state_hold_o = (look_phase_q == LOOK_RESOLVE)
                      || (look_phase_q == LOOK_DATA && look_source_q == SRC_RAM && !look_done);
@@ -526,16 +526,15 @@ module sgb_context_lookup
       scb_fault_o.code   = scb_ue_i ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
       scb_fault_o.array  = 8'(ARR_SCB);
       scb_fault_o.index  = 16'(look_slot_q);
-      scb_fault_o.pkt_id = look_req_q.tag.pkt_id;
+      scb_fault_o.pkt_id = look_req_q.pkt_id;
     end
   end
 
-  // The symbol request carries the whole message tag, of which a lookup reads
-  // only the packet, the partition and the gap flag. The token count serves the
-  // barrier and is kept to the last stage for the context manager proof.
+  // Stage B reads the partition, the gap flag and the token count. The last
+  // stage keeps the whole request, and the context manager proof reads its
+  // token count.
   logic unused_request;
-  assign unused_request = ^{look_req_q.tag.msg_idx, look_req_q.tag.model_slot,
-                            look_req_q.token_seq};
+  assign unused_request = ^{look_req_q.partition, look_req_q.gapped, look_req_q.token_seq};
 
   assign busy_o = a_valid_q || b_valid_q || (look_phase_q != LOOK_IDLE) || rsp_valid_q
                || (track_count_q != '0);

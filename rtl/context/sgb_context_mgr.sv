@@ -241,7 +241,7 @@ module sgb_context_mgr
     .rst_ni         (rst_ni),
     .lookup_i       (symtab_lookup),
     .lookup_index_i (symtab_lookup_index),
-    .lookup_pkt_id_i(sym_i.tag.pkt_id),
+    .lookup_pkt_id_i(sym_i.pkt_id),
     .entry_o        (symtab_entry),
     .entry_ue_o     (symtab_entry_ue),
     .host_write_i   (symtab_host_write),

@@ -373,7 +373,9 @@ module sgb_field_extractor
 
   always_comb begin
     sym_next           = '0;
-    sym_next.tag       = in_item_q.tag;
+    sym_next.pkt_id    = in_item_q.tag.pkt_id;
+    sym_next.partition = in_item_q.tag.partition;
+    sym_next.gapped    = in_item_q.tag.gapped;
     sym_next.token_seq = token_seq_q;
     if (is_host) begin
       sym_next.host    = 1'b1;

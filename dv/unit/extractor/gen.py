@@ -52,8 +52,8 @@ def frm_item(kind, tag, data, keep, beat, first, last, commit, host_op):
 
 
 def sym_req(host, host_op, symbol, token_seq, tag, msg_type, snapshot):
-    return pack([(1, host), (2, host_op), (32, symbol), (8, token_seq)] + tag_fields(tag)
-                + [(4, msg_type), (1, snapshot)])
+    return pack([(1, host), (2, host_op), (32, symbol), (8, token_seq), (32, tag["pkt_id"]),
+                 (4, tag["partition"]), (1, tag["gapped"]), (4, msg_type), (1, snapshot)])
 
 
 def fld_item(kind, tag, msg_type=0, evaluate=0, snapshot=0, host_op=0, commit=0, lost=0,
