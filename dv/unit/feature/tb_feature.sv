@@ -120,7 +120,7 @@ module tb_feature;
   item_t         items[$];
   ctx_wb_t       wb_expect[$];
   eval_item_t    eval_expect[$];
-  token_t        token_expect[$];
+  ctx_token_t    token_expect[$];
   int unsigned   expect_counts[6];
 
   task automatic load_vectors();
@@ -603,7 +603,7 @@ module tb_feature;
                              lost: 1'b1});
     token_eval                  = '0;
     token_eval.is_token         = 1'b1;
-    token_eval.token            = token_expect[$];
+    token_eval.token            = '{pkt_id: 32'h0BAD_0001, commit: 1'b0};
     token_eval.etag.tag.pkt_id  = 32'h0BAD_0001;
     eval_expect.push_back(token_eval);
     send_item(token_item, '0);
@@ -632,7 +632,7 @@ module tb_feature;
     token_item.tag.pkt_id = 32'h0BAD_0002;
     token_expect.push_back('{pkt_id: 32'h0BAD_0002, partition: '0, gapped: 1'b0, commit: 1'b1,
                              lost: 1'b0});
-    token_eval.token           = token_expect[$];
+    token_eval.token           = '{pkt_id: 32'h0BAD_0002, commit: 1'b1};
     token_eval.etag.tag.pkt_id = 32'h0BAD_0002;
     eval_expect.push_back(token_eval);
     send_item(token_item, '0);
