@@ -48,11 +48,19 @@ module sgb_ingress_parser
   localparam int unsigned HDR_FIRST = 12;
   localparam int unsigned HDR_LAST = 39;
   localparam int unsigned DECISION_BEAT = 5;
+  localparam int unsigned TYPE_PLAIN = 12;
+  localparam int unsigned TYPE_VLAN = 16;
   localparam int unsigned IP_START_PLAIN = 14;
   localparam int unsigned IP_START_VLAN = 18;
   localparam int unsigned IP_HDR_BYTES = 20;
   localparam int unsigned UDP_HDR_BYTES = 8;
   localparam int unsigned IP_TOTAL_MIN = IP_HDR_BYTES + UDP_HDR_BYTES + PKT_HDR_BYTES;
+  localparam int unsigned PAYLOAD_PLAIN = IP_START_PLAIN + IP_HDR_BYTES + UDP_HDR_BYTES;
+  localparam int unsigned PAYLOAD_VLAN = IP_START_VLAN + IP_HDR_BYTES + UDP_HDR_BYTES;
+  localparam int unsigned UDP_LANE_PLAIN = (PAYLOAD_PLAIN - 1) % KEEP_W;
+  localparam int unsigned UDP_LANE_VLAN = (PAYLOAD_VLAN - 1) % KEEP_W;
+  localparam logic [KEEP_W-1:0] SOP_KEEP_PLAIN = {KEEP_W{1'b1}} << (PAYLOAD_PLAIN % KEEP_W);
+  localparam logic [KEEP_W-1:0] SOP_KEEP_VLAN = {KEEP_W{1'b1}} << (PAYLOAD_VLAN % KEEP_W);
   localparam logic [15:0] TPID_VLAN = 16'h8100;
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
   localparam logic [7:0] IP_VERSION_IHL = 8'h45;
@@ -141,7 +149,8 @@ module sgb_ingress_parser
   logic [19:0] checksum_q;
   logic [19:0] checksum_beat;
 
-  assign tagged_now = (beat_idx_q == beat_idx_t'(1)) ? ({lane[4], lane[5]} == TPID_VLAN) : tagged_q;
+  assign tagged_now = (beat_idx_q == beat_idx_t'(TYPE_PLAIN / KEEP_W))
+                    ? ({lane[TYPE_PLAIN%KEEP_W], lane[TYPE_PLAIN%KEEP_W+1]} == TPID_VLAN) : tagged_q;
 
   always_comb begin
     int unsigned ip_start;
@@ -214,14 +223,14 @@ module sgb_ingress_parser
   assign not_ready_now  = first_beat ? (!accept_i || buffer_overrun_i) : not_ready_q;
   assign decision_beat  = beat && !decided_q && (beat_idx_q == beat_idx_t'(DECISION_BEAT));
   assign early_end      = last_beat && !decided_q && (beat_idx_q < beat_idx_t'(DECISION_BEAT));
-  assign udp_complete   = tagged_q ? s_axis_tkeep_i[5] : s_axis_tkeep_i[1];
+  assign udp_complete   = tagged_q ? s_axis_tkeep_i[UDP_LANE_VLAN] : s_axis_tkeep_i[UDP_LANE_PLAIN];
 
   assign checksum_fold1 = {1'b0, checksum_q[15:0]} + 17'(checksum_q[19:16]);
   assign checksum_fold2 = checksum_fold1[15:0] + 16'(checksum_fold1[16]);
 
   always_comb begin
     if (tagged_q) begin
-      ethertype = hdr_word(16, hdr_q, lane);
+      ethertype = hdr_word(TYPE_VLAN, hdr_q, lane);
       ip_version_ihl = hdr_byte(IP_START_VLAN, hdr_q, lane);
       ip_total = hdr_word(IP_START_VLAN + 2, hdr_q, lane);
       ip_fragment = hdr_word(IP_START_VLAN + 6, hdr_q, lane);
@@ -232,7 +241,7 @@ module sgb_ingress_parser
       udp_dest = hdr_word(IP_START_VLAN + IP_HDR_BYTES + 2, hdr_q, lane);
       udp_length = hdr_word(IP_START_VLAN + IP_HDR_BYTES + 4, hdr_q, lane);
     end else begin
-      ethertype = hdr_word(12, hdr_q, lane);
+      ethertype = hdr_word(TYPE_PLAIN, hdr_q, lane);
       ip_version_ihl = hdr_byte(IP_START_PLAIN, hdr_q, lane);
       ip_total = hdr_word(IP_START_PLAIN + 2, hdr_q, lane);
       ip_fragment = hdr_word(IP_START_PLAIN + 6, hdr_q, lane);
@@ -360,7 +369,7 @@ module sgb_ingress_parser
 
   assign last_pos = accept ? payload_last : payload_last_q;
   assign beat_pos = frame_pos_t'({beat_idx_q, 3'b000});
-  assign sop_mask = tagged_q ? 8'hC0 : 8'hFC;
+  assign sop_mask = tagged_q ? SOP_KEEP_VLAN : SOP_KEEP_PLAIN;
 
   always_comb begin
     end_mask = '0;
