@@ -49,6 +49,7 @@ package sgb_pkg;
   localparam int unsigned MSG_MAX_BYTES = 64;
   localparam int unsigned PKT_HDR_BYTES = 16;
   localparam int unsigned MSG_HDR_BYTES = 4;
+  localparam int unsigned MSG_BEAT_W = 3;
   localparam int unsigned IP_TOTAL_MAX = 1500;
   localparam int unsigned PAY_LEN_W = 11;
 
@@ -346,9 +347,9 @@ package sgb_pkg;
     logic ecc_error;     // uncorrectable ingress buffer word
   } pkt_status_t;
 
-  // One payload beat. Payload byte 8k+i of the UDP payload sits in lane i of
-  // beat k only when sop_lane is 0; the first beat carries payload bytes from
-  // lane sop_lane on. keep marks payload bytes. An eop beat may carry no byte.
+  // One payload beat. The sop beat carries payload from its lowest kept lane
+  // on (lane 2, or lane 6 behind a VLAN tag), every later beat from lane 0.
+  // keep marks payload bytes. An eop beat may carry no byte.
   typedef struct packed {
     logic [DATA_W-1:0]    data;
     logic [KEEP_W-1:0]    keep;
@@ -382,20 +383,28 @@ package sgb_pkg;
   // ITEM_TOKEN: commit says whether the packet commits.
   // ITEM_HOST: host_op and the symbol in data[31:0].
   typedef struct packed {
-    item_kind_e        kind;
-    msg_tag_t          tag;
-    logic [DATA_W-1:0] data;
-    logic [KEEP_W-1:0] keep;
-    logic [2:0]        beat;
-    logic              first;
-    logic              last;
-    logic              commit;
-    host_op_e          host_op;
+    item_kind_e            kind;
+    msg_tag_t              tag;
+    logic [DATA_W-1:0]     data;
+    logic [KEEP_W-1:0]     keep;
+    logic [MSG_BEAT_W-1:0] beat;
+    logic                  first;
+    logic                  last;
+    logic                  commit;
+    host_op_e              host_op;
   } frm_item_t;
 
   // ===========================================================================
   // Extractor -> context manager and feature unit
   // ===========================================================================
+
+  // KIND of a FIELD word
+  typedef enum logic [1:0] {
+    FIELD_UNSIGNED = 2'd0,
+    FIELD_SIGNED   = 2'd1,
+    FIELD_RAW      = 2'd2,
+    FIELD_SYMBOL   = 2'd3
+  } field_kind_e;
 
   // token_seq counts the packet-end tokens the extractor passed before this
   // request (modulo 2^TOKEN_SEQ_W). The context manager holds the request until
@@ -408,7 +417,9 @@ package sgb_pkg;
     host_op_e               host_op;
     logic [SYMBOL_W-1:0]    symbol;
     logic [TOKEN_SEQ_W-1:0] token_seq;
-    msg_tag_t               tag;
+    pkt_id_t                pkt_id;
+    logic [PART_W-1:0]      partition;
+    logic                   gapped;
     logic [TYPE_W-1:0]      msg_type;
     logic                   snapshot;
   } sym_req_t;
@@ -419,17 +430,21 @@ package sgb_pkg;
     FLD_HOST  = 2'd2
   } fld_kind_e;
 
+  // FLD_TOKEN: commit, or lost for a packet that aborts on a corrupt table
+  // after its sequence advanced. FLD_MSG: suppress when a TYPE or FIELD word
+  // is corrupt, which prevents the evaluation. msg_type is only checked
+  // against the context response.
   typedef struct packed {
-    fld_kind_e kind;
-    msg_tag_t tag;
-    logic [TYPE_W-1:0] msg_type;
-    logic evaluate;
-    logic snapshot;
-    host_op_e host_op;
-    logic commit;  // FLD_TOKEN
-    logic lost;  // FLD_TOKEN: aborted on a corrupt table, sequence advanced
-    logic suppress;  // FLD_MSG: TYPE or FIELD table corrupt, no evaluation
-    logic [FIELDS-1:0] present;
+    fld_kind_e                   kind;
+    msg_tag_t                    tag;
+    logic [TYPE_W-1:0]           msg_type;
+    logic                        evaluate;
+    logic                        snapshot;
+    host_op_e                    host_op;
+    logic                        commit;
+    logic                        lost;
+    logic                        suppress;
+    logic [FIELDS-1:0]           present;
     logic [FIELDS-1:0][FP_W-1:0] value;
   } fld_item_t;
 
@@ -444,12 +459,12 @@ package sgb_pkg;
   } context_t;
 
   // One response per sym_req, in order. skip: the message must not update or
-  // evaluate (unknown symbol, partition mismatch, uncorrectable state).
-  // same_as_prev: the previous non-skipped response named the same
-  // instrument, so the feature unit uses its own updated copy, not ctx.
+  // evaluate (unknown or uncorrectable symbol entry, partition mismatch).
+  // same_as_prev: the previous non-skipped response of the packet named the
+  // same instrument, so the feature unit uses its own updated copy, not ctx.
   typedef struct packed {
     logic                    skip;
-    logic                    suppress_eval;  // uncorrectable state row
+    logic                    suppress_eval;  // uncorrectable state row, SCB entry or map word
     logic                    stale;
     logic                    same_as_prev;
     logic [SCB_IDX_W-1:0]    ctx_id;
@@ -476,7 +491,7 @@ package sgb_pkg;
     logic              gapped;
     logic              commit;
     logic              lost;       // aborted on a corrupt table, sequence advanced
-  } token_t;
+  } ctx_token_t;
 
   // Gap declared after the framer's commit, by the context manager
   typedef struct packed {
@@ -494,6 +509,12 @@ package sgb_pkg;
     instr_t                  instrument;
     logic [SYMBOL_IDX_W-1:0] symbol;
   } eval_tag_t;
+
+  // Packet end behind the packet's evaluations, closing its records
+  typedef struct packed {
+    pkt_id_t pkt_id;
+    logic    commit;
+  } token_t;
 
   typedef struct packed {
     logic                          is_token;
