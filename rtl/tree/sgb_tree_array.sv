@@ -173,7 +173,6 @@ module sgb_tree_array
       issue.model_slot = head_model_slot;
       issue.vector     = next_vector_q;
       issue.slot       = '0;
-      issue.last       = (TREES_PER_LANE == 1);
     end else if (cur_active_q) begin
       issue.valid      = 1'b1;
       issue.model_slot = cur_model_slot_q;
@@ -194,7 +193,7 @@ module sgb_tree_array
       token_pipe_q     <= '0;
     end else begin
       if (start) begin
-        cur_active_q     <= (TREES_PER_LANE > 1);
+        cur_active_q     <= 1'b1;
         cur_slot_q       <= SLOT_W'(1);
         cur_vector_q     <= next_vector_q;
         cur_model_slot_q <= head_model_slot;
@@ -519,6 +518,7 @@ module sgb_tree_array
 `ifndef SYNTHESIS
   // A vector is rewritten only when no tree still compares against it
   logic [LEAF_LATENCY-1:1] vector_in_use;
+  logic                    leaf_mid_evaluation;
 
   always_comb begin
     for (int j = 1; j < LEAF_LATENCY; j++) begin
@@ -527,10 +527,13 @@ module sgb_tree_array
   end
 
   `SGB_ASSERT(vector_free_at_start, start |-> vector_in_use == '0)
+
+  // A token never leaves between the slots of one evaluation
+  assign leaf_mid_evaluation = pipe_q[LEAF_LATENCY].valid && !pipe_q[LEAF_LATENCY].last
+                               && (pipe_q[LEAF_LATENCY].slot != '0);
+
+  `SGB_ASSERT(token_after_last_slot, token_valid_o |-> !leaf_mid_evaluation)
 `endif
-  `SGB_ASSERT(
-    token_after_last_slot,
-    token_valid_o |-> !(pipe_q[LEAF_LATENCY].valid && !pipe_q[LEAF_LATENCY].last && pipe_q[LEAF_LATENCY].slot != '0))
   `SGB_ASSERT(inflight_no_underflow, inflight_q[0] != '1 && inflight_q[1] != '1)
   `SGB_ASSERT_KNOWN(leaf_valid_known, leaf_slot_o.valid)
   `SGB_ASSERT_KNOWN(token_valid_known, token_valid_o)

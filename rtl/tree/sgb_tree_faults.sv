@@ -421,12 +421,15 @@ module sgb_tree_faults
     $error("ECC_COUNT_W too narrow for one cycle of node checks");
   end
 
+  logic candidate_ue;
+
+  assign candidate_ue = cand_q.eval_ue || cand_q.maint_ue || cand_q.queue_ue;
+
   `SGB_ASSERT(one_word_per_check, !(eval_fault_ue_i && eval_fault_ce_i))
   `SGB_ASSERT(eval_candidate_present,
               (eval_ce_i | eval_ue_i) != '0 |-> eval_fault_ue_i || eval_fault_ce_i)
-  `SGB_ASSERT(
-    ue_before_ce,
-    fault_d.valid && fault_d.code == FAULT_ECC_CORRECTED |-> !cand_q.eval_ue && !cand_q.maint_ue && !cand_q.queue_ue)
+  `SGB_ASSERT(ue_before_ce,
+              fault_d.valid && (fault_d.code == FAULT_ECC_CORRECTED) |-> !candidate_ue)
   `SGB_ASSERT(eval_level_in_range,
               eval_fault_ue_i || eval_fault_ce_i |-> eval_fault_level_i < 3'(LEVELS))
   `SGB_ASSERT_KNOWN(fault_valid_known, fault_o.valid)
