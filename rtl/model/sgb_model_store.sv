@@ -101,17 +101,13 @@ module sgb_model_store
     return position;
   endfunction
 
-  function automatic logic [NODE_W-1:0] node_of(logic [NODE_PAIR_W-1:0] pair, logic half);
-    return half ? pair[NODE_PAIR_W-1:NODE_W] : pair[NODE_W-1:0];
+  function automatic node_t node_of(logic [NODE_PAIR_W-1:0] pair, logic half);
+    return half ? node_t'(pair[NODE_PAIR_W-1:NODE_W]) : node_t'(pair[NODE_W-1:0]);
   endfunction
 
   // MODEL_DATA1 as read, with its reserved bits 0
   function automatic logic [31:0] ctrl_word(logic default_right, logic [FEATURE_W-1:0] feature);
     return {23'd0, default_right, 2'd0, feature};
-  endfunction
-
-  function automatic logic [31:0] ctrl_of(logic [NODE_W-1:0] node);
-    return ctrl_word(node[NODE_W-1], node[FP_W+:FEATURE_W]);
   endfunction
 
   // ===========================================================================
@@ -158,6 +154,7 @@ module sgb_model_store
   logic     [    TREE_W-1:0] target_tree;
   logic     [LEAF_IDX_W-1:0] target_index;
   logic                      bad_index;
+  node_t                     host_node;
 
   typedef enum logic [2:0] {
     ENG_IDLE   = 3'd0,
@@ -178,6 +175,9 @@ module sgb_model_store
   assign target_slot  = model_addr_q[14];
   assign bad_index    = !target_leaf && (target_index == 6'd63);
 
+  // MODEL_DATA0 and MODEL_DATA1 as the node that a WRITE stores
+  assign host_node    = node_t'({data1_q[8], data1_q[FEATURE_W-1:0], data0_q});
+
   // Commands wait for an idle engine and for a cycle without a slot swap, so
   // the slot checks below see settled state.
   logic cmd_request;
@@ -195,30 +195,32 @@ module sgb_model_store
   // Engine and verify walk
   // ===========================================================================
 
-  logic                   walk_active_q;
-  logic                   walk_slot_q;
-  logic [     STEP_W-1:0] walk_step_q;
-  logic [           31:0] crc_q;
+  logic                    walk_active_q;
+  logic                    walk_slot_q;
+  logic  [     STEP_W-1:0] walk_step_q;
+  logic  [           31:0] crc_q;
 
-  logic                   eng_leaf_q;
-  logic                   eng_slot_q;
-  logic [            2:0] eng_level_q;
-  logic [     LANE_W-1:0] eng_lane_q;
-  logic [BANK_ADDR_W-1:0] eng_addr_q;
-  logic                   eng_half_q;
-  logic                   eng_write_q;
-  logic [NODE_PAIR_W-1:0] eng_wdata_q;
-  logic [NODE_PAIR_W-1:0] second_q;
+  logic                    eng_leaf_q;
+  logic                    eng_slot_q;
+  logic  [            2:0] eng_level_q;
+  logic  [     LANE_W-1:0] eng_lane_q;
+  logic  [BANK_ADDR_W-1:0] eng_addr_q;
+  logic                    eng_half_q;
+  logic                    eng_write_q;
+  logic  [NODE_PAIR_W-1:0] eng_wdata_q;
+  logic  [NODE_PAIR_W-1:0] second_q;
 
-  logic                   rsp_valid;
-  logic                   rsp_ue;
-  logic [NODE_PAIR_W-1:0] rsp_data;
-  logic                   req_done;
+  logic                    rsp_valid;
+  logic                    rsp_ue;
+  logic  [NODE_PAIR_W-1:0] rsp_data;
+  node_t                   read_node;
+  logic                    req_done;
 
   assign rsp_valid = eng_leaf_q ? leaf_rsp_i.valid : node_rsp_i.valid;
   assign rsp_ue    = eng_leaf_q ? leaf_rsp_i.ue : node_rsp_i.ue;
   assign rsp_data  = eng_leaf_q ? NODE_PAIR_W'(leaf_rsp_i.rdata) : node_rsp_i.rdata;
   assign req_done  = eng_leaf_q ? leaf_req_ready_i : node_req_ready_i;
+  assign read_node = node_of(rsp_data, eng_half_q);
 
   always_comb begin
     node_req_o       = '0;
@@ -254,14 +256,14 @@ module sgb_model_store
   assign walk_level = (walk_index == '0) ? 3'd0 : top_bit(walk_index) + 3'd1;
 
   // CRC input: one node as {CTRL, THRESHOLD}, or a leaf pair as stored
-  logic [      63:0] crc_data;
-  logic [      31:0] crc_next;
-  logic [NODE_W-1:0] crc_node;
+  logic  [63:0] crc_data;
+  logic  [31:0] crc_next;
+  node_t        crc_node;
+  logic  [63:0] crc_node_word;
 
   assign crc_node = (engine_q == ENG_SECOND) ? node_of(second_q, 1'b1) : node_of(rsp_data, 1'b0);
-  assign crc_data = (eng_leaf_q && engine_q != ENG_SECOND) ? rsp_data[63:0] : {ctrl_of(
-    crc_node
-  ), crc_node[FP_W-1:0]};
+  assign crc_node_word = {ctrl_word(crc_node.default_right, crc_node.feature), crc_node.threshold};
+  assign crc_data = (eng_leaf_q && (engine_q != ENG_SECOND)) ? rsp_data[63:0] : crc_node_word;
 
   sgb_crc32 u_crc32 (
     .crc_i (crc_q),
@@ -365,8 +367,12 @@ module sgb_model_store
 
       // Writes and uncorrectable words spoil a slot. A write cancels a pending
       // activation of its slot at once, an uncorrectable word at the frame start.
-      if (spoiled[0]) verified_q[0] <= 1'b0;
-      if (spoiled[1]) verified_q[1] <= 1'b0;
+      if (spoiled[0]) begin
+        verified_q[0] <= 1'b0;
+      end
+      if (spoiled[1]) begin
+        verified_q[1] <= 1'b0;
+      end
       if (pending_q && write_hit[inactive]) begin
         pending_q <= 1'b0;
         refused_q <= 1'b1;
@@ -381,16 +387,21 @@ module sgb_model_store
         unique case (offset)
           OFF_ADDR: begin
             rsp_q.rdata <= 32'(model_addr_q);
-            if (reg_req_i.write) model_addr_q <= reg_req_i.wdata[14:0];
+            if (reg_req_i.write) begin
+              model_addr_q <= reg_req_i.wdata[14:0];
+            end
           end
           OFF_DATA0: begin
             rsp_q.rdata <= data0_q;
-            if (reg_req_i.write) data0_q <= reg_req_i.wdata;
+            if (reg_req_i.write) begin
+              data0_q <= reg_req_i.wdata;
+            end
           end
           OFF_DATA1: begin
             rsp_q.rdata <= data1_q;
-            if (reg_req_i.write)
+            if (reg_req_i.write) begin
               data1_q <= ctrl_word(reg_req_i.wdata[8], reg_req_i.wdata[FEATURE_W-1:0]);
+            end
           end
           OFF_STATUS: begin
             rsp_q.error <= reg_req_i.write;
@@ -409,7 +420,9 @@ module sgb_model_store
           end
           OFF_CRC: begin
             rsp_q.rdata <= crc_expected_q;
-            if (reg_req_i.write) crc_expected_q <= reg_req_i.wdata;
+            if (reg_req_i.write) begin
+              crc_expected_q <= reg_req_i.wdata;
+            end
           end
           OFF_CRC_RESULT: begin
             rsp_q.error <= reg_req_i.write;
@@ -456,7 +469,7 @@ module sgb_model_store
                 // The root word has no sibling, so it is written without a read
                 if ((level == '0) && (command == CMD_WRITE)) begin
                   engine_q    <= ENG_WRITE;
-                  eng_wdata_q <= NODE_PAIR_W'({data1_q[8], data1_q[FEATURE_W-1:0], data0_q});
+                  eng_wdata_q <= NODE_PAIR_W'(host_node);
                 end
               end
             end
@@ -530,15 +543,16 @@ module sgb_model_store
               engine_q    <= ENG_WRITE;
               eng_wdata_q <= rsp_ue ? '0 : rsp_data;
               if (eng_leaf_q) begin
-                if (eng_half_q) eng_wdata_q[LEAF_PAIR_W-1:FP_W] <= data0_q;
-                else eng_wdata_q[FP_W-1:0] <= data0_q;
+                if (eng_half_q) begin
+                  eng_wdata_q[LEAF_PAIR_W-1:FP_W] <= data0_q;
+                end else begin
+                  eng_wdata_q[FP_W-1:0] <= data0_q;
+                end
               end else begin
                 if (eng_half_q) begin
-                  eng_wdata_q[NODE_PAIR_W-1:NODE_W] <= {
-                    data1_q[8], data1_q[FEATURE_W-1:0], data0_q
-                  };
+                  eng_wdata_q[NODE_PAIR_W-1:NODE_W] <= host_node;
                 end else begin
-                  eng_wdata_q[NODE_W-1:0] <= {data1_q[8], data1_q[FEATURE_W-1:0], data0_q};
+                  eng_wdata_q[NODE_W-1:0] <= host_node;
                 end
               end
             end else if (host_op_q) begin
@@ -549,8 +563,8 @@ module sgb_model_store
                 data0_q <= eng_half_q ? rsp_data[LEAF_PAIR_W-1:FP_W] : rsp_data[FP_W-1:0];
                 data1_q <= '0;
               end else begin
-                data0_q <= node_of(rsp_data, eng_half_q) [FP_W-1:0];
-                data1_q <= ctrl_of(node_of(rsp_data, eng_half_q));
+                data0_q <= read_node.threshold;
+                data1_q <= ctrl_word(read_node.default_right, read_node.feature);
               end
             end else if (!eng_leaf_q && (eng_level_q != '0) && !rsp_ue) begin
               engine_q <= ENG_SECOND;
@@ -648,12 +662,13 @@ module sgb_model_store
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(
-    never_write_active,
-    (node_req_o.valid && node_req_o.write) || (leaf_req_o.valid && leaf_req_o.write) |-> eng_slot_q != active_q)
-  `SGB_ASSERT(
-    write_slot_drained,
-    (node_req_o.valid && node_req_o.write) || (leaf_req_o.valid && leaf_req_o.write) |-> !slot_inflight_i[eng_slot_q])
+  logic bank_write;
+
+  assign bank_write = (node_req_o.valid && node_req_o.write)
+                      || (leaf_req_o.valid && leaf_req_o.write);
+
+  `SGB_ASSERT(never_write_active, bank_write |-> eng_slot_q != active_q)
+  `SGB_ASSERT(write_slot_drained, bank_write |-> !slot_inflight_i[eng_slot_q])
   `SGB_ASSERT(node_request_held,
               node_req_o.valid && !node_req_ready_i |=> node_req_o.valid && $stable(node_req_o))
   `SGB_ASSERT(leaf_request_held,

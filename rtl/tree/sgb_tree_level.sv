@@ -55,12 +55,6 @@ module sgb_tree_level
   localparam int unsigned BANK_DEPTH = level_depth(LEVEL);
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
 
-  typedef struct packed {
-    logic                 default_right;
-    logic [FEATURE_W-1:0] feature;
-    fp32_t                threshold;
-  } node_t;
-
   // ===========================================================================
   // Node banks
   // ===========================================================================
