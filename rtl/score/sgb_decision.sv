@@ -45,12 +45,12 @@ module sgb_decision
   localparam int unsigned PENDING_W = 1 + THR_W;
   localparam int unsigned OCC_W = $clog2(OUT_FIFO_RECORDS + 1);
 
-  localparam logic [7:0] OFF_UPPER = 8'h00;
-  localparam logic [7:0] OFF_LOWER = 8'h04;
-  localparam logic [7:0] OFF_INSTR = 8'h08;
-  localparam logic [7:0] OFF_STATUS = 8'h0C;
-  localparam logic [7:0] OFF_UPPER_RB = 8'h10;
-  localparam logic [7:0] OFF_LOWER_RB = 8'h14;
+  localparam logic [7:0] OFF_THR_UPPER = 8'h00;
+  localparam logic [7:0] OFF_THR_LOWER = 8'h04;
+  localparam logic [7:0] OFF_THR_INSTR = 8'h08;
+  localparam logic [7:0] OFF_OUT_STATUS = 8'h0C;
+  localparam logic [7:0] OFF_THR_READ_UPPER = 8'h10;
+  localparam logic [7:0] OFF_THR_READ_LOWER = 8'h14;
 
   // Stored pair {LOWER, UPPER}, and the pair that never signals
   localparam logic [THR_W-1:0] SAFE_PAIR = {FP_NEG_INF, FP_POS_INF};
@@ -550,8 +550,8 @@ module sgb_decision
   fp32_t          upper_q;
   fp32_t          lower_q;
   instr_t         instr_q;
-  fp32_t          upper_rb_q;
-  fp32_t          lower_rb_q;
+  fp32_t          read_upper_q;
+  fp32_t          read_lower_q;
   reg_rsp_t       rsp_q;
   logic           reg_idle;
   logic           reg_new;
@@ -567,8 +567,8 @@ module sgb_decision
       upper_q        <= FP_POS_INF;
       lower_q        <= FP_NEG_INF;
       instr_q        <= '0;
-      upper_rb_q     <= '0;
-      lower_rb_q     <= '0;
+      read_upper_q   <= '0;
+      read_lower_q   <= '0;
       host_pending_q <= 1'b0;
       host_write_q   <= 1'b0;
       host_addr_q    <= '0;
@@ -578,14 +578,14 @@ module sgb_decision
 
       if (reg_new) begin
         unique case (offset)
-          OFF_UPPER: begin
+          OFF_THR_UPPER: begin
             rsp_q.ready <= 1'b1;
             rsp_q.rdata <= upper_q;
             if (reg_req_i.write) begin
               upper_q <= reg_req_i.wdata;
             end
           end
-          OFF_LOWER: begin
+          OFF_THR_LOWER: begin
             rsp_q.ready <= 1'b1;
             rsp_q.rdata <= lower_q;
             if (reg_req_i.write) begin
@@ -593,7 +593,7 @@ module sgb_decision
             end
           end
           // A write with READ set only selects the instrument and reads it back
-          OFF_INSTR: begin
+          OFF_THR_INSTR: begin
             if (reg_req_i.write && (32'(reg_req_i.wdata[INSTR_W-1:0]) >= INSTRUMENTS)) begin
               rsp_q.ready <= 1'b1;
               rsp_q.error <= 1'b1;
@@ -608,20 +608,20 @@ module sgb_decision
               end
             end
           end
-          OFF_STATUS: begin
+          OFF_OUT_STATUS: begin
             rsp_q.ready <= 1'b1;
             rsp_q.error <= reg_req_i.write;
             rsp_q.rdata <= REG_DATA_W'({6'(open_q), 2'b00, occupancy});
           end
-          OFF_UPPER_RB: begin
+          OFF_THR_READ_UPPER: begin
             rsp_q.ready <= 1'b1;
             rsp_q.error <= reg_req_i.write;
-            rsp_q.rdata <= upper_rb_q;
+            rsp_q.rdata <= read_upper_q;
           end
-          OFF_LOWER_RB: begin
+          OFF_THR_READ_LOWER: begin
             rsp_q.ready <= 1'b1;
             rsp_q.error <= reg_req_i.write;
-            rsp_q.rdata <= lower_rb_q;
+            rsp_q.rdata <= read_lower_q;
           end
           default: begin
             rsp_q.ready <= 1'b1;
@@ -639,10 +639,10 @@ module sgb_decision
         end
       end
       if (read_kind_q == READ_HOST) begin
-        upper_rb_q  <= checked_pair[FP_W-1:0];
-        lower_rb_q  <= checked_pair[THR_W-1:FP_W];
-        rsp_q.ready <= 1'b1;
-        rsp_q.rdata <= REG_DATA_W'(instr_q);
+        read_upper_q <= checked_pair[FP_W-1:0];
+        read_lower_q <= checked_pair[THR_W-1:FP_W];
+        rsp_q.ready  <= 1'b1;
+        rsp_q.rdata  <= REG_DATA_W'(instr_q);
       end
     end
   end

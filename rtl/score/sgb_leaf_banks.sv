@@ -441,7 +441,8 @@ module sgb_leaf_banks
   assign wb_clash      = host_write && (leaf_req_i.slot == wb_slot_q)
                          && (LANE_W'(leaf_req_i.lane) == wb_lane_q)
                          && (WORD_W'(leaf_req_i.addr) == wb_word_q);
-  assign wb_load = (side_any_ce || eval_any_ce) && !wb_load_clash && (!wb_valid_q || wb_go || wb_clash);
+  assign wb_load = (side_any_ce || eval_any_ce) && !wb_load_clash
+                   && (!wb_valid_q || wb_go || wb_clash);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,9 +514,11 @@ module sgb_leaf_banks
   logic side_first_ce;
 
   assign side_first_ue = (side_ue_lane < eval_ue_lane)
-                         || ((side_ue_lane == eval_ue_lane) && (side_slot_q < read_slot_q.model_slot));
+                         || ((side_ue_lane == eval_ue_lane)
+                             && (side_slot_q < read_slot_q.model_slot));
   assign side_first_ce = (side_ce_lane < eval_ce_lane)
-                         || ((side_ce_lane == eval_ce_lane) && (side_slot_q < read_slot_q.model_slot));
+                         || ((side_ce_lane == eval_ce_lane)
+                             && (side_slot_q < read_slot_q.model_slot));
 
   // Fault index in MODEL_ADDR layout, naming the even leaf of the pair
   function automatic logic [15:0] leaf_index(logic slot, logic [LANE_W-1:0] lane,
@@ -562,7 +565,7 @@ module sgb_leaf_banks
   // ===========================================================================
 
   // Every checked word adds. The lanes are summed as a balanced tree in the
-  // cycle after the check, so the count follows the fault entry by two cycles.
+  // cycle after the check, so the count leaves one cycle after the fault entry.
   function automatic logic [ECC_COUNT_W-1:0] lane_total(logic [LANES-1:0] events);
     logic [LANES-1:0][ECC_COUNT_W-1:0] partial;
     for (int l = 0; l < LANES; l++) begin

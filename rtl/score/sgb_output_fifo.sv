@@ -44,8 +44,9 @@ module sgb_output_fifo
   // Output stage and staging register
   // ===========================================================================
 
-  // A record moves write stage -> RAM -> staged -> out. With the RAM path
-  // empty it skips ahead, so an idle FIFO adds no cycle.
+  // A record passes the write stage, the RAM and the staging register on its
+  // way out. With the RAM path empty it skips ahead, so an idle FIFO adds no
+  // cycle.
   logic                  out_valid_q;
   logic                  out_beat_q;
   record_t               out_record_q;
@@ -74,6 +75,7 @@ module sgb_output_fifo
   assign last_beat_done = out_valid_q && out_beat_q && m_axis_tready_i;
   assign out_free = !out_valid_q || last_beat_done;
   assign staged_to_out = out_free && staged_valid_q;
+
   // While an injection is armed for this array every record is stored, so
   // that one takes the flip.
   assign inject_armed = ecc_inject_i.arm && (ecc_inject_i.array == ARR_OUT_FIFO);
