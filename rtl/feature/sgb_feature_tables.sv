@@ -413,18 +413,16 @@ module sgb_feature_tables
   ecc_counts_t                   ecc_count_q;
 
   always_comb begin
-    update_ce_count  = '0;
-    update_ue_count  = '0;
-    feature_ce_count = '0;
-    feature_ue_count = '0;
     if (use_i) begin
       update_ce_count  = count_ones(COUNT_ONES_N'({ctrl_use_ce, coef_use_ce}));
       update_ue_count  = count_ones(COUNT_ONES_N'({ctrl_use_ue, coef_use_ue}));
       feature_ce_count = count_ones(COUNT_ONES_N'(feat_use_ce));
       feature_ue_count = count_ones(COUNT_ONES_N'(feat_use_ue));
     end else begin
-      update_ce_count  = ECC_COUNT_W'(ctrl_read && ctrl_port_ce) + ECC_COUNT_W'(coef_read && coef_port_ce);
-      update_ue_count  = ECC_COUNT_W'(ctrl_read && ctrl_port_ue) + ECC_COUNT_W'(coef_read && coef_port_ue);
+      update_ce_count  = ECC_COUNT_W'(ctrl_read && ctrl_port_ce)
+                       + ECC_COUNT_W'(coef_read && coef_port_ce);
+      update_ue_count  = ECC_COUNT_W'(ctrl_read && ctrl_port_ue)
+                       + ECC_COUNT_W'(coef_read && coef_port_ue);
       feature_ce_count = ECC_COUNT_W'(feat_read && feat_port_ce);
       feature_ue_count = ECC_COUNT_W'(feat_read && feat_port_ue);
     end
