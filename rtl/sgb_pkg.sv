@@ -510,7 +510,7 @@ package sgb_pkg;
     pkt_id_t pkt_id;
   } thr_prefetch_t;
 
-  // Leaf indices of one issue slot, all lanes, toward the leaf banks
+  // One issue slot toward the leaf banks, beside the leaf index of every lane
   typedef struct packed {
     logic                    valid;
     logic                    last_slot;   // last issue slot of the evaluation
@@ -590,14 +590,14 @@ package sgb_pkg;
   } record_kind_e;
 
   typedef struct packed {
-    pkt_id_t      pkt_id;      // 63:32
-    logic [7:0]   reserved;    // 31:24
-    logic [7:0]   msg_idx;     // 23:16
-    fp_flags_t    flags;       // 15:11
-    logic         model_slot;  // 10
-    logic         side;        // 9
-    logic         dropped;     // 8
-    record_kind_e kind;        // 7:0
+    pkt_id_t              pkt_id;      // 63:32
+    logic [7:0]           reserved;    // 31:24
+    logic [MSG_IDX_W-1:0] msg_idx;     // 23:16
+    fp_flags_t            flags;       // 15:11
+    logic                 model_slot;  // 10
+    logic                 side;        // 9
+    logic                 dropped;     // 8
+    record_kind_e         kind;        // 7:0
   } record_beat0_t;
 
   typedef struct packed {

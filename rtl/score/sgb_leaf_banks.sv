@@ -45,7 +45,7 @@ module sgb_leaf_banks
 
   localparam int unsigned SLOTS = TREES / LANES;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned TREE_PAIRS = LEAVES_PER_TREE / 2;
   localparam int unsigned PAIR_W = $clog2(TREE_PAIRS);
   localparam int unsigned BANK_WORDS = SLOTS * TREE_PAIRS;

@@ -23,7 +23,7 @@ module sgb_tree_lane
   input logic [      1:0][FEATURES-1:0][FP_W-1:0] feature_i,
   input logic [      1:0][FEATURES-1:0]           missing_i,
 
-  // Host, scrub and initialization port
+  // Host, scrub, write-back and initialization port
   input  logic                   maint_req_i,
   input  logic                   maint_we_i,
   input  logic                   maint_init_i,

@@ -26,7 +26,7 @@ module sgb_tree_level
   input  logic [DEPTH-1:0]                         position_i,
   output logic [DEPTH-1:0]                         next_position_o,
 
-  // Host, scrub and initialization port
+  // Host, scrub, write-back and initialization port
   input  logic                           maint_req_i,
   input  logic                           maint_we_i,
   input  logic                           maint_init_i,
