@@ -26,7 +26,7 @@ module sgb_tree_level
   input  logic [DEPTH-1:0]                         position_i,
   output logic [DEPTH-1:0]                         next_position_o,
 
-  // Host, scrub and initialization port
+  // Host, scrub, write-back and initialization port
   input  logic                           maint_req_i,
   input  logic                           maint_we_i,
   input  logic                           maint_init_i,
@@ -54,12 +54,6 @@ module sgb_tree_level
 
   localparam int unsigned BANK_DEPTH = level_depth(LEVEL);
   localparam int unsigned BANK_AW = $clog2(BANK_DEPTH);
-
-  typedef struct packed {
-    logic                 default_right;
-    logic [FEATURE_W-1:0] feature;
-    fp32_t                threshold;
-  } node_t;
 
   // ===========================================================================
   // Node banks
