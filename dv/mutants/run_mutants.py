@@ -105,13 +105,16 @@ def main():
         print("mutants: no mutant selected")
         return 1
 
-    # Longest tests start first, by the run times of the last test run
+    # Equivalence proofs have no recorded run time and need no build, so they
+    # start first rather than last. The longest tests follow, by the run times
+    # of the last test run.
     durations = WORK.parent / "durations.json"
     seconds = json.loads(durations.read_text()) if durations.exists() else {}
+    proved = {key for key, entry in verdicts().items() if entry["verdict"] == "equivalent"}
 
     def expected(row):
         kind, name = row["test"].split(":", 1)
-        return seconds.get(name if kind == "unit" else f"{name}[full]", 0)
+        return (row["id"] in proved, seconds.get(name if kind == "unit" else f"{name}[full]", 0))
 
     per_job = 2
     results = []
