@@ -60,7 +60,9 @@ EOF
 top=$(cat "$work/top")
 
 # A mutant with its own miter is proved by k-induction on that miter, for faults
-# whose equivalence rests on an input protocol or on an invariant of the state
+# whose equivalence rests on an input protocol or on an invariant of the state.
+# Bitwuzla closes the M06 induction step in under a minute, where Boolector
+# needed about ten minutes of CPU time.
 miter=$root/dv/mutants/equiv_$id.sv
 if [ -f "$miter" ]; then
   sed "s/^module $top\b/module ${top}_gate/" "$work/$top.sv" > "$work/${top}_gate.sv"
@@ -70,7 +72,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -I$root/rtl $(sed "s|^|$root/|" "$work/gold.f" | tr '\n' ' ') ${top}_gate.sv equiv_$id.sv --top equiv_miter
