@@ -109,7 +109,7 @@ done
 
 # One task of a harness, or all of them when none is named
 prove() {
-  local harness=$1 task=$2 start=$SECONDS log="$build/$1.log"
+  local harness=$1 task=${2:-} start=$SECONDS log="$build/$1.log"
   if [ "$task" = cover ]; then
     log="$build/${harness}_cover.log"
   fi
@@ -144,9 +144,8 @@ simulate() {
   fi
 }
 
-# The fault queue proof takes most of the time, so it runs beside the rest. Its
-# pass must come from k-induction, because a bounded result proves nothing past
-# its depth.
+# The fault queue proof must pass by k-induction, because a bounded result
+# proves nothing past its depth.
 prove_queue() {
   local line
   line="$(prove fault_queue prove)" || {
@@ -195,52 +194,66 @@ reach() {
   echo "${line/PASS/REACHED $covers covers within depth $depth, not a proof}"
 }
 
+# -----------------------------------------------------------------------------
+# Schedule
+# -----------------------------------------------------------------------------
+
+# Every proof, cover run and simulation is a job of its own, and FORMAL_JOBS of
+# them run at once, the longest first. The context manager's cover run follows
+# its induction in the same job, so that the two are never held together.
+limit=${FORMAL_JOBS:-3}
+
+ctx_both() {
+  local result=0
+  prove_known ctx || result=1
+  reach ctx || result=1
+  return $result
+}
+
+declare -a order=(
+  "fault_queue prove_queue"
+  "output_fifo prove output_fifo"
+  "ring prove ring"
+  "ctx ctx_both"
+  "axil prove axil"
+  "decision prove decision"
+  "fault_queue reach fault_queue"
+  "ctx simulate ctx"
+  "fault_queue simulate fault_queue"
+  "map prove map prove"
+  "map reach map"
+  "decision simulate decision"
+  "ring simulate ring"
+  "fifo simulate fifo"
+  "scrub simulate scrub"
+  "output_fifo simulate output_fifo"
+  "map simulate map"
+  "axil simulate axil"
+  "scrub prove scrub"
+  "fifo prove fifo"
+)
+
 start=$SECONDS
-rm -f "$build"/*.status
+rm -f "$build"/*.status "$build"/*.rc
+declare -a started=()
+for entry in "${order[@]}"; do
+  read -r harness command <<< "$entry"
+  chosen "$harness" || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$limit" ]; do
+    wait -n
+  done
+  name="${command// /_}"
+  { $command > "$build/$name.status"; echo $? > "$build/$name.rc"; } &
+  started+=("$name")
+done
+wait
+
+# Results in the order of the list above, and a job without a result fails
 status=0
-if chosen fault_queue; then
-  prove_queue > "$build/fault_queue.status" &
-  queue_job=$!
-fi
-if chosen ctx; then
-  prove_known ctx > "$build/ctx.status" &
-  ctx_job=$!
-fi
-
-for harness in fifo scrub axil output_fifo decision ring; do
-  if chosen "$harness"; then
-    prove "$harness" "" || status=1
-  fi
+for name in "${started[@]}"; do
+  cat "$build/$name.status"
+  [ "$(cat "$build/$name.rc" 2> /dev/null)" = 0 ] || status=1
 done
-
-# The map and fault queue covers take about a minute and a half together, so
-# they run beside the two long proofs
-if chosen map; then
-  prove map prove || status=1
-  reach map || status=1
-fi
-if chosen fault_queue; then
-  reach fault_queue || status=1
-fi
-
-for harness in fifo scrub axil fault_queue output_fifo decision ring map ctx; do
-  if chosen "$harness"; then
-    simulate "$harness" || status=1
-  fi
-done
-
-if chosen fault_queue; then
-  wait "$queue_job" || status=1
-  cat "$build/fault_queue.status"
-fi
-if chosen ctx; then
-  wait "$ctx_job" || status=1
-  cat "$build/ctx.status"
-
-  # The cover run follows the induction, so that at most two proofs run
-  reach ctx > "$build/ctx_cover.status" || status=1
-  cat "$build/ctx_cover.status"
-fi
 
 known=$(cat "$build"/*.status 2> /dev/null | grep -c KNOWN)
 echo "formal: $([ $status -eq 0 ] && echo PASS || echo FAIL), $known known failures ($((SECONDS - start)) s)"
