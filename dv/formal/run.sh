@@ -125,6 +125,12 @@ prove() {
   fi
 }
 
+# Every harness build compiles the same Verilator run-time library, so a
+# compiler cache compiles it once
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+fi
+
 simulate() {
   local harness=$1 start=$SECONDS
   local obj="$build/sim/$harness" log="$build/sim_$harness.log"
