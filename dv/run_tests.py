@@ -401,12 +401,16 @@ def main():
     reported = {}
 
     # The top-level builds start together, because each configuration has a long
-    # simulation that waits for its build
+    # simulation that waits for its build. full_lanes is built for the longest
+    # simulation of the run alone, so its build also takes the tokens left over
+    # from the even split, all but one, which the generators need.
     builds = {}
     configs = sorted({t[1] for t in tops})
     top_jobs = max(1, min(jobs // max(1, len(configs)), 4))
+    spare = max(0, jobs - top_jobs * len(configs) - 1)
     for config in configs:
-        builds[config] = Task(f"build[{config}]", top_jobs, 1e9,
+        tokens = min(top_jobs + spare, 4) if config == "full_lanes" else top_jobs
+        builds[config] = Task(f"build[{config}]", tokens, 1e9,
                               lambda j, c=config: top_build(c, j))
         tasks.append(builds[config])
 
