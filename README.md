@@ -100,9 +100,12 @@ removed first. The pieces are given in the following table.
 Every simulation starts from random initial state on a fixed seed (the seed lists are
 named in the test plan). `.ci/run` starts make coverage at once, beside lint, elaboration and
 the proofs, because the top-level builds and the longest simulations set the length of the run.
-The plain unit tests and then the CI mutants run at a lower priority on the cores left idle.
-Verilator builds go through ccache (Debian package ccache), so a mutant build recompiles only
-what its fault changes. The last run of `.ci/run` on a clean clone, on an 8-core machine with no layout running, passed in 2,359 s (39 minutes, Known Issues, K41): lint, elaboration, 15 unit tests, 140 coverage runs (the 125 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived). In its make coverage run, line coverage was 99.9% and branch coverage 99.4%, and all 157 required cover points of the test plan were hit (Test Plan, section 3.4). The coverage builds took 11 to 14 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model: the message model explored 10,864,140 states in 102 s and the pipeline model 4,660,419 states in 142 s, on two threads.
+At eight jobs the full_lanes build, which test_scrub_full_rate waits for, runs three compiler
+jobs and the other two builds two each. The plain unit tests and then the CI mutants run at a lower priority on the cores left idle,
+and the mutants' equivalence proofs start before their tests. make formal runs three of its
+proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
+ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, on an 8-core machine with no layout running, passed in 2,359 s (39 minutes, Known Issues, K41): lint, elaboration, 15 unit tests, 140 coverage runs (the 125 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived). In its make coverage run, line coverage was 99.9% and branch coverage 99.4%, and all 157 required cover points of the test plan were hit (Test Plan, section 3.4). The coverage builds took 11 to 14 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model: the message model explored 10,864,140 states in 102 s and the pipeline model 4,660,419 states in 142 s, on two threads.
 
 ## Measured results
 
