@@ -130,7 +130,7 @@ wire delay.
 | Scrub of every array word, SCRUB_INTERVAL 64, 32-byte evaluating messages at line rate (reduced size, scaled) | 10 ms | 3.28 ms (1,050,948 cycles, the symbol table pass), the node and leaf arrays in 344,088 and 688,770 cycles (2.15 ms) with the tree array saturated, SCRUB_BUBBLES 3,358 | make test, test_scrub_line_rate |
 | Clock on ASAP7, full instance (16 lanes, 1,024 instruments) after synthesis, slow corner, no wire load, earlier revision (program tables in flops) | 320 MHz (3,125 ps, 50 ps uncertainty) | met: worst setup slack 378.8 ps, total negative slack 0 (extractor output FIFO to the feature unit's coefficient multipliers) | make synth |
 | Cells, flops, SRAM macros and area of the full instance after synthesis, earlier revision (program tables in flops) | none stated | 2,918,639 cells, 302,941 flops, 277 macros, 515,072 um2 (cells and macros by the Liberty areas); tree array 1,944,905 cells and 192 macros, feature unit 546,593 cells, extractor 153,454 cells, context manager 68,734 cells and 39 macros | make synth |
-| Reduced instance (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, revision of the gate-level run (after the RAM wrapper reset and the fixes of the FORMAT index, the fault queue entry, the injection refusal, the verify walk fault and the cut message; before the shared RAM package, the split token type and the shared node type, which change no logic) | 320 MHz | 1,369,164 cells, 131,518 flops, 165 macros, 297,664 um2, worst setup slack 256.1 ps, total negative slack 0 (s_axis_tvalid_i to the frame filter's code registers); tree array 576,917 cells, feature unit 455,926, extractor 94,909, context manager 66,729, error manager 62,914; 1 h 29 min, peak 2.9 GB | make synth SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 (the first step of make gls) |
+| Reduced instance (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, revision of the gate-level run (after the RAM wrapper reset and the fixes of the FORMAT index, the fault queue entry, the injection refusal, the verify walk fault and the cut message; before the shared RAM package, the split token type and the shared node type, which change no behaviour at the ports) | 320 MHz | 1,369,164 cells, 131,518 flops, 165 macros, 297,664 um2, worst setup slack 256.1 ps, total negative slack 0 (s_axis_tvalid_i to the frame filter's code registers); tree array 576,917 cells, feature unit 455,926, extractor 94,909, context manager 66,729, error manager 62,914; 1 h 29 min, peak 2.9 GB | make synth SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 (the first step of make gls) |
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
