@@ -92,13 +92,13 @@ unit_cut    = $(if $(filter %.rest,$(1)),$(cut_$(call unit_design,$(1))))
 
 # Size parameters of a unit alone: $(call unit_params,UNIT,LANES,INSTRUMENTS). The
 # level piece is the deepest level, which has the largest node banks, and the RAM
-# piece is the evaluation queue's storage (4 words of 2,195 bits in flops).
+# piece is the evaluation queue's storage (4 words of 2,190 bits in flops).
 trees_per_lane = $(shell echo $$((128 / $(1))))
 unit_params = $(strip \
   $(if $(filter sgb_model_store sgb_tree_array sgb_leaf_reduce,$(1)),LANES $(2)) \
   $(if $(filter sgb_tree_lane,$(1)),TREES_PER_LANE $(call trees_per_lane,$(2))) \
   $(if $(filter sgb_tree_level,$(1)),TREES_PER_LANE $(call trees_per_lane,$(2)) LEVEL 5) \
-  $(if $(filter sgb_ram_1r1w,$(1)),WIDTH 2195 DEPTH 4) \
+  $(if $(filter sgb_ram_1r1w,$(1)),WIDTH 2190 DEPTH 4) \
   $(if $(filter sgb_context_mgr sgb_context_ring sgb_decision,$(1)),INSTRUMENTS $(3)))
 
 # One unit or piece alone at full size, its ports timed by the same SDC: make synth-unit UNIT=sgb_decision

@@ -332,7 +332,7 @@ The design departs from the plan in the ways listed in the following table.
 |     | buffer holds (S1).    |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D4  | Every array over      | area     | The evaluation queue (4     | make synth (macro count by unit)         |
-|     | 4,096 bits maps to    |          | entries of 2,195 bits) is   |                                          |
+|     | 4,096 bits maps to    |          | entries of 2,190 bits) is   |                                          |
 |     | PDK macros, the       |          | stored in flops as column   |                                          |
 |     | evaluation queue      |          | slices of at most 4,096     |                                          |
 |     | included.             |          | bits, because the smallest  |                                          |

@@ -504,8 +504,15 @@ package sgb_pkg;
   // Feature unit -> tree array -> reduction -> decision
   // ===========================================================================
 
+  // Message tag fields that the records and faults behind the feature unit read
   typedef struct packed {
-    msg_tag_t                tag;
+    pkt_id_t              pkt_id;
+    logic [MSG_IDX_W-1:0] msg_idx;
+    logic                 model_slot;
+  } eval_msg_t;
+
+  typedef struct packed {
+    eval_msg_t               tag;
     instr_t                  instrument;
     logic [SYMBOL_IDX_W-1:0] symbol;
   } eval_tag_t;

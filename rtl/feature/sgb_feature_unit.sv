@@ -137,7 +137,7 @@ module sgb_feature_unit
   logic                                       front_unreadable_q;
   logic                                       front_do_eval_q;
   logic                                       front_suppressed_q;
-  msg_tag_t                                   front_tag_q;
+  eval_msg_t                                  front_tag_q;
   logic          [      FIELDS-1:0]           front_present_q;
   logic          [      FIELDS-1:0][FP_W-1:0] front_value_q;
   logic          [   SCB_IDX_W-1:0]           front_ctx_id_q;
@@ -181,17 +181,19 @@ module sgb_feature_unit
 
   always_ff @(posedge clk_i) begin
     if (take_item) begin
-      front_tag_q        <= fld_i.tag;
-      front_present_q    <= fld_i.present;
-      front_value_q      <= fld_i.value;
-      front_ctx_id_q     <= rsp_i.ctx_id;
-      front_instrument_q <= rsp_i.instrument;
-      front_symbol_q     <= rsp_i.symbol;
-      front_epoch_eff_q  <= rsp_i.epoch_eff;
-      front_ctx_q        <= rsp_i.ctx;
-      front_ctrl_q       <= update_ctrl;
-      front_coef_q       <= update_coef;
-      front_prog_q       <= feature_prog;
+      front_tag_q.pkt_id     <= fld_i.tag.pkt_id;
+      front_tag_q.msg_idx    <= fld_i.tag.msg_idx;
+      front_tag_q.model_slot <= fld_i.tag.model_slot;
+      front_present_q        <= fld_i.present;
+      front_value_q          <= fld_i.value;
+      front_ctx_id_q         <= rsp_i.ctx_id;
+      front_instrument_q     <= rsp_i.instrument;
+      front_symbol_q         <= rsp_i.symbol;
+      front_epoch_eff_q      <= rsp_i.epoch_eff;
+      front_ctx_q            <= rsp_i.ctx;
+      front_ctrl_q           <= update_ctrl;
+      front_coef_q           <= update_coef;
+      front_prog_q           <= feature_prog;
     end
   end
 
@@ -260,10 +262,10 @@ module sgb_feature_unit
   // Evaluation registers, stages 3 to 6
   // ===========================================================================
 
-  logic                        back_do_eval_q;
-  logic                        back_suppressed_q;
-  msg_tag_t                    back_tag_q;
-  logic     [SYMBOL_IDX_W-1:0] back_symbol_q;
+  logic                         back_do_eval_q;
+  logic                         back_suppressed_q;
+  eval_msg_t                    back_tag_q;
+  logic      [SYMBOL_IDX_W-1:0] back_symbol_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,10 +409,12 @@ module sgb_feature_unit
 
   always_ff @(posedge clk_i) begin
     if (take_token) begin
-      token_q            <= token_in_value;
-      eval_token_value_q <= '{pkt_id: token_in_value.pkt_id, commit: token_in_value.commit};
-      eval_tag_q         <= '0;
-      eval_tag_q.tag     <= fld_i.tag;
+      token_q                   <= token_in_value;
+      eval_token_value_q        <= '{pkt_id: token_in_value.pkt_id, commit: token_in_value.commit};
+      eval_tag_q                <= '0;
+      eval_tag_q.tag.pkt_id     <= fld_i.tag.pkt_id;
+      eval_tag_q.tag.msg_idx    <= fld_i.tag.msg_idx;
+      eval_tag_q.tag.model_slot <= fld_i.tag.model_slot;
     end
     if (stage_q[STAGE_EVAL]) begin
       eval_token_value_q    <= '0;

@@ -367,7 +367,7 @@ def main():
 
     with open(out / "eval.txt", "w") as f:
         for ev in evals:
-            tag = ev["tag"]
+            tag = (ev["tag"][0], ev["tag"][1], ev["tag"][4])
             if ev["is_token"]:
                 f.write(" ".join(f"{x:x}" for x in [1, *ev["token"], *tag, 0, 0, 0]
                                  + [0] * FEATURES) + "\n")

@@ -214,8 +214,6 @@ module tb_feature;
       void'(next_hex(fd));
       entry.etag.tag.pkt_id      = PKT_ID_W'(next_hex(fd));
       entry.etag.tag.msg_idx     = MSG_IDX_W'(next_hex(fd));
-      entry.etag.tag.partition   = PART_W'(next_hex(fd));
-      entry.etag.tag.gapped      = 1'(next_hex(fd));
       entry.etag.tag.model_slot  = 1'(next_hex(fd));
       entry.etag.instrument      = INSTR_W'(next_hex(fd));
       entry.etag.symbol          = SYMBOL_IDX_W'(next_hex(fd));

@@ -92,7 +92,7 @@ removed first. The pieces are given in the following table.
 
 | Unit | Pieces in make pnr |
 |---|---|
-| sgb_tree_array | sgb_tree_level (the deepest node level), sgb_tree_lane.rest (the lane without its six levels), sgb_eval_queue.rest (the evaluation queue without its storage), sgb_ram_1r1w (that storage, 4 words of 2,195 bits), sgb_tree_array.rest (issue, maintenance and faults) |
+| sgb_tree_array | sgb_tree_level (the deepest node level), sgb_tree_lane.rest (the lane without its six levels), sgb_eval_queue.rest (the evaluation queue without its storage), sgb_ram_1r1w (that storage, 4 words of 2,190 bits), sgb_tree_array.rest (issue, maintenance and faults) |
 | sgb_feature_unit | sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16, sgb_feature_tables, sgb_feature_update.rest (the state word update and write-back without its 16 FMAs), sgb_feature_results (the four feature registers of one lane), sgb_feature_unit.rest (intake, item registers, the operand select of the multipliers and the evaluation output, without its 16 lanes, 16 multipliers, program tables, update and 16 feature register groups) |
 | sgb_field_extractor | sgb_field_lane, sgb_field_extractor.rest (the extractor without its 16 field lanes) |
 | sgb_context_mgr | sgb_context_ring, sgb_context_mgr.rest (the manager without its ring) |
@@ -131,7 +131,7 @@ wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Layout pieces and the units laid out whole beside them, each alone at reduced size (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, ports timed by the SDC | 320 MHz | worst setup slack (cells): sgb_tree_level 177.8 ps (10,638), sgb_tree_lane.rest 1,178.6 ps (4,231), sgb_eval_queue.rest 504.6 ps (28,397), sgb_ram_1r1w 1,854.0 ps (44,416), sgb_tree_array.rest 432.8 ps (22,866), sgb_feature_lane 330.2 ps (8,933), sgb_fp_fma_bf16 438.4 ps (5,582), sgb_fp_mul_bf16 1,252.2 ps (2,440), sgb_feature_tables 577.5 ps (50,333), sgb_feature_unit.rest 872.8 ps (108,384, before the update and the feature registers were split out, Known Issues, K2), sgb_field_lane 759.1 ps (3,402), sgb_field_extractor.rest 357.8 ps (37,580), sgb_context_ring 579.6 ps (39,481), sgb_context_mgr.rest 155.9 ps (26,072); whole, sgb_context_mgr 155.9 ps (64,946) and sgb_leaf_reduce 143.5 ps (34,516) | make synth-unit UNIT=name SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 |
+| Layout pieces and the units laid out whole beside them, each alone at reduced size (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, ports timed by the SDC | 320 MHz | worst setup slack (cells): sgb_tree_level 177.8 ps (10,638), sgb_tree_lane.rest 1,178.6 ps (4,231), sgb_eval_queue.rest 504.6 ps (28,397), sgb_ram_1r1w 1,854.0 ps (44,416), both at the earlier queue word of 2,195 bits, sgb_tree_array.rest 432.8 ps (22,866), sgb_feature_lane 330.2 ps (8,933), sgb_fp_fma_bf16 438.4 ps (5,582), sgb_fp_mul_bf16 1,252.2 ps (2,440), sgb_feature_tables 577.5 ps (50,333), sgb_feature_unit.rest 872.8 ps (108,384, before the update and the feature registers were split out, Known Issues, K2), sgb_field_lane 759.1 ps (3,402), sgb_field_extractor.rest 357.8 ps (37,580), sgb_context_ring 579.6 ps (39,481), sgb_context_mgr.rest 155.9 ps (26,072); whole, sgb_context_mgr 155.9 ps (64,946) and sgb_leaf_reduce 143.5 ps (34,516) | make synth-unit UNIT=name SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 |
 | Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | missed: 7,093 cells, 719.0 um2, setup slack 318.7 ps at WC, hold slack -8.9 ps at BC, 671 hold buffers, 0 DRC violations, 0 unrouted nets; with the earlier SDC 5,894 cells and hold slack 8.1 ps (Known Issues, K2) | make pnr-unit UNIT=sgb_model_store |
 | Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps, hold repair margin 50 ps, RTL before its scrub pass and count outputs were registered | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | met: 23,523 cells and 5 macros, 4,173.9 um2, setup slack 116.6 ps at WC, hold slack 11.3 ps at BC, 0 DRC violations, 0 unrouted nets, register clock arrival 93.0 ps earliest (BC) to 271.0 ps latest (WC), 107 min on a shared machine | make pnr-unit UNIT=sgb_decision |
