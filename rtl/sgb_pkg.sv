@@ -98,19 +98,18 @@ package sgb_pkg;
   // Register windows
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    REG_CLIENT_GLOBAL    = 4'd0,
-    REG_CLIENT_PARSER    = 4'd1,
-    REG_CLIENT_FRAMER    = 4'd2,
-    REG_CLIENT_EXTRACTOR = 4'd3,
-    REG_CLIENT_CONTEXT   = 4'd4,
-    REG_CLIENT_FEATURE   = 4'd5,
-    REG_CLIENT_MODEL     = 4'd6,
-    REG_CLIENT_DECISION  = 4'd7,
-    REG_CLIENT_ERROR     = 4'd8
+  typedef enum logic [2:0] {
+    REG_CLIENT_PARSER    = 3'd0,
+    REG_CLIENT_FRAMER    = 3'd1,
+    REG_CLIENT_EXTRACTOR = 3'd2,
+    REG_CLIENT_CONTEXT   = 3'd3,
+    REG_CLIENT_FEATURE   = 3'd4,
+    REG_CLIENT_MODEL     = 3'd5,
+    REG_CLIENT_DECISION  = 3'd6,
+    REG_CLIENT_ERROR     = 3'd7
   } reg_client_e;
 
-  localparam int unsigned REG_CLIENTS = 9;
+  localparam int unsigned REG_CLIENTS = 8;
 
   localparam logic [REG_ADDR_W-1:0] REG_BASE_GLOBAL = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] REG_BASE_COUNTERS = 16'h0100;

@@ -70,11 +70,7 @@ module sgb_top
   // Shared nets
   // ===========================================================================
 
-  // The register file answers the global window itself, so that client's
-  // request is never used.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg_req_t       [  REG_CLIENTS-1:0]                 reg_req;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg_rsp_t       [  REG_CLIENTS-1:0]                 reg_rsp;
 
   count_inc_t                                         count_parser;
@@ -260,8 +256,6 @@ module sgb_top
     .verify_done_i   (verify_done_event),
     .irq_o           (irq_o)
   );
-
-  assign reg_rsp[REG_CLIENT_GLOBAL] = '0;
 
   sgb_error_mgr u_error_mgr (
     .clk_i            (clk_i),

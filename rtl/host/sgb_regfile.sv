@@ -631,7 +631,6 @@ module sgb_regfile
   `SGB_ASSERT(request_held, reg_req_o[engine_client_q].valid && !client_rsp.ready |=> $stable
                             (request_q) && (engine_q == ENG_CLIENT))
   `SGB_ASSERT(one_request_open, $onehot0(request_valid))
-  `SGB_ASSERT(no_global_client, !reg_req_o[REG_CLIENT_GLOBAL].valid)
   `SGB_ASSERT(host_op_held, host_op_valid_o && !host_op_ready_i |=> host_op_valid_o && $stable
                             (host_op_o))
   `SGB_ASSERT(host_op_done_when_busy, host_op_done_i |-> command_busy_q)

@@ -124,6 +124,8 @@ module tb_regfile;
   // Each client holds a sparse word store. Offset 0xFC of a window answers
   // with an error, as do the refusals of the context, model and decision
   // windows, and client_delay sets how long a client takes.
+  localparam int unsigned NO_CLIENT = REG_CLIENTS;  // answered by the register file itself
+
   logic [REG_DATA_W-1:0] client_mem [int unsigned];
   int unsigned           client_requests [REG_CLIENTS];
   int unsigned           client_delay = 2;
@@ -146,7 +148,7 @@ module tb_regfile;
     endcase
   endfunction
 
-  for (genvar c = 1; c < REG_CLIENTS; c++) begin : g_client
+  for (genvar c = 0; c < REG_CLIENTS; c++) begin : g_client
     int unsigned wait_count;
     logic        answered;
 
@@ -180,15 +182,6 @@ module tb_regfile;
           answered <= 1'b0;
         end
       end
-    end
-  end
-
-  assign reg_rsp[0] = '0;
-
-  always @(posedge clk) begin
-    if (rst_n && reg_req[0].valid) begin
-      errors++;
-      $error("request on the global client slot");
     end
   end
 
@@ -462,10 +455,10 @@ module tb_regfile;
     check(latency >= 0 && latency <= AT_ONCE_CYCLES,
           $sformatf("%s: answered in %0d cycles before init", what, latency));
     check(resp == expected, $sformatf("%s: resp %0d, expected %0d", what, resp, expected));
-    check(write || client != REG_CLIENT_GLOBAL || value == '0,
+    check(write || client != NO_CLIENT || value == '0,
           $sformatf("%s: read 0x%08h", what, value));
     check(!init_done, $sformatf("%s: still before init", what));
-    if (client == REG_CLIENT_GLOBAL) begin
+    if (client == NO_CLIENT) begin
       check(total_requests() == requests_before, $sformatf("%s: reaches no client", what));
     end else begin
       check(total_requests() == requests_before + 1 && last_client_addr[client] == addr,
@@ -495,12 +488,12 @@ module tb_regfile;
     model_open   = '1;
 
     // Unused addresses of the filter and type windows
-    expect_at_once(1'b1, 16'h0280, 32'h1, SLVERR, REG_CLIENT_GLOBAL, "write 0x0280");
-    expect_at_once(1'b0, 16'h0280, 32'h0, OKAY, REG_CLIENT_GLOBAL, "read 0x0280");
-    expect_at_once(1'b1, 16'h02FC, 32'h1, SLVERR, REG_CLIENT_GLOBAL, "write 0x02FC");
-    expect_at_once(1'b0, 16'h02C4, 32'h0, OKAY, REG_CLIENT_GLOBAL, "read 0x02C4");
-    expect_at_once(1'b1, 16'h0440, 32'h1, SLVERR, REG_CLIENT_GLOBAL, "write 0x0440");
-    expect_at_once(1'b0, 16'h04FC, 32'h0, OKAY, REG_CLIENT_GLOBAL, "read 0x04FC");
+    expect_at_once(1'b1, 16'h0280, 32'h1, SLVERR, NO_CLIENT, "write 0x0280");
+    expect_at_once(1'b0, 16'h0280, 32'h0, OKAY, NO_CLIENT, "read 0x0280");
+    expect_at_once(1'b1, 16'h02FC, 32'h1, SLVERR, NO_CLIENT, "write 0x02FC");
+    expect_at_once(1'b0, 16'h02C4, 32'h0, OKAY, NO_CLIENT, "read 0x02C4");
+    expect_at_once(1'b1, 16'h0440, 32'h1, SLVERR, NO_CLIENT, "write 0x0440");
+    expect_at_once(1'b0, 16'h04FC, 32'h0, OKAY, NO_CLIENT, "read 0x04FC");
     expect_held(1'b1, 16'h027C, 32'h1, "write of FILTER_PORT[15]");
     expect_held(1'b0, 16'h043C, 32'h0, "read of TYPE[15]");
 
