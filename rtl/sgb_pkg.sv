@@ -537,6 +537,14 @@ package sgb_pkg;
     pkt_id_t pkt_id;
   } thr_prefetch_t;
 
+  // Threshold array read in the decision unit
+  typedef enum logic [1:0] {
+    THR_READ_NONE     = 2'd0,
+    THR_READ_PREFETCH = 2'd1,
+    THR_READ_HOST     = 2'd2,
+    THR_READ_SCRUB    = 2'd3
+  } thr_read_e;
+
   // One issue slot toward the leaf banks, beside the leaf index of every lane
   typedef struct packed {
     logic                    valid;
@@ -605,6 +613,15 @@ package sgb_pkg;
     logic read;
     logic verify;
   } model_open_t;
+
+  // Bank access engine of the model store
+  typedef enum logic [2:0] {
+    MODEL_IDLE   = 3'd0,
+    MODEL_READ   = 3'd1,
+    MODEL_WAIT   = 3'd2,
+    MODEL_SECOND = 3'd3,
+    MODEL_WRITE  = 3'd4
+  } model_engine_e;
 
   // ===========================================================================
   // Output records

@@ -139,33 +139,25 @@ module sgb_model_store
   // Register decode
   // ===========================================================================
 
-  logic     [          14:0] model_addr_q;
-  logic     [          31:0] data0_q;
-  logic     [          31:0] data1_q;
-  logic     [          31:0] crc_expected_q;
-  logic     [          31:0] crc_result_q;
-  reg_rsp_t                  rsp_q;
+  logic          [          14:0] model_addr_q;
+  logic          [          31:0] data0_q;
+  logic          [          31:0] data1_q;
+  logic          [          31:0] crc_expected_q;
+  logic          [          31:0] crc_result_q;
+  reg_rsp_t                       rsp_q;
 
-  logic     [           7:0] offset;
-  logic     [           7:0] command;
-  logic                      request_new;
-  logic                      target_slot;
-  logic                      target_leaf;
-  logic     [    TREE_W-1:0] target_tree;
-  logic     [LEAF_IDX_W-1:0] target_index;
-  logic                      bad_index;
-  node_t                     host_node;
+  logic          [           7:0] offset;
+  logic          [           7:0] command;
+  logic                           request_new;
+  logic                           target_slot;
+  logic                           target_leaf;
+  logic          [    TREE_W-1:0] target_tree;
+  logic          [LEAF_IDX_W-1:0] target_index;
+  logic                           bad_index;
+  node_t                          host_node;
 
-  typedef enum logic [2:0] {
-    ENG_IDLE   = 3'd0,
-    ENG_READ   = 3'd1,
-    ENG_WAIT   = 3'd2,
-    ENG_SECOND = 3'd3,
-    ENG_WRITE  = 3'd4
-  } engine_e;
-
-  engine_e engine_q;
-  logic    host_op_q;
+  model_engine_e                  engine_q;
+  logic                           host_op_q;
 
   assign offset       = reg_req_i.addr[7:0];
   assign command      = reg_req_i.wdata[7:0];
@@ -187,7 +179,7 @@ module sgb_model_store
 
   assign request_new  = reg_req_i.valid && !rsp_q.ready && !host_op_q;
   assign cmd_request  = request_new && reg_req_i.write && (offset == OFF_CMD);
-  assign cmd_ready    = (engine_q == ENG_IDLE) && !frame_start_i;
+  assign cmd_ready    = (engine_q == MODEL_IDLE) && !frame_start_i;
   assign cmd_write_ok = (target_slot != active_q) && !slot_inflight_i[target_slot] && !bad_index;
   assign cmd_accept   = cmd_request && cmd_ready;
 
@@ -225,15 +217,15 @@ module sgb_model_store
   always_comb begin
     node_req_o       = '0;
     leaf_req_o       = '0;
-    node_req_o.valid = !eng_leaf_q && ((engine_q == ENG_READ) || (engine_q == ENG_WRITE));
-    node_req_o.write = engine_q == ENG_WRITE;
+    node_req_o.valid = !eng_leaf_q && ((engine_q == MODEL_READ) || (engine_q == MODEL_WRITE));
+    node_req_o.write = engine_q == MODEL_WRITE;
     node_req_o.slot  = eng_slot_q;
     node_req_o.lane  = 4'(eng_lane_q);
     node_req_o.level = eng_level_q;
     node_req_o.addr  = eng_addr_q;
     node_req_o.wdata = eng_wdata_q;
-    leaf_req_o.valid = eng_leaf_q && ((engine_q == ENG_READ) || (engine_q == ENG_WRITE));
-    leaf_req_o.write = engine_q == ENG_WRITE;
+    leaf_req_o.valid = eng_leaf_q && ((engine_q == MODEL_READ) || (engine_q == MODEL_WRITE));
+    leaf_req_o.write = engine_q == MODEL_WRITE;
     leaf_req_o.slot  = eng_slot_q;
     leaf_req_o.lane  = 4'(eng_lane_q);
     leaf_req_o.addr  = eng_addr_q;
@@ -261,9 +253,9 @@ module sgb_model_store
   node_t        crc_node;
   logic  [63:0] crc_node_word;
 
-  assign crc_node = (engine_q == ENG_SECOND) ? node_of(second_q, 1'b1) : node_of(rsp_data, 1'b0);
+  assign crc_node = (engine_q == MODEL_SECOND) ? node_of(second_q, 1'b1) : node_of(rsp_data, 1'b0);
   assign crc_node_word = {ctrl_word(crc_node.default_right, crc_node.feature), crc_node.threshold};
-  assign crc_data = (eng_leaf_q && (engine_q != ENG_SECOND)) ? rsp_data[63:0] : crc_node_word;
+  assign crc_data = (eng_leaf_q && (engine_q != MODEL_SECOND)) ? rsp_data[63:0] : crc_node_word;
 
   sgb_crc32 u_crc32 (
     .crc_i (crc_q),
@@ -302,17 +294,17 @@ module sgb_model_store
 
   assign spoiled = ue_hit | write_hit;
   assign retire = ue_hit[active_next] && !retired_q;
-  assign walk_ue = walk_active_q && !host_op_q && (engine_q == ENG_WAIT) && rsp_valid && rsp_ue;
+  assign walk_ue = walk_active_q && !host_op_q && (engine_q == MODEL_WAIT) && rsp_valid && rsp_ue;
   assign walk_cancel = walk_active_q && (spoiled[walk_slot_q] || walk_ue);
 
   // A node pair takes a second cycle for its odd node, except at the root
   assign walk_crc_update = walk_active_q && !host_op_q
-                           && (((engine_q == ENG_WAIT) && rsp_valid && !rsp_ue)
-                               || (engine_q == ENG_SECOND));
+                           && (((engine_q == MODEL_WAIT) && rsp_valid && !rsp_ue)
+                               || (engine_q == MODEL_SECOND));
   assign walk_step_done = walk_active_q && !host_op_q
-                          && (((engine_q == ENG_WAIT) && rsp_valid && !rsp_ue
+                          && (((engine_q == MODEL_WAIT) && rsp_valid && !rsp_ue
                                && (eng_leaf_q || (eng_level_q == '0)))
-                              || (engine_q == ENG_SECOND));
+                              || (engine_q == MODEL_SECOND));
   assign walk_finish = walk_step_done && (walk_step_q == LAST_STEP) && !walk_cancel;
   assign walk_pass = ~crc_next == crc_expected_q;
 
@@ -336,7 +328,7 @@ module sgb_model_store
       crc_expected_q <= '0;
       crc_result_q   <= '0;
       rsp_q          <= '0;
-      engine_q       <= ENG_IDLE;
+      engine_q       <= MODEL_IDLE;
       host_op_q      <= 1'b0;
       walk_active_q  <= 1'b0;
       walk_slot_q    <= 1'b0;
@@ -446,7 +438,7 @@ module sgb_model_store
               rsp_q.error <= 1'b1;
             end else begin
               host_op_q   <= 1'b1;
-              engine_q    <= ENG_READ;
+              engine_q    <= MODEL_READ;
               eng_write_q <= command == CMD_WRITE;
               eng_leaf_q  <= target_leaf;
               eng_slot_q  <= target_slot;
@@ -468,7 +460,7 @@ module sgb_model_store
                 eng_half_q <= place[0];
                 // The root word has no sibling, so it is written without a read
                 if ((level == '0) && (command == CMD_WRITE)) begin
-                  engine_q    <= ENG_WRITE;
+                  engine_q    <= MODEL_WRITE;
                   eng_wdata_q <= NODE_PAIR_W'(host_node);
                 end
               end
@@ -508,8 +500,8 @@ module sgb_model_store
       end
 
       // Next walk read when the host leaves the engine free
-      if (walk_active_q && (engine_q == ENG_IDLE) && !cmd_request && !walk_cancel) begin
-        engine_q    <= ENG_READ;
+      if (walk_active_q && (engine_q == MODEL_IDLE) && !cmd_request && !walk_cancel) begin
+        engine_q    <= MODEL_READ;
         eng_write_q <= 1'b0;
         eng_slot_q  <= walk_slot_q;
         eng_lane_q  <= walk_tree[LANE_W-1:0];
@@ -529,18 +521,18 @@ module sgb_model_store
 
       // Engine
       unique case (engine_q)
-        ENG_READ: begin
+        MODEL_READ: begin
           if (req_done) begin
-            engine_q <= ENG_WAIT;
+            engine_q <= MODEL_WAIT;
           end
         end
-        ENG_WAIT: begin
+        MODEL_WAIT: begin
           if (rsp_valid) begin
-            engine_q <= ENG_IDLE;
+            engine_q <= MODEL_IDLE;
             if (host_op_q && eng_write_q) begin
               // An uncorrectable sibling is stored empty, so that the write
               // never re-encodes unreadable data as a good word.
-              engine_q    <= ENG_WRITE;
+              engine_q    <= MODEL_WRITE;
               eng_wdata_q <= rsp_ue ? '0 : rsp_data;
               if (eng_leaf_q) begin
                 if (eng_half_q) begin
@@ -567,17 +559,17 @@ module sgb_model_store
                 data1_q <= ctrl_word(read_node.default_right, read_node.feature);
               end
             end else if (!eng_leaf_q && (eng_level_q != '0) && !rsp_ue) begin
-              engine_q <= ENG_SECOND;
+              engine_q <= MODEL_SECOND;
               second_q <= rsp_data;
             end
           end
         end
-        ENG_SECOND: begin
-          engine_q <= ENG_IDLE;
+        MODEL_SECOND: begin
+          engine_q <= MODEL_IDLE;
         end
-        ENG_WRITE: begin
+        MODEL_WRITE: begin
           if (req_done) begin
-            engine_q    <= ENG_IDLE;
+            engine_q    <= MODEL_IDLE;
             host_op_q   <= 1'b0;
             rsp_q.ready <= 1'b1;
           end

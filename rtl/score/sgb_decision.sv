@@ -216,37 +216,30 @@ module sgb_decision
   // Read check
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    READ_NONE     = 2'd0,
-    READ_PREFETCH = 2'd1,
-    READ_HOST     = 2'd2,
-    READ_SCRUB    = 2'd3
-  } read_kind_e;
-
-  read_kind_e              read_kind_q;
-  logic       [ADDR_W-1:0] read_addr_q;
-  pkt_id_t                 read_pkt_q;
-  pkt_id_t                 read_fault_pkt;
-  logic       [ THR_W-1:0] read_pair;
-  logic                    read_ce_raw;
-  logic                    read_ue_raw;
-  logic                    read_ce;
-  logic                    read_ue;
-  logic       [ THR_W-1:0] checked_pair;
+  thr_read_e              read_kind_q;
+  logic      [ADDR_W-1:0] read_addr_q;
+  pkt_id_t                read_pkt_q;
+  pkt_id_t                read_fault_pkt;
+  logic      [ THR_W-1:0] read_pair;
+  logic                   read_ce_raw;
+  logic                   read_ue_raw;
+  logic                   read_ce;
+  logic                   read_ue;
+  logic      [ THR_W-1:0] checked_pair;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_kind_q <= READ_NONE;
+      read_kind_q <= THR_READ_NONE;
     end else if (!init_done_q || (port_req && port_we)) begin
-      read_kind_q <= READ_NONE;
+      read_kind_q <= THR_READ_NONE;
     end else if (prefetch_i.valid) begin
-      read_kind_q <= READ_PREFETCH;
+      read_kind_q <= THR_READ_PREFETCH;
     end else if (host_go) begin
-      read_kind_q <= READ_HOST;
+      read_kind_q <= THR_READ_HOST;
     end else if (scrub_go) begin
-      read_kind_q <= READ_SCRUB;
+      read_kind_q <= THR_READ_SCRUB;
     end else begin
-      read_kind_q <= READ_NONE;
+      read_kind_q <= THR_READ_NONE;
     end
   end
 
@@ -264,8 +257,8 @@ module sgb_decision
     .ue_o  (read_ue_raw)
   );
 
-  assign read_ce      = (read_kind_q != READ_NONE) && read_ce_raw;
-  assign read_ue      = (read_kind_q != READ_NONE) && read_ue_raw;
+  assign read_ce      = (read_kind_q != THR_READ_NONE) && read_ce_raw;
+  assign read_ue      = (read_kind_q != THR_READ_NONE) && read_ue_raw;
   assign checked_pair = read_ue_raw ? SAFE_PAIR : read_pair;
 
   // A host commit to the same pair between the read and the repair wins
@@ -321,7 +314,7 @@ module sgb_decision
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_i       (pending_in),
-    .in_valid_i (read_kind_q == READ_PREFETCH),
+    .in_valid_i (read_kind_q == THR_READ_PREFETCH),
     .in_ready_o (pending_ready),
     .out_o      (pending_head),
     .out_valid_o(pending_valid),
@@ -473,7 +466,7 @@ module sgb_decision
   end
 
   // A host or scrub read names no packet
-  assign read_fault_pkt = (read_kind_q == READ_PREFETCH) ? read_pkt_q : '0;
+  assign read_fault_pkt = (read_kind_q == THR_READ_PREFETCH) ? read_pkt_q : '0;
 
   // One record is one codeword per beat
   logic [ECC_COUNT_W-1:0] out_ce_count;
@@ -540,7 +533,7 @@ module sgb_decision
   end
 
   // The registered count increments keep the unit busy until they reach the counters
-  assign busy_o = (pending_count != '0) || (read_kind_q == READ_PREFETCH) || prefetch_i.valid
+  assign busy_o = (pending_count != '0) || (read_kind_q == THR_READ_PREFETCH) || prefetch_i.valid
                   || score_i.valid || (count_inc_o != '0);
 
   // ===========================================================================
@@ -558,7 +551,7 @@ module sgb_decision
   logic     [7:0] offset;
 
   assign offset    = reg_req_i.addr[7:0];
-  assign reg_idle  = !host_pending_q && !rsp_q.ready && (read_kind_q != READ_HOST);
+  assign reg_idle  = !host_pending_q && !rsp_q.ready && (read_kind_q != THR_READ_HOST);
   assign reg_new   = reg_req_i.valid && reg_idle;
   assign host_data = {lower_q, upper_q};
 
@@ -638,7 +631,7 @@ module sgb_decision
           rsp_q.rdata <= REG_DATA_W'(instr_q);
         end
       end
-      if (read_kind_q == READ_HOST) begin
+      if (read_kind_q == THR_READ_HOST) begin
         read_upper_q <= checked_pair[FP_W-1:0];
         read_lower_q <= checked_pair[THR_W-1:FP_W];
         rsp_q.ready  <= 1'b1;
@@ -703,7 +696,7 @@ module sgb_decision
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_i       (instr_t'(read_addr_q)),
-    .in_valid_i (read_kind_q == READ_PREFETCH),
+    .in_valid_i (read_kind_q == THR_READ_PREFETCH),
     .in_ready_o (pending_instr_ready),
     .out_o      (pending_instr),
     .out_valid_o(pending_instr_valid),
@@ -711,7 +704,8 @@ module sgb_decision
     .count_o    (pending_instr_count)
   );
 
-  `SGB_ASSERT(pending_room, read_kind_q == READ_PREFETCH |-> pending_ready && pending_instr_ready)
+  `SGB_ASSERT(pending_room,
+              read_kind_q == THR_READ_PREFETCH |-> pending_ready && pending_instr_ready)
   `SGB_ASSERT(instruments_beside_pairs, pending_instr_count == pending_count)
   `SGB_ASSERT(pair_matches_score,
               is_score |-> pending_instr_valid && (pending_instr == score_i.etag.instrument))

@@ -4,6 +4,7 @@
 
 module sgb_eval_queue
   import sgb_pkg::*;
+  import sgb_tree_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -48,25 +49,13 @@ module sgb_eval_queue
   // Sizes
   // ===========================================================================
 
-  typedef struct packed {
-    eval_tag_t                     etag;
-    logic [FEATURES-1:0]           missing;
-    logic [FEATURES-1:0][FP_W-1:0] feature;
-  } eval_word_t;
-
   localparam int unsigned WORD_W = $bits(eval_word_t);
   localparam int unsigned CODE_W = WORD_W + secded_check_w(WORD_W);
   localparam int unsigned ENTRIES = EVAL_QUEUE_DEPTH;
   localparam int unsigned PTR_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-  localparam int unsigned ORDER_W = PTR_W + 1;
   localparam int unsigned TOKENS = 4;
   localparam int unsigned TOKEN_CNT_W = $clog2(TOKENS + 1);
-
-  typedef struct packed {
-    logic [ORDER_W-1:0] seq;    // evaluations accepted ahead of the token
-    token_t             token;
-  } token_entry_t;
 
   // ===========================================================================
   // Accept or drop
@@ -238,15 +227,15 @@ module sgb_eval_queue
 
   // A token stores how many evaluations were accepted before it, so it is at
   // the front once that many have left the head.
-  logic         [    ORDER_W-1:0] accept_seq_q;
-  logic         [    ORDER_W-1:0] pop_seq_q;
-  token_entry_t                   token_head;
-  logic                           token_head_valid;
-  logic         [TOKEN_CNT_W-1:0] token_count;
-  logic                           token_front;
+  logic              [EVAL_ORDER_W-1:0] accept_seq_q;
+  logic              [EVAL_ORDER_W-1:0] pop_seq_q;
+  eval_token_entry_t                    token_head;
+  logic                                 token_head_valid;
+  logic              [ TOKEN_CNT_W-1:0] token_count;
+  logic                                 token_front;
 
   sgb_fifo #(
-    .WIDTH($bits(token_entry_t)),
+    .WIDTH($bits(eval_token_entry_t)),
     .DEPTH(TOKENS)
   ) u_tokens (
     .clk_i      (clk_i),

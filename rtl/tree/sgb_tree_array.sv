@@ -4,6 +4,7 @@
 
 module sgb_tree_array
   import sgb_pkg::*;
+  import sgb_tree_pkg::*;
 #(
   parameter int unsigned LANES = 16
 ) (
@@ -68,11 +69,6 @@ module sgb_tree_array
     logic              last;
     logic              node_ue;
   } stage_t;
-
-  typedef struct packed {
-    logic   valid;
-    token_t token;
-  } token_stage_t;
 
   // ===========================================================================
   // Evaluation queue

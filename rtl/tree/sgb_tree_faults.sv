@@ -4,6 +4,7 @@
 
 module sgb_tree_faults
   import sgb_pkg::*;
+  import sgb_tree_pkg::*;
 #(
   parameter  int unsigned LANES          = 16,
   localparam int unsigned TREES_PER_LANE = TREES / LANES,
@@ -211,67 +212,58 @@ module sgb_tree_faults
   // Fault entry
   // ===========================================================================
 
-  typedef enum logic [2:0] {
-    PICK_NONE     = 3'd0,
-    PICK_DROP     = 3'd1,
-    PICK_QUEUE_UE = 3'd2,
-    PICK_QUEUE_CE = 3'd3,
-    PICK_EVAL     = 3'd4,
-    PICK_MAINT    = 3'd5
-  } pick_e;
-
-  pick_e  pick;
-  fault_t fault_d;
-  logic   eval_ce_open;
+  tree_pick_e pick;
+  fault_t     fault_d;
+  logic       eval_ce_open;
 
   // Drop, then uncorrectable (queue, then nodes), then corrected in the same order
   assign eval_ce_open = cand_q.eval_ce && !eval_ce_repeat;
 
   always_comb begin
-    pick = PICK_NONE;
+    pick = TREE_PICK_NONE;
     if (cand_q.drop) begin
-      pick = PICK_DROP;
+      pick = TREE_PICK_DROP;
     end else if (cand_q.queue_ue) begin
-      pick = PICK_QUEUE_UE;
+      pick = TREE_PICK_QUEUE_UE;
     end else if (cand_q.eval_ue && !(cand_q.maint_ue && maint_first)) begin
-      pick = PICK_EVAL;
+      pick = TREE_PICK_EVAL;
     end else if (cand_q.maint_ue) begin
-      pick = PICK_MAINT;
+      pick = TREE_PICK_MAINT;
     end else if (cand_q.queue_ce) begin
-      pick = PICK_QUEUE_CE;
+      pick = TREE_PICK_QUEUE_CE;
     end else if (eval_ce_open && !(cand_q.maint_ce && maint_first)) begin
-      pick = PICK_EVAL;
+      pick = TREE_PICK_EVAL;
     end else if (cand_q.maint_ce) begin
-      pick = PICK_MAINT;
+      pick = TREE_PICK_MAINT;
     end
   end
 
-  assign eval_ce_entry = (pick == PICK_EVAL) && !cand_q.eval_ue;
+  assign eval_ce_entry = (pick == TREE_PICK_EVAL) && !cand_q.eval_ue;
 
   always_comb begin
     fault_d = '0;
     unique case (pick)
-      PICK_DROP: begin
+      TREE_PICK_DROP: begin
         fault_d.valid  = 1'b1;
         fault_d.code   = FAULT_EVAL_QUEUE_FULL;
         fault_d.index  = 16'(cand_q.drop_instrument);
         fault_d.pkt_id = cand_q.drop_pkt_id;
       end
-      PICK_QUEUE_UE, PICK_QUEUE_CE: begin
+      TREE_PICK_QUEUE_UE, TREE_PICK_QUEUE_CE: begin
         fault_d.valid  = 1'b1;
-        fault_d.code   = (pick == PICK_QUEUE_UE) ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
+        fault_d.code   = (pick == TREE_PICK_QUEUE_UE) ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
         fault_d.array  = 8'(ARR_EVAL_QUEUE);
         fault_d.index  = 16'(cand_q.queue_entry);
         fault_d.pkt_id = cand_q.queue_pkt_id;
       end
-      PICK_EVAL: begin
+      TREE_PICK_EVAL: begin
         fault_d.valid  = 1'b1;
         fault_d.code   = cand_q.eval_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
         fault_d.array  = 8'(ARR_NODE);
         fault_d.index  = eval_index;
         fault_d.pkt_id = cand_q.eval_pkt_id;
       end
-      PICK_MAINT: begin
+      TREE_PICK_MAINT: begin
         fault_d.valid = 1'b1;
         fault_d.code = cand_q.maint_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
         fault_d.array = 8'(ARR_NODE);

@@ -1,5 +1,6 @@
 rtl/sgb_pkg.sv
 rtl/common/sgb_ram_pkg.sv
+rtl/tree/sgb_tree_pkg.sv
 rtl/common/sgb_secded_enc.sv
 rtl/common/sgb_secded_dec.sv
 rtl/common/sgb_fifo.sv
