@@ -35,6 +35,7 @@ module sgb_ingress_buffer
   localparam int unsigned COUNT_W = ADDR_W + 1;
   localparam int unsigned COPIES = 4;
   localparam int unsigned SKID = 2;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID + 1);
 
   // sop and eop are stored five times, so a double-bit error that the code
   // cannot correct still leaves the packet boundary known by majority. The
@@ -73,14 +74,14 @@ module sgb_ingress_buffer
   // Occupancy
   // ===========================================================================
 
-  count_t                 ram_count_q;
-  logic      [ADDR_W-1:0] write_ptr_q;
-  logic      [ADDR_W-1:0] read_ptr_q;
-  logic                   inflight_q;
-  logic      [ADDR_W-1:0] inflight_addr_q;
-  logic      [       1:0] skid_count_q;
-  pay_beat_t [  SKID-1:0] skid_q;
-  logic                   store_empty;
+  count_t                       ram_count_q;
+  logic      [      ADDR_W-1:0] write_ptr_q;
+  logic      [      ADDR_W-1:0] read_ptr_q;
+  logic                         inflight_q;
+  logic      [      ADDR_W-1:0] inflight_addr_q;
+  logic      [SKID_COUNT_W-1:0] skid_count_q;
+  pay_beat_t [        SKID-1:0] skid_q;
+  logic                         store_empty;
 
   assign store_empty = (ram_count_q == '0) && !inflight_q && (skid_count_q == '0);
 
@@ -123,35 +124,36 @@ module sgb_ingress_buffer
   // Routing
   // ===========================================================================
 
-  logic       pop_skid;
-  logic       pop_bypass;
-  logic       land;
-  logic       route_bypass;
-  logic       inject_armed;
-  logic       route_skid;
-  logic       ram_room;
-  logic       push_direct;
-  logic       ram_write;
-  logic       ram_read;
-  logic       stored;
-  logic       loss;
-  logic [1:0] skid_after_pop;
+  logic                    pop_skid;
+  logic                    pop_bypass;
+  logic                    land;
+  logic                    route_bypass;
+  logic                    inject_armed;
+  logic                    route_skid;
+  logic                    ram_room;
+  logic                    push_direct;
+  logic                    ram_write;
+  logic                    ram_read;
+  logic                    stored;
+  logic                    loss;
+  logic [SKID_COUNT_W-1:0] skid_after_pop;
 
   assign pop_skid = (skid_count_q != '0) && beat_ready_i;
   assign land = inflight_q;
-  assign skid_after_pop = skid_count_q - 2'(pop_skid);
+  assign skid_after_pop = skid_count_q - SKID_COUNT_W'(pop_skid);
   // An armed injection sends the next beat through the array to take the flip
   assign inject_armed = ecc_inject_i.arm && (ecc_inject_i.array == ARR_INGRESS_BUF);
   assign route_bypass = store_empty && !inject_armed;
-  assign route_skid     = !store_empty && (ram_count_q == '0) && !inflight_q
-                       && (skid_after_pop < 2'(SKID)) && !inject_armed;
+  assign route_skid = !store_empty && (ram_count_q == '0) && !inflight_q
+                     && (skid_after_pop < SKID_COUNT_W'(SKID)) && !inject_armed;
   assign ram_room = ram_count_q != count_t'(BUF_DEPTH);
   assign pop_bypass = candidate_valid && route_bypass && beat_ready_i;
   assign push_direct = candidate_valid && ((route_bypass && !beat_ready_i) || route_skid);
   assign ram_write = candidate_valid && !route_bypass && !route_skid && ram_room;
   assign stored = pop_bypass || push_direct || ram_write;
   assign loss = candidate_valid && !candidate_synth && !stored;
-  assign ram_read = (ram_count_q != '0) && (skid_after_pop + 2'(land) <= 2'd1);
+  assign ram_read = (ram_count_q != '0)
+                    && (skid_after_pop + SKID_COUNT_W'(land) <= SKID_COUNT_W'(1));
 
   assign overrun_o = overrun_q || loss;
 
@@ -272,7 +274,7 @@ module sgb_ingress_buffer
     if (!rst_ni) begin
       skid_count_q <= '0;
     end else begin
-      skid_count_q <= skid_after_pop + 2'(push);
+      skid_count_q <= skid_after_pop + SKID_COUNT_W'(push);
     end
   end
 
@@ -434,8 +436,8 @@ module sgb_ingress_buffer
 
   `SGB_ASSERT(output_held, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
   `SGB_ASSERT(ram_count_in_range, ram_count_q <= count_t'(BUF_DEPTH))
-  `SGB_ASSERT(skid_count_in_range, skid_count_q <= 2'(SKID))
-  `SGB_ASSERT(landing_has_room, land |-> skid_after_pop < 2'(SKID))
+  `SGB_ASSERT(skid_count_in_range, skid_count_q <= SKID_COUNT_W'(SKID))
+  `SGB_ASSERT(landing_has_room, land |-> skid_after_pop < SKID_COUNT_W'(SKID))
   `SGB_ASSERT(no_write_when_full, ram_write |-> ram_room)
   `SGB_ASSERT(no_read_when_empty, ram_read |-> ram_count_q != '0)
   `SGB_ASSERT(no_new_packet_in_overrun, overrun_q && beat_valid_i |-> !beat_i.sop)
