@@ -274,6 +274,9 @@ module sgb_top
     .fault_overflow_o (fault_overflow)
   );
 
+  // Model reads are checked and counted by the node and leaf banks
+  assign ecc_count[FSRC_MODEL] = '0;
+
   sgb_model_store #(
     .LANES(LANES)
   ) u_model_store (
@@ -303,14 +306,11 @@ module sgb_top
     .fault_o         (fault[FSRC_MODEL])
   );
 
-  // Model reads are checked and counted by the node and leaf banks
-  assign ecc_count[FSRC_MODEL] = '0;
-
   // ===========================================================================
   // Ingress
   // ===========================================================================
 
-  assign accept_frames         = enable & init_done;
+  assign accept_frames = enable & init_done;
 
   sgb_ingress_parser u_ingress_parser (
     .clk_i           (clk_i),
