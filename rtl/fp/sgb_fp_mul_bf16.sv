@@ -227,20 +227,6 @@ module sgb_fp_mul_bf16
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT_KNOWN(a_valid_known, valid_i)
-  `SGB_ASSERT(a_result_known, valid_o |-> !$isunknown({result_o, flags_o}))
-  `SGB_ASSERT(a_latency, valid_o |-> $past(valid_i, 2))
-  `SGB_ASSERT(a_issue_completes, valid_i |-> ##2 valid_o)
-
-  // Results and flags
-  logic result_nan;
-
-  assign result_nan = (result_o[30:23] == 8'hFF) && (result_o[22:0] != '0);
-
-  `SGB_ASSERT(a_default_nan, valid_o && result_nan |-> (result_o == FP_QNAN))
-  `SGB_ASSERT(a_invalid_gives_nan, valid_o && flags_o[4] |-> (result_o == FP_QNAN))
-  `SGB_ASSERT(a_no_infinite_flag, valid_o |-> !flags_o[3])
-  `SGB_ASSERT(a_overflow_inexact, valid_o && flags_o[2] |-> flags_o[0])
-  `SGB_ASSERT(a_underflow_inexact, valid_o && flags_o[1] |-> flags_o[0])
+  `SGB_ASSERT_FP_RESULT(2)
 
 endmodule
