@@ -98,19 +98,18 @@ package sgb_pkg;
   // Register windows
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    REG_CLIENT_GLOBAL    = 4'd0,
-    REG_CLIENT_PARSER    = 4'd1,
-    REG_CLIENT_FRAMER    = 4'd2,
-    REG_CLIENT_EXTRACTOR = 4'd3,
-    REG_CLIENT_CONTEXT   = 4'd4,
-    REG_CLIENT_FEATURE   = 4'd5,
-    REG_CLIENT_MODEL     = 4'd6,
-    REG_CLIENT_DECISION  = 4'd7,
-    REG_CLIENT_ERROR     = 4'd8
+  typedef enum logic [2:0] {
+    REG_CLIENT_PARSER    = 3'd0,
+    REG_CLIENT_FRAMER    = 3'd1,
+    REG_CLIENT_EXTRACTOR = 3'd2,
+    REG_CLIENT_CONTEXT   = 3'd3,
+    REG_CLIENT_FEATURE   = 3'd4,
+    REG_CLIENT_MODEL     = 3'd5,
+    REG_CLIENT_DECISION  = 3'd6,
+    REG_CLIENT_ERROR     = 3'd7
   } reg_client_e;
 
-  localparam int unsigned REG_CLIENTS = 9;
+  localparam int unsigned REG_CLIENTS = 8;
 
   localparam logic [REG_ADDR_W-1:0] REG_BASE_GLOBAL = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] REG_BASE_COUNTERS = 16'h0100;
@@ -504,8 +503,15 @@ package sgb_pkg;
   // Feature unit -> tree array -> reduction -> decision
   // ===========================================================================
 
+  // Message tag fields that the records and faults behind the feature unit read
   typedef struct packed {
-    msg_tag_t                tag;
+    pkt_id_t              pkt_id;
+    logic [MSG_IDX_W-1:0] msg_idx;
+    logic                 model_slot;
+  } eval_msg_t;
+
+  typedef struct packed {
+    eval_msg_t               tag;
     instr_t                  instrument;
     logic [SYMBOL_IDX_W-1:0] symbol;
   } eval_tag_t;
@@ -530,6 +536,14 @@ package sgb_pkg;
     instr_t  instrument;
     pkt_id_t pkt_id;
   } thr_prefetch_t;
+
+  // Threshold array read in the decision unit
+  typedef enum logic [1:0] {
+    THR_READ_NONE     = 2'd0,
+    THR_READ_PREFETCH = 2'd1,
+    THR_READ_HOST     = 2'd2,
+    THR_READ_SCRUB    = 2'd3
+  } thr_read_e;
 
   // One issue slot toward the leaf banks, beside the leaf index of every lane
   typedef struct packed {
@@ -599,6 +613,15 @@ package sgb_pkg;
     logic read;
     logic verify;
   } model_open_t;
+
+  // Bank access engine of the model store
+  typedef enum logic [2:0] {
+    MODEL_IDLE   = 3'd0,
+    MODEL_READ   = 3'd1,
+    MODEL_WAIT   = 3'd2,
+    MODEL_SECOND = 3'd3,
+    MODEL_WRITE  = 3'd4
+  } model_engine_e;
 
   // ===========================================================================
   // Output records

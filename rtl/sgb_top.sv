@@ -70,11 +70,7 @@ module sgb_top
   // Shared nets
   // ===========================================================================
 
-  // The register file answers the global window itself, so that client's
-  // request is never used.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg_req_t       [  REG_CLIENTS-1:0]                 reg_req;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg_rsp_t       [  REG_CLIENTS-1:0]                 reg_rsp;
 
   count_inc_t                                         count_parser;
@@ -261,8 +257,6 @@ module sgb_top
     .irq_o           (irq_o)
   );
 
-  assign reg_rsp[REG_CLIENT_GLOBAL] = '0;
-
   sgb_error_mgr u_error_mgr (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -279,6 +273,9 @@ module sgb_top
     .fault_pending_o  (fault_pending),
     .fault_overflow_o (fault_overflow)
   );
+
+  // Model reads are checked and counted by the node and leaf banks
+  assign ecc_count[FSRC_MODEL] = '0;
 
   sgb_model_store #(
     .LANES(LANES)
@@ -309,14 +306,11 @@ module sgb_top
     .fault_o         (fault[FSRC_MODEL])
   );
 
-  // Model reads are checked and counted by the node and leaf banks
-  assign ecc_count[FSRC_MODEL] = '0;
-
   // ===========================================================================
   // Ingress
   // ===========================================================================
 
-  assign accept_frames         = enable & init_done;
+  assign accept_frames = enable & init_done;
 
   sgb_ingress_parser u_ingress_parser (
     .clk_i           (clk_i),
