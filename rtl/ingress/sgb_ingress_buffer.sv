@@ -4,6 +4,7 @@
 
 module sgb_ingress_buffer
   import sgb_pkg::*;
+  import sgb_ingress_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -33,41 +34,21 @@ module sgb_ingress_buffer
   localparam int unsigned BUF_DEPTH = INGRESS_BEATS;
   localparam int unsigned ADDR_W = $clog2(BUF_DEPTH);
   localparam int unsigned COUNT_W = ADDR_W + 1;
-  localparam int unsigned COPIES = 4;
   localparam int unsigned SKID = 2;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID + 1);
 
-  // sop and eop are stored five times, so a double-bit error that the code
-  // cannot correct still leaves the packet boundary known by majority. The
-  // decoder passes an uncorrectable word through unchanged, and the packet
-  // goes on with it as read. The beat bytes sit at the bottom of the word.
-  typedef struct packed {
-    logic [COPIES-1:0]    eop_copy;
-    logic [COPIES-1:0]    sop_copy;
-    logic [KEEP_W-1:0]    keep;
-    logic                 sop;
-    logic                 eop;
-    pkt_id_t              pkt_id;
-    logic                 model_slot;
-    logic [PAY_LEN_W-1:0] length;
-    logic                 tuser_error;
-    logic                 length_error;
-    logic                 overrun;
-    logic [DATA_W-1:0]    data;
-  } entry_t;
-
-  localparam int unsigned ENTRY_W = $bits(entry_t);
+  localparam int unsigned ENTRY_W = $bits(ingress_entry_t);
   localparam int unsigned CODE_W = ENTRY_W + secded_check_w(ENTRY_W);
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  function automatic logic majority(input logic [COPIES:0] votes);
+  function automatic logic majority(input logic [BOUNDARY_COPIES:0] votes);
     int unsigned ones;
     ones = 0;
-    for (int unsigned i = 0; i <= COPIES; i++) begin
+    for (int unsigned i = 0; i <= BOUNDARY_COPIES; i++) begin
       ones += int'(votes[i]);
     end
-    return ones > COPIES / 2;
+    return ones > BOUNDARY_COPIES / 2;
   endfunction
 
   // ===========================================================================
@@ -161,18 +142,18 @@ module sgb_ingress_buffer
   // RAM
   // ===========================================================================
 
-  entry_t              write_entry;
-  logic   [CODE_W-1:0] write_code;
-  logic   [CODE_W-1:0] write_code_injected;
-  logic   [CODE_W-1:0] read_code;
-  entry_t              read_entry;
-  logic                read_ce;
-  logic                read_ue;
+  ingress_entry_t              write_entry;
+  logic           [CODE_W-1:0] write_code;
+  logic           [CODE_W-1:0] write_code_injected;
+  logic           [CODE_W-1:0] read_code;
+  ingress_entry_t              read_entry;
+  logic                        read_ce;
+  logic                        read_ue;
 
   always_comb begin
     write_entry              = '0;
-    write_entry.eop_copy     = {COPIES{candidate.eop}};
-    write_entry.sop_copy     = {COPIES{candidate.sop}};
+    write_entry.eop_copy     = {BOUNDARY_COPIES{candidate.eop}};
+    write_entry.sop_copy     = {BOUNDARY_COPIES{candidate.sop}};
     write_entry.data         = candidate.data;
     write_entry.keep         = candidate.keep;
     write_entry.sop          = candidate.sop;

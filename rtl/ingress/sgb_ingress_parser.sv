@@ -4,6 +4,7 @@
 
 module sgb_ingress_parser
   import sgb_pkg::*;
+  import sgb_ingress_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -184,41 +185,28 @@ module sgb_ingress_parser
   // Decision
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    REASON_NONE,
-    REASON_NOT_READY,
-    REASON_RUNT,
-    REASON_ETHERTYPE,
-    REASON_IP_HEADER,
-    REASON_IP_CHECKSUM,
-    REASON_FRAGMENT,
-    REASON_PROTOCOL,
-    REASON_LENGTH,
-    REASON_FILTER
-  } reason_e;
-
-  logic              not_ready_q;
-  logic              not_ready_now;
-  logic              decided_q;
-  logic              accepted_q;
-  logic              decision_beat;
-  logic              early_end;
-  logic              udp_complete;
-  logic       [16:0] checksum_fold1;
-  logic       [15:0] checksum_fold2;
-  logic       [15:0] ethertype;
-  logic       [ 7:0] ip_version_ihl;
-  logic       [15:0] ip_total;
-  logic       [15:0] ip_fragment;
-  logic       [ 7:0] ip_protocol;
-  logic       [31:0] ip_dest;
-  logic       [15:0] udp_dest;
-  logic       [15:0] udp_length;
-  logic              filter_hit;
-  reason_e           reason;
-  logic              decide;
-  logic              accept;
-  frame_pos_t        payload_last;
+  logic                 not_ready_q;
+  logic                 not_ready_now;
+  logic                 decided_q;
+  logic                 accepted_q;
+  logic                 decision_beat;
+  logic                 early_end;
+  logic                 udp_complete;
+  logic          [16:0] checksum_fold1;
+  logic          [15:0] checksum_fold2;
+  logic          [15:0] ethertype;
+  logic          [ 7:0] ip_version_ihl;
+  logic          [15:0] ip_total;
+  logic          [15:0] ip_fragment;
+  logic          [ 7:0] ip_protocol;
+  logic          [31:0] ip_dest;
+  logic          [15:0] udp_dest;
+  logic          [15:0] udp_length;
+  logic                 filter_hit;
+  parse_reason_e        reason;
+  logic                 decide;
+  logic                 accept;
+  frame_pos_t           payload_last;
 
   assign not_ready_now  = first_beat ? (!accept_i || buffer_overrun_i) : not_ready_q;
   assign decision_beat  = beat && !decided_q && (beat_idx_q == beat_idx_t'(DECISION_BEAT));
@@ -280,31 +268,31 @@ module sgb_ingress_parser
 
   // Checks in frame order, the first failing one is the reason
   always_comb begin
-    reason = REASON_NONE;
+    reason = PARSE_REASON_NONE;
     if (not_ready_now) begin
-      reason = REASON_NOT_READY;
+      reason = PARSE_REASON_NOT_READY;
     end else if (early_end || (s_axis_tlast_i && !udp_complete)) begin
-      reason = REASON_RUNT;
+      reason = PARSE_REASON_RUNT;
     end else if (ethertype != ETHERTYPE_IPV4) begin
-      reason = REASON_ETHERTYPE;
+      reason = PARSE_REASON_ETHERTYPE;
     end else if (ip_version_ihl != IP_VERSION_IHL) begin
-      reason = REASON_IP_HEADER;
+      reason = PARSE_REASON_IP_HEADER;
     end else if (checksum_fold2 != 16'hFFFF) begin
-      reason = REASON_IP_CHECKSUM;
+      reason = PARSE_REASON_IP_CHECKSUM;
     end else if ((ip_fragment & FRAGMENT_MASK) != '0) begin
-      reason = REASON_FRAGMENT;
+      reason = PARSE_REASON_FRAGMENT;
     end else if (ip_protocol != IP_PROTO_UDP) begin
-      reason = REASON_PROTOCOL;
+      reason = PARSE_REASON_PROTOCOL;
     end else if (ip_total < 16'(IP_TOTAL_MIN) || ip_total > 16'(IP_TOTAL_MAX)
                  || udp_length != ip_total - 16'(IP_HDR_BYTES)) begin
-      reason = REASON_LENGTH;
+      reason = PARSE_REASON_LENGTH;
     end else if (!filter_hit) begin
-      reason = REASON_FILTER;
+      reason = PARSE_REASON_FILTER;
     end
   end
 
   assign decide = decision_beat || early_end;
-  assign accept = decision_beat && (reason == REASON_NONE);
+  assign accept = decision_beat && (reason == PARSE_REASON_NONE);
 
   // Frame position of the last payload byte, later bytes are padding
   assign payload_last = frame_pos_t'(tagged_q ? IP_START_VLAN : IP_START_PLAIN)
@@ -427,15 +415,15 @@ module sgb_ingress_parser
       count_q                       <= '0;
       count_q[CNT_FRAMES]           <= last_beat;
       count_q[CNT_PACKETS]          <= accept;
-      count_q[CNT_DROP_NOT_READY]   <= decide && (reason == REASON_NOT_READY);
-      count_q[CNT_DROP_RUNT]        <= decide && (reason == REASON_RUNT);
-      count_q[CNT_DROP_ETHERTYPE]   <= decide && (reason == REASON_ETHERTYPE);
-      count_q[CNT_DROP_IP_HEADER]   <= decide && (reason == REASON_IP_HEADER);
-      count_q[CNT_DROP_IP_CHECKSUM] <= decide && (reason == REASON_IP_CHECKSUM);
-      count_q[CNT_DROP_FRAGMENT]    <= decide && (reason == REASON_FRAGMENT);
-      count_q[CNT_DROP_PROTOCOL]    <= decide && (reason == REASON_PROTOCOL);
-      count_q[CNT_DROP_LENGTH]      <= decide && (reason == REASON_LENGTH);
-      count_q[CNT_DROP_FILTER]      <= decide && (reason == REASON_FILTER);
+      count_q[CNT_DROP_NOT_READY]   <= decide && (reason == PARSE_REASON_NOT_READY);
+      count_q[CNT_DROP_RUNT]        <= decide && (reason == PARSE_REASON_RUNT);
+      count_q[CNT_DROP_ETHERTYPE]   <= decide && (reason == PARSE_REASON_ETHERTYPE);
+      count_q[CNT_DROP_IP_HEADER]   <= decide && (reason == PARSE_REASON_IP_HEADER);
+      count_q[CNT_DROP_IP_CHECKSUM] <= decide && (reason == PARSE_REASON_IP_CHECKSUM);
+      count_q[CNT_DROP_FRAGMENT]    <= decide && (reason == PARSE_REASON_FRAGMENT);
+      count_q[CNT_DROP_PROTOCOL]    <= decide && (reason == PARSE_REASON_PROTOCOL);
+      count_q[CNT_DROP_LENGTH]      <= decide && (reason == PARSE_REASON_LENGTH);
+      count_q[CNT_DROP_FILTER]      <= decide && (reason == PARSE_REASON_FILTER);
     end
   end
 

@@ -4,6 +4,7 @@
 
 module sgb_msg_framer
   import sgb_pkg::*;
+  import sgb_ingress_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -295,30 +296,21 @@ module sgb_msg_framer
   // Items of the beat
   // ===========================================================================
 
-  typedef enum logic [2:0] {
-    SEL_NONE,
-    SEL_BEAT,
-    SEL_TAIL,
-    SEL_CLOSE,
-    SEL_TOKEN,
-    SEL_HOST
-  } item_sel_e;
-
-  logic            emit_beat;
-  logic            emit_tail;
-  logic            emit_close;
-  logic            emit_token;
-  logic            token_wait;
-  logic            done_after;
-  logic            incomplete;
-  logic            header_open;
-  logic            format_new;
-  logic            format_any;
-  logic      [1:0] item_total;
-  item_sel_e       item_sel;
-  logic            out_can_load;
-  logic            item_load;
-  logic            beat_done;
+  logic              emit_beat;
+  logic              emit_tail;
+  logic              emit_close;
+  logic              emit_token;
+  logic              token_wait;
+  logic              done_after;
+  logic              incomplete;
+  logic              header_open;
+  logic              format_new;
+  logic              format_any;
+  logic        [1:0] item_total;
+  framer_sel_e       item_sel;
+  logic              out_can_load;
+  logic              item_load;
+  logic              beat_done;
 
   assign emit_beat = beat_due && !skipped;
   assign emit_tail = tail_due && !skipped;
@@ -346,33 +338,33 @@ module sgb_msg_framer
 
   // Beat, then tail or closing beat, then token
   always_comb begin
-    item_sel = SEL_NONE;
+    item_sel = FRAMER_SEL_NONE;
     if (stage_valid_q) begin
       if (stage_host_q) begin
-        item_sel = SEL_HOST;
+        item_sel = FRAMER_SEL_HOST;
       end else begin
         unique case (step_q)
           2'd0: begin
             if (emit_beat) begin
-              item_sel = SEL_BEAT;
+              item_sel = FRAMER_SEL_BEAT;
             end else if (emit_close) begin
-              item_sel = SEL_CLOSE;
+              item_sel = FRAMER_SEL_CLOSE;
             end else if (emit_token) begin
-              item_sel = SEL_TOKEN;
+              item_sel = FRAMER_SEL_TOKEN;
             end
           end
           2'd1: begin
             if (emit_tail) begin
-              item_sel = SEL_TAIL;
+              item_sel = FRAMER_SEL_TAIL;
             end else if (emit_beat && emit_close) begin
-              item_sel = SEL_CLOSE;
+              item_sel = FRAMER_SEL_CLOSE;
             end else if (emit_token) begin
-              item_sel = SEL_TOKEN;
+              item_sel = FRAMER_SEL_TOKEN;
             end
           end
           default: begin
             if (emit_token) begin
-              item_sel = SEL_TOKEN;
+              item_sel = FRAMER_SEL_TOKEN;
             end
           end
         endcase
@@ -381,8 +373,8 @@ module sgb_msg_framer
   end
 
   assign out_can_load = !item_valid_o || item_ready_i;
-  assign item_load    = (item_sel != SEL_NONE) && out_can_load
-                     && !(item_sel == SEL_TOKEN && token_wait);
+  assign item_load    = (item_sel != FRAMER_SEL_NONE) && out_can_load
+                     && !(item_sel == FRAMER_SEL_TOKEN && token_wait);
   assign beat_done    = stage_valid_q && ((item_total == '0)
                      || (item_load && (step_q == item_total - 1'b1)));
 
@@ -424,7 +416,7 @@ module sgb_msg_framer
     item_d.tag = tag;
     start      = beat_start;
     index      = msg_beat_q;
-    if (item_sel == SEL_TAIL) begin
+    if (item_sel == FRAMER_SEL_TAIL) begin
       start = beat_start + pos_t'(KEEP_W);
       index = msg_beat_q + 1'b1;
     end
@@ -432,7 +424,7 @@ module sgb_msg_framer
     remain = pos_t'(msg_len) - pos_t'({index, 3'b000});
 
     unique case (item_sel)
-      SEL_BEAT, SEL_TAIL: begin
+      FRAMER_SEL_BEAT, FRAMER_SEL_TAIL: begin
         item_d.kind  = ITEM_MSG;
         item_d.beat  = index;
         item_d.first = index == '0;
@@ -442,7 +434,7 @@ module sgb_msg_framer
           item_d.keep[i]      = pos_t'(i) < remain;
         end
       end
-      SEL_CLOSE: begin
+      FRAMER_SEL_CLOSE: begin
         item_d.kind  = ITEM_MSG;
         item_d.beat  = msg_beat_q;
         item_d.first = fail_now && (msg_beat_q == '0);
@@ -452,12 +444,12 @@ module sgb_msg_framer
           item_d.keep[i]      = fail_now && beat_landed[i] && (pos_t'(i) < remain);
         end
       end
-      SEL_TOKEN: begin
+      FRAMER_SEL_TOKEN: begin
         item_d.kind        = ITEM_TOKEN;
         item_d.tag.msg_idx = '0;
         item_d.commit      = commit;
       end
-      SEL_HOST: begin
+      FRAMER_SEL_HOST: begin
         item_d.kind       = ITEM_HOST;
         item_d.tag        = '0;
         item_d.data[31:0] = stage_host_op_q.symbol;
@@ -599,7 +591,7 @@ module sgb_msg_framer
   logic       format_set;
   logic [7:0] fault_partition;
 
-  assign seq_commit = item_load && (item_sel == SEL_TOKEN) && commit;
+  assign seq_commit = item_load && (item_sel == FRAMER_SEL_TOKEN) && commit;
 
   // A frame cut short of its IPv4 total length also counts as a format error
   assign length_cut = is_eop && stage_status_q.length_error && !(classified_q && dup_q);
@@ -731,11 +723,6 @@ module sgb_msg_framer
   // enters at most one, so a short queue never fills.
   localparam int unsigned DECLARE_DEPTH = 4;
 
-  typedef struct packed {
-    logic [PART_W-1:0] partition;
-    pkt_id_t           pkt_id;
-  } declared_gap_t;
-
   declared_gap_t                               declare_in;
   declared_gap_t                               declare_head;
   logic                                        declare_waiting;
@@ -792,7 +779,7 @@ module sgb_msg_framer
   fault_t     fault_q;
   logic       gap_q;
 
-  assign token_out = item_load && (item_sel == SEL_TOKEN);
+  assign token_out = item_load && (item_sel == FRAMER_SEL_TOKEN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -853,15 +840,16 @@ module sgb_msg_framer
   `SGB_ASSERT(no_message_beat_at_cut, fail_now |-> !beat_due)
   `SGB_ASSERT(header_before_message_end, msg_end |-> msg_head_q || head_new)
   `SGB_ASSERT(body_pass_then_close, stage_body_q |-> stage_valid_q && !stage_host_q && stage_eop_q)
-  `SGB_COVER(two_beats_from_one, item_load && item_sel == SEL_TAIL)
-  `SGB_COVER(closing_beat, item_load && item_sel == SEL_CLOSE)
-  `SGB_COVER(closing_beat_with_bytes, item_load && item_sel == SEL_CLOSE && item_d.keep != '0)
+  `SGB_COVER(two_beats_from_one, item_load && item_sel == FRAMER_SEL_TAIL)
+  `SGB_COVER(closing_beat, item_load && item_sel == FRAMER_SEL_CLOSE)
+  `SGB_COVER(closing_beat_with_bytes,
+             item_load && item_sel == FRAMER_SEL_CLOSE && item_d.keep != '0)
   `SGB_COVER(header_in_cut_beat, fail_now && head_new)
   `SGB_COVER(message_ends_in_cut_beat, stage_body_q && msg_end)
   `SGB_COVER(token_waits_for_header, token_wait)
   `SGB_COVER(partial_duplicate, classify_now && class_partial)
   `SGB_COVER(duplicate, classify_now && class_dup)
-  `SGB_COVER(host_item, item_load && item_sel == SEL_HOST)
+  `SGB_COVER(host_item, item_load && item_sel == FRAMER_SEL_HOST)
   `SGB_COVER(gap_commit, seq_commit && gapped_q)
   `SGB_ASSERT(declare_never_lost, gap_declare_i.valid |-> declare_room)
   `SGB_ASSERT(one_own_fault, !(format_set && seq_commit && gapped_q))

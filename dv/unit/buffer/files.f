@@ -1,5 +1,6 @@
 rtl/sgb_pkg.sv
 rtl/common/sgb_ram_pkg.sv
+rtl/ingress/sgb_ingress_pkg.sv
 rtl/common/sgb_secded_enc.sv
 rtl/common/sgb_secded_dec.sv
 rtl/common/sgb_ecc_inject.sv

@@ -1,4 +1,5 @@
 rtl/sgb_pkg.sv
+rtl/ingress/sgb_ingress_pkg.sv
 rtl/common/sgb_fifo.sv
 rtl/ingress/sgb_msg_sequence.sv
 rtl/ingress/sgb_msg_framer.sv
