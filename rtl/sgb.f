@@ -4,6 +4,7 @@ rtl/host/sgb_host_pkg.sv
 rtl/context/sgb_context_pkg.sv
 rtl/tree/sgb_tree_pkg.sv
 rtl/ingress/sgb_ingress_pkg.sv
+rtl/extract/sgb_extract_pkg.sv
 rtl/common/sgb_ram_pkg.sv
 rtl/common/sgb_reset_sync.sv
 rtl/common/sgb_fifo.sv

@@ -4,6 +4,7 @@
 
 module sgb_field_extractor
   import sgb_pkg::*;
+  import sgb_extract_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -42,63 +43,6 @@ module sgb_field_extractor
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned END_W = 7;
   localparam logic [3:0] FIRST_BEAT_START = {1'b1, 3'(MSG_HDR_BYTES)};
-
-  // ===========================================================================
-  // Types
-  // ===========================================================================
-
-  typedef struct packed {
-    logic [FIELD_W-1:0] marker;
-    logic [FIELD_W-1:0] symbol;
-    logic               snapshot;
-    logic               evaluate;
-    logic               enable;
-  } type_entry_t;
-
-  typedef struct packed {
-    logic [5:0]  frac;
-    logic        big_endian;
-    field_kind_e kind;
-    logic        size8;
-    logic [5:0]  offset;
-    logic        valid;
-  } field_entry_t;
-
-  // Per-field layout of the current message
-  typedef struct packed {
-    logic                  present;
-    logic [MSG_BEAT_W-1:0] beat;        // beat that holds the last byte
-    logic [3:0]            start;       // first byte in the two-beat window
-    logic                  size8;
-    logic                  big_endian;
-    field_kind_e           kind;
-    logic [5:0]            frac;
-  } field_plan_t;
-
-  typedef struct packed {
-    logic                     skip_unknown;
-    logic                     skip_format;
-    logic [TYPE_W-1:0]        msg_type;
-    logic                     evaluate;
-    logic                     snapshot;
-    logic [FIELD_W-1:0]       symbol_field;
-    logic [MSG_BEAT_W-1:0]    symbol_beat;
-    logic [MSG_BEAT_W-1:0]    handover_beat;
-    field_plan_t [FIELDS-1:0] field;
-  } msg_plan_t;
-
-  typedef struct packed {
-    fld_kind_e         kind;
-    msg_tag_t          tag;
-    logic [TYPE_W-1:0] msg_type;
-    logic              evaluate;
-    logic              snapshot;
-    host_op_e          host_op;
-    logic              commit;
-    logic              lost;
-    logic              suppress;
-    logic [FIELDS-1:0] present;
-  } fld_meta_t;
 
   // ===========================================================================
   // Tables

@@ -4,6 +4,7 @@
 
 module sgb_field_tables
   import sgb_pkg::*;
+  import sgb_extract_pkg::*;
 #(
   localparam int unsigned TYPE_DATA_W  = 11,
   localparam int unsigned FIELD_DATA_W = 17
@@ -39,7 +40,6 @@ module sgb_field_tables
   localparam int unsigned TYPE_CODE_W = TYPE_DATA_W + secded_check_w(TYPE_DATA_W);
   localparam int unsigned FIELD_CODE_W = FIELD_DATA_W + secded_check_w(FIELD_DATA_W);
   localparam int unsigned FIELD_WORDS = TYPES * FIELDS;
-  localparam int unsigned FIELD_IDX_W = TYPE_W + FIELD_W;
   localparam int unsigned ROW_BITS = FIELDS * FIELD_CODE_W;
 
   // The wrapper keeps arrays shallower than the smallest register file macro
@@ -245,17 +245,6 @@ module sgb_field_tables
   end
 
   // Type events wait a cycle for the field events of the same lookup
-  typedef struct packed {
-    logic              lookup_ce;
-    logic              lookup_ue;
-    logic              lookup_new_ue;
-    logic [TYPE_W-1:0] lookup_idx;
-    logic              side_ce;
-    logic              side_ue;
-    logic              side_new_ue;
-    logic [TYPE_W-1:0] side_idx;
-  } type_events_t;
-
   type_events_t type_events_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -607,14 +596,8 @@ module sgb_field_tables
   assign field_ce_first = first_one(COUNT_ONES_N'(field_ce));
 
   // Lower of a lookup word and a side word, flagged when it is the lookup's
-  typedef struct packed {
-    logic                   valid;
-    logic                   lookup;
-    logic [FIELD_IDX_W-1:0] index;
-  } pick_t;
-
-  function automatic pick_t lower(input logic a_valid, input logic [FIELD_IDX_W-1:0] a_index,
-                                  input logic b_valid, input logic [FIELD_IDX_W-1:0] b_index);
+  function automatic table_pick_t lower(input logic a_valid, input logic [FIELD_IDX_W-1:0] a_index,
+                                        input logic b_valid, input logic [FIELD_IDX_W-1:0] b_index);
     if (a_valid && (!b_valid || (a_index <= b_index))) begin
       return '{valid: 1'b1, lookup: 1'b1, index: a_index};
     end
@@ -628,9 +611,9 @@ module sgb_field_tables
   logic [FIELD_IDX_W-1:0] pick_index;
 
   always_comb begin
-    pick_t type_ue_pick;
-    pick_t type_ce_pick;
-    pick_t pick;
+    table_pick_t type_ue_pick;
+    table_pick_t type_ce_pick;
+    table_pick_t pick;
 
     type_ue_pick = lower(
       type_events_q.lookup_new_ue,

@@ -1,5 +1,6 @@
 rtl/sgb_pkg.sv
 rtl/common/sgb_ram_pkg.sv
+rtl/extract/sgb_extract_pkg.sv
 rtl/common/sgb_fifo.sv
 rtl/common/sgb_ram_1r1w.sv
 rtl/common/sgb_secded_enc.sv
