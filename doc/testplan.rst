@@ -1238,14 +1238,24 @@ gives a known output only where every 0 and 1 in place of its unknown inputs giv
 output, so an unknown value is kept exactly as far as the cell's function carries it. The
 flop tables follow the Liberty clear and preset and load only a value that the flop already
 holds on a clock edge to or from unknown. Verilator would expand a table in every instance,
-so it takes the combinational cells as assignments of their functions and the flops as
-small modules. The macros keep their instances and use the models in rtl/common/asap7,
-since the platform's own models merge a write into the old word by OR and give the
-register files a single port. These models fill each array with random bits at time zero,
-as a RAM holds at power-up, while the flops start unknown. The testbench reads no signal
-inside sgb_top, so it is used unchanged, and a shim in dv/gls gives the netlist the RTL
-parameters. The RTL assertions are not in the netlist and are not checked. The reset check
-lists the outputs it watched at its end.
+so it takes the combinational cells as assignments of their functions and writes each flop
+in place as a register and its always block. These flops follow the Liberty function in two
+states, because Verilator has no unknown value. The macros keep their instances and use the
+models in rtl/common/asap7, since the platform's own models merge a write into the old word
+by OR and give the register files a single port. These models fill each array with random
+bits at time zero, as a RAM holds at power-up, while the flops start unknown. The testbench
+reads no signal inside sgb_top, so it is used unchanged, and a shim in dv/gls gives the
+netlist the RTL parameters. The RTL assertions are not in the netlist and are not checked.
+The reset check lists the outputs it watched at its end.
+
+Verilator holds a whole design in one process, and on this netlist its front end slowed far
+more than in proportion to size. The netlist is therefore split by dv/gls/netlist_blocks.py.
+Every instance of the units listed in run_gls.sh (the tree lanes, the evaluation queue, the
+feature update, tables, lanes and results, the field extractor, the context manager, the
+error manager and the leaf reduction) is verilated and compiled apart into a library with a
+wrapper module (--lib-create), in parallel builds. The rest of the netlist is built with the
+top-level testbench and linked with the libraries. A wrapper evaluates its block on every
+change of an input and on both edges of its clock and reset.
 
 Every step runs under a virtual memory limit and reports its time and peak memory. make
 gls-part runs one unit's module tree alone in both simulators, idle after a reset, to

@@ -213,7 +213,9 @@ def top_build(config, jobs):
     if NETLIST:
         # The property modules of the testbench import the unit packages too
         packages = [f for f in read_list(ROOT / "rtl" / "sgb.f") if f.endswith("_pkg.sv")]
-        files = [*packages, *map(show, NETLIST), *NETLIST_FILES, "-f", "dv/tb/files.f"]
+        # A library is linked from the build folder, so its path stays absolute
+        netlist = [str(p) if p.suffix == ".a" else show(p) for p in NETLIST]
+        files = [*packages, *netlist, *NETLIST_FILES, "-f", "dv/tb/files.f"]
     status = verilate("tb_top", files, outdir / "obj",
                       {"LANES": lanes, "INSTRUMENTS": instruments}, log, jobs,
                       NETLIST_CFLAGS if NETLIST else TOP_CFLAGS)

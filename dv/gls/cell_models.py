@@ -137,7 +137,7 @@ def edge(signal, cell):
 # Verilog modules
 # =============================================================================
 
-def cell_module(cell):
+def cell_module(cell, two_state=False):
     name = cell.args[0]
     if cell.find("statetable"):
         return None, "statetable"
@@ -165,7 +165,7 @@ def cell_module(cell):
         read = " ".join(pins[p].attrs.get("function", "") for p in outputs)
         if len(states) > 1 and not re.search(rf"\b{states[1]}\b", read):
             states = states[:1]
-        lines += state_lines(storage[0], states, inputs, name)
+        lines += state_lines(storage[0], states, inputs, name, two_state)
 
     for pin in outputs:
         function = pins[pin].attrs.get("function")
@@ -178,7 +178,7 @@ def cell_module(cell):
     return "\n".join(lines), None
 
 
-def state_lines(group, states, inputs, cell):
+def state_lines(group, states, inputs, cell, two_state=False):
     # The second state variable is the complement of the first except with clear
     # and preset both asserted, where the Liberty value of each is given
     var1, var2 = (states + [None])[:2]
@@ -209,6 +209,8 @@ def state_lines(group, states, inputs, cell):
         # A clock edge to or from X loads only a value that the state already holds
         known_clock = f"{clock} === 1'b{0 if event.startswith('negedge') else 1}"
         update = f"({known_clock}) ? {load} : ({var1} === {load}) ? {var1} : 1'bx"
+        if two_state:
+            update = load
     else:
         enable = expression(group.attrs["enable"], inputs, cell)
         load = expression(group.attrs["data_in"], inputs, cell)
@@ -227,6 +229,8 @@ def state_lines(group, states, inputs, cell):
     # primitives follow the Liberty function there, and the netlist ties one of
     # the two high on every such flop.
     known = " && ".join([f"{s} === 1'b0" for s in ("clear", "preset") if group.attrs.get(s)])
+    if two_state:
+        known = ""
     branches = []
     if clear and preset:
         branches.append((f"clear === 1'b1 && preset === 1'b1", assign(both1, both2)))
@@ -238,6 +242,8 @@ def state_lines(group, states, inputs, cell):
         normal = assign(update, f"~({update})")
     else:
         latch = f"(enable === 1'b1) ? {load} : (enable === 1'b0 || {var1} === {load}) ? {var1} : 1'bx"
+        if two_state:
+            latch = f"enable ? {load} : {var1}"
         normal = assign(latch, f"~({latch})")
     if known:
         branches.append((known, normal))
@@ -500,6 +506,52 @@ def as_assign(primitive, instance, nets):
     return f"  assign {operand(output)} = {text};\n"
 
 
+IDENTIFIER = re.compile(r"\d*'[bdh][0-9a-fA-FxXzZ]+|[A-Za-z_][A-Za-z0-9_]*")
+KEYWORDS = {"reg", "wire", "assign", "always", "posedge", "negedge", "or", "begin", "end",
+            "if", "else"}
+
+
+class InPlace:
+    """A storage cell written out where it is instantiated, as a register and
+    its always block, so that the netlist has no module instance per flop."""
+
+    def __init__(self, cell):
+        text, reason = cell_module(cell, two_state=True)
+        if text is None:
+            fail(f"{cell.args[0]}: cannot be modelled ({reason})")
+        lines = text.splitlines()
+        self.name = cell.args[0]
+        self.body = lines[lines.index(");") + 1:-1]
+        pins = {p: g for g in cell.find("pin") for p in g.args}
+        self.inputs = [p for p in pins if pins[p].attrs.get("direction") == "input"]
+        self.outputs = [p for p in pins if pins[p].attrs.get("direction") == "output"]
+
+    def text(self, instance, nets):
+        inputs = connected(self, instance, nets)
+        prefix = instance.strip().lstrip("\\")
+
+        def rename(match):
+            word = match.group()
+            if word in inputs:
+                return inputs[word]
+            if word in KEYWORDS or not (word[0].isalpha() or word[0] == "_"):
+                return word
+            return f"\\{prefix}${word} "
+
+        lines = []
+        for line in self.body:
+            words = line.split()
+            if words[0] == "assign" and words[1] in self.outputs:
+                # An output that drives nothing is left out
+                if nets.get(words[1]):
+                    value = line.split("=", 1)[1]
+                    lines.append(f"  assign {operand(nets[words[1]])} ="
+                                 + IDENTIFIER.sub(rename, value))
+            else:
+                lines.append(IDENTIFIER.sub(rename, line))
+        return "\n".join(lines) + "\n"
+
+
 def netlist_cells(path):
     """Instantiated types that the netlist does not define itself."""
     defined, used = set(), set()
@@ -528,6 +580,9 @@ def main():
                         help="netlist written with its cells connected by position")
     parser.add_argument("--assign-netlist",
                         help="netlist written with its combinational cells as assignments")
+    parser.add_argument("--flops-in-place", action="store_true",
+                        help="write the storage cells of --assign-netlist in place, in two"
+                        " states, rather than as instances of the cell modules")
     args = parser.parse_args()
     if bool(args.primitives) != bool(args.primitive_netlist):
         fail("--primitives and --primitive-netlist go together")
@@ -569,9 +624,19 @@ def main():
         combinational = {n: p for n, p in primitives.items() if p.storage is None}
         for primitive in combinational.values():
             primitive.short = factored(primitive) if primitive.inputs else primitive.function_text
-        count = rewrite_netlist(args.netlist, args.assign_netlist, combinational,
-                                lambda c, i, n: as_assign(combinational[c], i, n))
-        print(f"cell_models: {count} combinational cells as assignments in {args.assign_netlist}")
+        written = dict(combinational)
+        if args.flops_in_place:
+            written.update({n: InPlace(cells[n]) for n, p in primitives.items()
+                            if p.storage is not None})
+
+        def write(cell, instance, nets):
+            if cell in combinational:
+                return as_assign(combinational[cell], instance, nets)
+            return written[cell].text(instance, nets)
+        count = rewrite_netlist(args.netlist, args.assign_netlist, written, write)
+        kinds = "cells" if args.flops_in_place else "combinational cells"
+        print(f"cell_models: {count} {kinds} as assignments and always blocks in"
+              f" {args.assign_netlist}")
 
 
 if __name__ == "__main__":

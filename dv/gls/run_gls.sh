@@ -20,7 +20,12 @@ cd "$root"
 limit_models="${SGB_GLS_MODELS_GB:-2}"
 limit_icarus="${SGB_GLS_ICARUS_GB:-8}"
 limit_vvp="${SGB_GLS_VVP_GB:-4}"
-limit_verilator="${SGB_GLS_VERILATOR_GB:-16}"
+limit_verilator="${SGB_GLS_VERILATOR_GB:-8}"
+
+# Units whose every instance is verilated and compiled apart, as a library
+blocks="${SGB_GLS_BLOCKS:-sgb_tree_lane sgb_eval_queue sgb_feature_update sgb_feature_tables \
+  sgb_feature_lane sgb_feature_results sgb_field_extractor sgb_context_mgr sgb_error_mgr \
+  sgb_leaf_reduce}"
 
 fail() {
   echo "gls: $*"
@@ -113,10 +118,11 @@ fi
 # Icarus takes the cells as user-defined primitives, one table for each cell
 # type, at about a quarter of the memory of cell modules. Verilator expands a
 # table in every instance, so it takes the combinational cells as assignments
-# and the flops as modules, at about half the memory of cell modules.
+# and the flops as always blocks in place, because a module instance for each
+# flop made the inlining its slowest step.
 step models "$limit_models" "$work/models.log" python3 dv/gls/cell_models.py \
   --liberty "${cell_libs[@]}" --netlist "$netlist" --macros "${macros[@]}" \
-  --modules "$work/cells.v" --assign-netlist "$work/netlist_assign.v" \
+  --modules "$work/cells.v" --assign-netlist "$work/netlist_assign.v" --flops-in-place \
   --primitives "$work/cells_udp.v" --primitive-netlist "$work/netlist_udp.v" ||
   fail "no cell models"
 for file in cells.v netlist_assign.v cells_udp.v netlist_udp.v; do
@@ -180,8 +186,26 @@ fi
 # The netlist top is renamed for the shim that takes the RTL parameters
 sed -i 's/^module sgb_top(/module sgb_top_netlist(/' "$work/netlist_assign.v"
 grep -q '^module sgb_top_netlist(' "$work/netlist_assign.v" || fail "no sgb_top in the netlist"
+
+# Verilator holds a whole netlist in one process and took over 11 GB on this
+# one, so the largest units are verilated and compiled apart, each into a
+# library behind a wrapper module, and the rest is built with the testbench
+rm -rf "$work/blocks"
+step blocks_split "$limit_models" "$work/blocks_split.log" python3 dv/gls/netlist_blocks.py \
+  "$work/netlist_assign.v" "$work/blocks" --blocks $blocks || fail "cannot split the netlist"
+mapfile -t names <"$work/blocks/blocks.txt"
+step blocks "$limit_verilator" "$work/blocks.log" xargs -a "$work/blocks/blocks.txt" \
+  -P "$jobs" -I{} verilator --cc --lib-create {} --top-module {} --Mdir "$work/blocks/{}" \
+  --build --build-jobs 1 -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique \
+  --x-initial unique --output-groups 0 --output-split-cfuncs 3000 -CFLAGS -O1 \
+  "$work/blocks/{}.v" "${models[@]}" || fail "a block failed"
+
+libraries=()
+for name in "${names[@]}"; do
+  libraries+=("$work/blocks/$name/$name.sv" "$work/blocks/$name/lib$name.a")
+done
 step verilator "$limit_verilator" "$work/verilator.log" python3 dv/run_tests.py \
-  --netlist "$work/netlist_assign.v" "$work/cells.v" --top "$test_name" --jobs "$jobs" \
+  --netlist "$work/blocks/rest.v" "${libraries[@]}" --top "$test_name" --jobs "$jobs" \
   --build-dir "$work/verilator" || status=1
 tail -3 "$work/verilator.log"
 

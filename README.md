@@ -78,7 +78,7 @@ given in the following table.
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
 | make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision passes, sgb_model_store missed hold at BC before the hold repair margin was raised, sgb_tree_level misses setup after two attempts, the rest has not been run with it, Sutherlin-GBDT Known Issues, K2 and K43); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
-| make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, assignments and flop modules in Verilator), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (run once on the reduced netlist of an earlier revision: the reset from unknown state passed in Icarus, 86 s and 4.3 GB to compile and 245 s and 1.2 GB to run, and the Verilator build of test_basic was stopped unfinished after 1 h 47 min at 11.2 GB, Known Issues, K13) | no |
+| make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, and in Verilator assignments and flops written in place, with the largest units verilated apart as libraries), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (run once on the reduced netlist of an earlier revision: the reset from unknown state passed in Icarus, 86 s and 4.3 GB to compile and 245 s and 1.2 GB to run, and the Verilator build of test_basic was stopped unfinished after 1 h 47 min at 11.2 GB, Known Issues, K13) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
 The whole block is far past 40,000 cells even at reduced size, so make pnr takes each unit on
