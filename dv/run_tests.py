@@ -169,8 +169,9 @@ def verilate(top, files, outdir, params, log, jobs, cflags):
     cmd += [f"-G{name}={value}" for name, value in params.items()]
     cmd += files
     # A top-level build under coverage took close to 30 minutes on a loaded 8-core
-    # machine, so the limit only stops a build that hangs. The reduced netlist's
-    # build is estimated from parts of it at about 2 hours on such a machine.
+    # machine, so the limit only stops a build that hangs. The reduced netlist
+    # takes its largest units from libraries, and the rest of it was built with
+    # the testbench in 6 minutes.
     return run(cmd, ROOT, log, 4 * 3600 if NETLIST else 3600)
 
 

@@ -187,9 +187,11 @@ fi
 sed -i 's/^module sgb_top(/module sgb_top_netlist(/' "$work/netlist_assign.v"
 grep -q '^module sgb_top_netlist(' "$work/netlist_assign.v" || fail "no sgb_top in the netlist"
 
-# Verilator holds a whole netlist in one process and took over 11 GB on this
-# one, so the largest units are verilated and compiled apart, each into a
-# library behind a wrapper module, and the rest is built with the testbench
+# Verilator's front end slows far more than in proportion to the netlist, and
+# it was stopped unfinished at 11 GB on the whole one, so the largest units are
+# verilated apart, each into a library behind a wrapper module, and the rest is
+# built with the testbench. Every C++ file of a block is compiled alone,
+# because gcc took 3.5 GB on the one joined file of the evaluation queue.
 rm -rf "$work/blocks"
 step blocks_split "$limit_models" "$work/blocks_split.log" python3 dv/gls/netlist_blocks.py \
   "$work/netlist_assign.v" "$work/blocks" --blocks $blocks || fail "cannot split the netlist"
