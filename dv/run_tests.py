@@ -169,8 +169,9 @@ def verilate(top, files, outdir, params, log, jobs, cflags):
     cmd += [f"-G{name}={value}" for name, value in params.items()]
     cmd += files
     # A top-level build under coverage took close to 30 minutes on a loaded 8-core
-    # machine, so the limit only stops a build that hangs. The reduced netlist's
-    # build is estimated from parts of it at about 2 hours on such a machine.
+    # machine, so the limit only stops a build that hangs. The reduced netlist
+    # takes its largest units from libraries, and the rest of it was built with
+    # the testbench in 6 minutes.
     return run(cmd, ROOT, log, 4 * 3600 if NETLIST else 3600)
 
 
@@ -213,7 +214,9 @@ def top_build(config, jobs):
     if NETLIST:
         # The property modules of the testbench import the unit packages too
         packages = [f for f in read_list(ROOT / "rtl" / "sgb.f") if f.endswith("_pkg.sv")]
-        files = [*packages, *map(show, NETLIST), *NETLIST_FILES, "-f", "dv/tb/files.f"]
+        # A library is linked from the build folder, so its path stays absolute
+        netlist = [str(p) if p.suffix == ".a" else show(p) for p in NETLIST]
+        files = [*packages, *netlist, *NETLIST_FILES, "-f", "dv/tb/files.f"]
     status = verilate("tb_top", files, outdir / "obj",
                       {"LANES": lanes, "INSTRUMENTS": instruments}, log, jobs,
                       NETLIST_CFLAGS if NETLIST else TOP_CFLAGS)
