@@ -72,24 +72,6 @@ failure, so it does not fail the run.
 |        |                                                              | harness proves the 128-entry ring alone (Test  |
 |        |                                                              | Plan, section 5.4).                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K13    | make gls ran once on the reduced netlist of make synth (4    | make synth at reduced size takes 1 h 38 min    |
-|        | lanes, 256 instruments, 1,368,824 cells, 131,528 flops, 165  | and the gate-level steps run with no layout    |
-|        | macros), synthesized from the revision before the release    | beside them, so only one netlist has been run. |
-|        | clean-up, the reset of the RAM wrappers and the fixes of the | Verilator holds the whole flattened netlist in |
-|        | FORMAT index, the fault queue entry, the injection refusal,  | one process, which Icarus does not. Cell       |
-|        | the verify walk fault and the frame cut inside a message,    | modules with assignments, measured alone on    |
-|        | none of which has been simulated at gate level. The reset    | the first tree lane, took 2.0 GB to verilate,  |
-|        | from unknown state passed in Icarus: in 1,025 cycles no      | and primitives expand their table in every     |
-|        | control output (s_axis_tready_o, m_axis_tvalid_o,            | instance in Verilator (394 MB of C++ for       |
-|        | m_axis_tlast_o, the AXI4-Lite ready and valid outputs and    | sgb_decision), so the Verilator build takes    |
-|        | irq_o) was X or Z after reset ended. The cell models took 77 | assignments.                                   |
-|        | s and 82 MB, the Icarus compile 86 s and 4,316 MB, and the   |                                                |
-|        | run 245 s and 1,169 MB. The Verilator build of test_basic on |                                                |
-|        | the netlist was stopped after 1 h 47 min (1 h 37 min of CPU  |                                                |
-|        | time), still in Verilator's front end with no C++ written,   |                                                |
-|        | at a peak of 11.2 GB resident, to free the machine for the   |                                                |
-|        | CI run, so test_basic has not yet run on the netlist.        |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K41    | The CI run is longer than its half-hour aim. The last        | Verilator joined the C++ of a build into one   |
 |        | .ci/run on a clean clone passed in 2,359 s (39 minutes) on 8 | file per job, and gcc took 1,537 s at -O2 on   |
 |        | cores with no layout running. Its coverage builds took 11 to | one file of the full configuration, because    |

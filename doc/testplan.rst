@@ -1296,8 +1296,8 @@ change of an input and on both edges of its clock and reset.
 
 Every step runs under a virtual memory limit and reports its time and peak memory. make
 gls-part runs one unit's module tree alone in both simulators, idle after a reset, to
-measure the steps at a size that fits beside other jobs. The state of the runs and the
-measured figures are given in the Sutherlin-GBDT Known Issues, K13.
+measure the steps at a size that fits beside other jobs. The measured figures of the last
+run are given with the measured results of the block (Sutherlin-GBDT, Measured results).
 
 2.5 Unit tests
 --------------

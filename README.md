@@ -78,7 +78,7 @@ given in the following table.
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
 | make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision passes, sgb_model_store missed hold at BC before the hold repair margin was raised, sgb_tree_level misses setup after two attempts, the rest has not been run with it, Sutherlin-GBDT Known Issues, K2 and K43); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
-| make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, and in Verilator assignments and flops written in place, with the largest units verilated apart as libraries), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (run once on the reduced netlist of an earlier revision: the reset from unknown state passed in Icarus, 86 s and 4.3 GB to compile and 245 s and 1.2 GB to run, and the Verilator build of test_basic was stopped unfinished after 1 h 47 min at 11.2 GB, Known Issues, K13) | no |
+| make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, and in Verilator assignments and flops written in place, with the largest units verilated apart as libraries), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (results below) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
 The whole block is far past 40,000 cells even at reduced size, so make pnr takes each unit on
@@ -113,10 +113,11 @@ The following figures come from simulation, synthesis and place and route of the
 configuration (16 lanes, 1,024 instruments), except where a row names the reduced size. Each
 names the make target and, for simulation, the test that measured it. The figures of make test
 come from the last CI run, whose make coverage ran every test of make test on the current RTL.
-Every synthesis, layout and gate-level figure comes from an earlier revision of the RTL, and
-none has been repeated since its latest changes (the reset of the RAM wrappers' read control
-and the fixes that followed it). Synthesis figures are before placement, so they contain no
-wire delay.
+Every synthesis, layout and gate-level figure comes from an earlier revision of the RTL, which
+its row names. The reduced synthesis and the gate-level runs are of the revision before the
+release read, whose changes (shared type packages, a shared RAM package, unused fields
+removed) change no behaviour at the ports. Synthesis figures are before placement, so they
+contain no wire delay.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -142,8 +143,8 @@ wire delay.
 | Place and route of sgb_regfile, sgb_msg_framer and sgb_ingress_parser at reduced size | as above | started, stopped before routing finished (Known Issues, K2) | make pnr |
 | Place and route of the pieces of sgb_tree_array and sgb_context_mgr, and of sgb_leaf_reduce and sgb_error_mgr, at reduced size (4 lanes, 256 instruments) | as above | sgb_tree_level: the first attempt stopped in CTS (detailed placement of hold buffers failed); the second, with the macros 5 um apart and the position input registered in the level, passed CTS with worst setup slack -66.4 ps (feature_i to next_position_o, the compare loop that crosses the cut) and global routing without overflow with -201.1 ps and 4,752 hold buffers, and had not finished detailed routing when this table was written, so it misses setup after two attempts (K43); the others not run (Known Issues, K2) | make pnr-unit UNIT=name |
 | Place and route of the pieces of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run (Known Issues, K2) | make pnr |
-| Gate-level reset from unknown state in Icarus, reduced netlist (4 lanes, 256 instruments) of an earlier revision (Known Issues, K13) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset | make gls |
-| Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | not run: the build was stopped unfinished after 1 h 47 min at 11.2 GB (Known Issues, K13) | make gls |
+| Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
+| Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
 The scrub figure is measured in the configuration full_lanes (16 lanes, 256 instruments),
 which has the tree array of the full instance, so 32-byte evaluating messages at line rate
