@@ -30,24 +30,30 @@ failure, so it does not fail the run.
 |        | UNIT=sgb_decision: 23,523 cells, setup slack 116.6 ps at WC, | and one layout runs at a time, because a       |
 |        | hold slack 11.3 ps at BC, 0 DRC violations, 0 unrouted       | layout of about 60,000 cells takes about 18 GB |
 |        | nets), from the RTL before its scrub pass and count outputs  | and the machine has 24 GB. The remaining units |
-|        | were registered. sgb_model_store routed cleanly with the     | are laid out in the order of PNR_UNITS.        |
-|        | port clock and missed hold at BC by 8.9 ps with the earlier  |                                                |
-|        | 10 ps repair margin, and sgb_ingress_buffer passed with the  |                                                |
-|        | earlier SDC; neither has been rerun. The first layout of     |                                                |
-|        | sgb_tree_level stopped in CTS (DPL-0036, hold buffers on the |                                                |
-|        | pins behind its node-bank macros found no site) with one     |                                                |
-|        | setup endpoint unrepaired, the path from position_i to       |                                                |
-|        | next_position_o, 521 ps short after placement. Its second    |                                                |
-|        | attempt, with the macros 5 um apart and that path registered |                                                |
-|        | in the level, passed CTS with worst setup slack -66.4 ps on  |                                                |
-|        | the compare loop from feature_i to next_position_o, which    |                                                |
-|        | crosses the cut, and 4,057 hold buffers after CTS, and       |                                                |
-|        | passed global routing without overflow. It had not finished  |                                                |
-|        | detailed routing at this revision (K43). Not laid out with   |                                                |
-|        | the current flow: sgb_regfile, sgb_msg_framer,               |                                                |
-|        | sgb_ingress_parser, sgb_leaf_reduce, sgb_error_mgr, and the  |                                                |
-|        | pieces of the four units above about 60,000 cells at reduced |                                                |
-|        | size (sgb_tree_lane.rest, sgb_eval_queue.rest, sgb_ram_1r1w, |                                                |
+|        | were registered. sgb_model_store, laid out again at the      | are laid out in the order of PNR_UNITS.        |
+|        | revision of the release read, met setup and hold at both     |                                                |
+|        | corners with 0 DRC violations and 0 unrouted nets (8,939     |                                                |
+|        | cells, setup slack 236.3 ps at WC, hold slack 31.7 ps at BC, |                                                |
+|        | 1,115 hold buffers), but its earliest register clock         |                                                |
+|        | arrival, 66.4 ps, lies below the 74 ps that the SDC then     |                                                |
+|        | gave, so make pnr-unit fails it; the SDC now gives 66 ps and |                                                |
+|        | the unit has not been run with it. sgb_ingress_buffer passed |                                                |
+|        | with the earlier SDC and has not been rerun. The first       |                                                |
+|        | layout of sgb_tree_level stopped in CTS (DPL-0036, hold      |                                                |
+|        | buffers on the pins behind its node-bank macros found no     |                                                |
+|        | site) with one setup endpoint unrepaired, the path from      |                                                |
+|        | position_i to next_position_o, 521 ps short after placement. |                                                |
+|        | Its second attempt, with the macros 5 um apart and that path |                                                |
+|        | registered in the level, passed CTS with worst setup slack   |                                                |
+|        | -66.4 ps on the compare loop from feature_i to               |                                                |
+|        | next_position_o, which crosses the cut, and 4,057 hold       |                                                |
+|        | buffers after CTS, and passed global routing without         |                                                |
+|        | overflow. It had not finished detailed routing at this       |                                                |
+|        | revision (K43). Not laid out with the current flow:          |                                                |
+|        | sgb_regfile, sgb_msg_framer, sgb_ingress_parser,             |                                                |
+|        | sgb_leaf_reduce, sgb_error_mgr, and the pieces of the four   |                                                |
+|        | units above about 60,000 cells at reduced size               |                                                |
+|        | (sgb_tree_lane.rest, sgb_eval_queue.rest, sgb_ram_1r1w,      |                                                |
 |        | sgb_tree_array.rest; sgb_feature_lane, sgb_fp_fma_bf16,      |                                                |
 |        | sgb_fp_mul_bf16, sgb_feature_tables,                         |                                                |
 |        | sgb_feature_update.rest, sgb_feature_results,                |                                                |
@@ -72,19 +78,19 @@ failure, so it does not fail the run.
 |        |                                                              | harness proves the 128-entry ring alone (Test  |
 |        |                                                              | Plan, section 5.4).                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K41    | The CI run is longer than its half-hour aim. The last        | Verilator joined the C++ of a build into one   |
-|        | .ci/run on a clean clone passed in 2,359 s (39 minutes) on 8 | file per job, and gcc took 1,537 s at -O2 on   |
-|        | cores with no layout running. Its coverage builds took 11 to | one file of the full configuration, because    |
-|        | 14 minutes each, test_scrub_full_rate under coverage took 25 | the coverage counters fill long functions.     |
-|        | minutes (1,498 s), and test_scrub_issue_load and             | Every file is now compiled alone and long      |
-|        | test_scrub_line_rate about 18 minutes each, so the build of  | functions are split at 3,000 statements, which |
-|        | the full_lanes configuration and test_scrub_full_rate set    | took the full coverage build from 1,617 s to   |
-|        | the length of the run. The CI mutants (39 rows) ended after  | 585 s when measured alone at 2 jobs, and the   |
-|        | 2,320 s and make formal took 1,777 s, of which the fault     | run-time library is built at -O2, which took   |
-|        | queue proof took 915 s. The run before the build changes     | 3% off test_scrub_line_rate. The scrub tests   |
-|        | below took 52 minutes.                                       | simulate 7,000 frames at line rate under       |
-|        |                                                              | coverage. The share of the bound properties in |
-|        |                                                              | their time was not measured.                   |
+| K41    | The CI run is longer than its half-hour aim. The last        | The coverage simulations use most of the run's |
+|        | .ci/run on a clean clone ended after 2,125 s (35 minutes) on | CPU time, and their counters sit mostly on     |
+|        | 8 cores beside a small layout. Its coverage builds took 8 to | lines inside loops of the secded decoder, the  |
+|        | 10 minutes each and test_scrub_full_rate under coverage 25   | field lane, the leading-zero count and the     |
+|        | minutes (1,501 s), and test_scrub_issue_load and             | error injection. The scrub tests simulate      |
+|        | test_scrub_line_rate about 18 minutes each, so the           | 7,000 frames at line rate under coverage.      |
+|        | full_lanes build and test_scrub_full_rate set the length of  | Builds compile each file alone, long functions |
+|        | the run. The CI mutants (39 rows) ended after 1,301 s and    | are split at 3,000 statements, the full_lanes  |
+|        | make formal after 1,381 s, of which the fault queue proof    | build gets three compiler jobs, the mutant     |
+|        | took 947 s.                                                  | equivalence proofs start first and make formal |
+|        |                                                              | runs three jobs at a time, longest first.      |
+|        |                                                              | About 2,000 CPU-s less of coverage simulation  |
+|        |                                                              | would be needed for 30 minutes.                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K42    | Mutant M09 (an extra pass of the extractor's field loop) is  | The extra pass reads and writes element FIELDS |
 |        | waived, not caught or proved equivalent, so make mutants     | of arrays indexed 0 to FIELDS-1, which         |

@@ -1465,6 +1465,10 @@ Each cover point must be hit by at least one test of the list.
 | model_read_ends_verify               | a READ that finds an uncorrectable word  | test_err_pending_slot_error      |
 |                                      | of the slot under a verify walk          |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
+| model_word_after_swap                | an evaluation that finds an              | test_err_slot_word_after_swap    |
+|                                      | uncorrectable word in the slot a swap    |                                  |
+|                                      | has just made inactive                   |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
 | model_write_uncorrectable_node,      | a WRITE of one node or leaf into a pair  | test_err_model_write             |
 | model_write_uncorrectable_leaf       | word that holds an uncorrectable error   |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
@@ -1656,26 +1660,28 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 140
-simulations: the 125 top-level runs and the 15 unit tests, all of which passed. It measured
-the figures in the following table.
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 146
+simulations: the 131 top-level runs and the 15 unit tests, all of which passed. It measured
+the figures in the following table. Its report failed on one new model cover point that was
+hit but not yet listed. The point was then added to the list, and the report, run again on
+the data of the same run, passed with the figures below.
 
 +-----------------------------------+------------+--------+---------+
 | Measure                           | Points hit | Points | Result  |
 +===================================+============+========+=========+
-| Line points                       |        905 |    906 |  99.9%  |
+| Line points                       |        898 |    899 |  99.9%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points                     |      1,447 |  1,456 |  99.4%  |
+| Branch points                     |      1,431 |  1,440 |  99.4%  |
 +-----------------------------------+------------+--------+---------+
-| Line points before exclusions     |        921 |    972 |  94.8%  |
+| Line points before exclusions     |        914 |    931 |  98.2%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points before exclusions   |      1,460 |  1,476 |  98.9%  |
+| Branch points before exclusions   |      1,444 |  1,456 |  99.2%  |
 +-----------------------------------+------------+--------+---------+
-| Cover points of sections 3.1, 3.2 |        157 |    157 | all hit |
+| Cover points of sections 3.1, 3.2 |        158 |    158 | all hit |
 +-----------------------------------+------------+--------+---------+
 
-The 10 points not hit are listed in holes.txt. The list of cover points holds 159 points, of
-which the two optional ones were not hit. The top-level tests with coverage took 39 minutes of
+The 10 points not hit are listed in holes.txt. The list of cover points holds 160 points, of
+which the two optional ones were not hit. The top-level tests with coverage took 35 minutes of
 wall time beside the rest of the CI run on an 8-core machine, of which test_scrub_full_rate
 alone took 25 minutes.
 

@@ -77,7 +77,7 @@ given in the following table.
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them, for the units listed in dv/mutants/ci_units.txt (at present all, so make mutants runs the same rows) | yes |
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
-| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision passes, sgb_model_store missed hold at BC before the hold repair margin was raised, sgb_tree_level misses setup after two attempts, the rest has not been run with it, Sutherlin-GBDT Known Issues, K2 and K43); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
+| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision passes, sgb_model_store meets timing but its clock arrival lies below the SDC latency it ran with, sgb_tree_level misses setup after two attempts, the rest has not been run with it, Sutherlin-GBDT Known Issues, K2 and K43); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
 | make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, and in Verilator assignments and flops written in place, with the largest units verilated apart as libraries), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (results below) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
@@ -105,7 +105,7 @@ jobs and the other two builds two each. The plain unit tests and then the CI mut
 and the mutants' equivalence proofs start before their tests. make formal runs three of its
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
-the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, on an 8-core machine with no layout running, passed in 2,359 s (39 minutes, Known Issues, K41): lint, elaboration, 15 unit tests, 140 coverage runs (the 125 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived). In its make coverage run, line coverage was 99.9% and branch coverage 99.4%, and all 157 required cover points of the test plan were hit (Test Plan, section 3.4). The coverage builds took 11 to 14 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, on an 8-core machine beside the layout of sgb_model_store, ended after 2,125 s (35 minutes, Known Issues, K41). Lint, elaboration, 15 unit tests, 146 coverage runs (the 131 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived) passed. Its coverage report failed on one new model cover point that was hit but not yet listed; with the point added, the report passes on the data of that run, with line coverage 99.9%, branch coverage 99.4% and all 158 required cover points of the test plan hit (Test Plan, section 3.4). The coverage builds took 8 to 10 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Measured results
 
@@ -136,7 +136,7 @@ contain no wire delay.
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
 | Layout pieces and the units laid out whole beside them, each alone at reduced size (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, ports timed by the SDC | 320 MHz | worst setup slack (cells): sgb_tree_level 177.8 ps (10,638), sgb_tree_lane.rest 1,178.6 ps (4,231), sgb_eval_queue.rest 504.6 ps (28,397), sgb_ram_1r1w 1,854.0 ps (44,416), both at the earlier queue word of 2,195 bits, sgb_tree_array.rest 432.8 ps (22,866), sgb_feature_lane 330.2 ps (8,933), sgb_fp_fma_bf16 438.4 ps (5,582), sgb_fp_mul_bf16 1,252.2 ps (2,440), sgb_feature_tables 577.5 ps (50,333), sgb_feature_unit.rest 872.8 ps (108,384, before the update and the feature registers were split out, Known Issues, K2), sgb_field_lane 759.1 ps (3,402), sgb_field_extractor.rest 357.8 ps (37,580), sgb_context_ring 579.6 ps (39,481), sgb_context_mgr.rest 155.9 ps (26,072); whole, sgb_context_mgr 155.9 ps (64,946) and sgb_leaf_reduce 143.5 ps (34,516) | make synth-unit UNIT=name SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 |
-| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | missed: 7,093 cells, 719.0 um2, setup slack 318.7 ps at WC, hold slack -8.9 ps at BC, 671 hold buffers, 0 DRC violations, 0 unrouted nets; with the earlier SDC 5,894 cells and hold slack 8.1 ps (Known Issues, K2) | make pnr-unit UNIT=sgb_model_store |
+| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps, hold repair margin 50 ps, revision of the release read | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | timing met but the run fails its latency check: 8,939 cells, 856.8 um2, setup slack 236.3 ps at WC, hold slack 31.7 ps at BC, 1,115 hold buffers, 0 DRC violations, 0 unrouted nets, 49 min beside the CI run; its earliest register clock arrival, 66.4 ps at BC, lies below the 74 ps of the SDC, so its input hold checks were up to 7.6 ps optimistic. The SDC now takes 66 ps, and the unit is to be laid out again with it (Known Issues, K2) | make pnr-unit UNIT=sgb_model_store |
 | Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
 | Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps, hold repair margin 50 ps, RTL before its scrub pass and count outputs were registered | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | met: 23,523 cells and 5 macros, 4,173.9 um2, setup slack 116.6 ps at WC, hold slack 11.3 ps at BC, 0 DRC violations, 0 unrouted nets, register clock arrival 93.0 ps earliest (BC) to 271.0 ps latest (WC), 107 min on a shared machine | make pnr-unit UNIT=sgb_decision |
 | Hold buffers, sgb_decision at reduced size | none stated | 3,661, 16 % of its cells (3,487 after CTS, 174 after global routing) with the 50 ps repair margin; 994 with a 10 ps margin, which left hold slack -26.6 ps at BC after detailed routing; 4,367 with the earlier SDC | make pnr-unit UNIT=sgb_decision |
