@@ -10,9 +10,9 @@ set output_min    [expr {$clock_period * 0.02}]
 
 # Clock tree insertion delay at the registers and macros, the earliest arrival at BC
 # and the latest at WC after routing, rising edge, over the units laid out by make pnr
-# (reports/6_clock_latency.rpt). Taken from sgb_decision, the only unit laid out with
-# this SDC so far.
-set tree_latency_min 74
+# (reports/6_clock_latency.rpt). The minimum is from sgb_model_store (66.4 ps) and the
+# maximum from sgb_decision (271.0 ps), the units laid out with this SDC so far.
+set tree_latency_min 66
 set tree_latency_max 274
 
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
