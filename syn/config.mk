@@ -67,12 +67,12 @@ export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -no_inse
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 
-# Hold is repaired with global-route parasitics. After detailed routing the clock
-# reaches the registers earlier at the fast corner than estimated, and the paths to
-# output ports, whose capture clock is the virtual port clock, lost 19 ps (sgb_model_store)
-# and 37 ps (sgb_decision) against that estimate, so the repair keeps a margin above that.
-# This is a target of the repair only: the checks of make pnr are the SDC's.
-export HOLD_SLACK_MARGIN       = 50
+# Hold is repaired with global-route parasitics, and detailed routing moves the clock
+# arrivals a little at the fast corner. Both ends of a port path now move with the
+# unit's own tree, so the repair keeps a smaller margin than with the fixed port
+# clock, whose latency did not follow. This is a target of the repair only: the
+# checks of make pnr are the SDC's.
+export HOLD_SLACK_MARGIN       = 20
 export SGB_HOLD_BUFFER_PERCENT = 50
 export PRE_CTS_TCL             = $(SGB_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(SGB_ROOT)/syn/pnr_hold.tcl

@@ -30,7 +30,7 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "unrouted_nets $unrouted"
 close $report
 
-# Register clock arrival by corner, for the tree latency of the SDC
+# Register clock arrival by corner
 set latency_file $::env(REPORTS_DIR)/6_clock_latency.rpt
 file delete $latency_file
 foreach corner $::env(CORNERS) {

@@ -14,8 +14,6 @@ CORNER_LINE = re.compile(
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec")
 HOLD_BUFFERS = re.compile(r"RSZ-0032\] Inserted (\d+) hold buffers")
 LATENCY_LINE = re.compile(r"([\d.]+)\s+([\d.]+)\s+latency")
-SDC_LATENCY = re.compile(r"^set\s+tree_latency_(min|max)\s+([\d.]+)", re.MULTILINE)
-SDC_FILE = Path(__file__).resolve().parent / "constraints.sdc"
 
 
 class ReportError(Exception):
@@ -92,13 +90,6 @@ def clock_arrival(path):
     return arrival
 
 
-def sdc_latency():
-    values = dict(SDC_LATENCY.findall(SDC_FILE.read_text()))
-    if set(values) != {"min", "max"}:
-        raise ReportError(f"{SDC_FILE.name}: no tree_latency_min and tree_latency_max")
-    return number(values["min"], SDC_FILE.name), number(values["max"], SDC_FILE.name)
-
-
 def run_seconds(logs):
     seconds = 0.0
     for log in logs.glob("*.log"):
@@ -154,7 +145,6 @@ def check(work):
         row["hold_buffers"] = hold_buffers(logs)
         row["slack"], row["unrouted"] = corners(reports / "6_corners.rpt")
         row["arrival"] = clock_arrival(reports / "6_clock_latency.rpt")
-        row["sdc_latency"] = sdc_latency()
     except ReportError as error:
         row["problems"].append(str(error))
         return row
@@ -171,13 +161,6 @@ def check(work):
         if hold_ws < 0:
             row["problems"].append(f"hold slack {hold_ws:.1f} ps at {corner}")
 
-    # The port clock of the SDC must span the unit's own clock arrival
-    earliest = row["arrival"]["BC"][0]
-    latest = row["arrival"]["WC"][1]
-    sdc_min, sdc_max = row["sdc_latency"]
-    if earliest < sdc_min or latest > sdc_max:
-        row["problems"].append(f"clock arrival {earliest:.1f} to {latest:.1f} ps lies outside "
-                               f"the SDC's port clock latency {sdc_min:.0f} to {sdc_max:.0f} ps")
     return row
 
 
