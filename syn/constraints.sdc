@@ -50,12 +50,12 @@ set budgets [dict create]
 
 # Tree level: the compare result leaves on next_position_o and, two levels down,
 # becomes read_addr_i at the node bank address, and position_i at a register one
-# level down. The output delay is the bank address path of the laid-out level
-# (read_addr_i to the macro address pin at WC, make pnr-unit UNIT=sgb_tree_level)
-# plus the macro setup, rounded up. The two inputs take the rest of the period.
-# feature_i and missing_i come from the tree array's feature registers and keep
-# the delay of a unit port.
-set level_address 400
+# level down. The output delay is the bank address path of the placed level, 252 ps
+# from read_addr_i to the macro address pin at WC (make pnr-unit
+# UNIT=sgb_tree_level PNR_STAGE=place), plus the macro's 50 ps setup, rounded up to
+# 350 ps. The two inputs take the rest of the period. feature_i and missing_i come
+# from the tree array's feature registers and keep the delay of a unit port.
+set level_address 350
 dict set budgets sgb_tree_level [list \
   next_position_o output $level_address \
   read_addr_i     input  [expr {$clock_period - $uncertainty - $level_address}] \
