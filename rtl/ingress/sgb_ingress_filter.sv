@@ -8,10 +8,11 @@ module sgb_ingress_filter
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic        lookup_i,
-  input  logic [31:0] lookup_addr_i,
-  input  logic [15:0] lookup_port_i,
-  output logic        hit_o,
+  input  logic           lookup_i,
+  input  logic    [31:0] lookup_addr_i,
+  input  logic    [15:0] lookup_port_i,
+  input  pkt_id_t        lookup_pkt_id_i,
+  output logic           hit_o,
 
   input  reg_req_t    reg_req_i,
   output reg_rsp_t    reg_rsp_o,
@@ -355,6 +356,8 @@ module sgb_ingress_filter
       fault_q.code                        <= check_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
       fault_q.array                       <= 8'(ARR_FILTER);
       fault_q.index                       <= 16'(check_word >> 1);
+      // A lookup reads every word, so an entry of its cycle names its packet
+      fault_q.pkt_id                      <= lookup_read ? lookup_pkt_id_i : '0;
 
       ecc_count_q                         <= '0;
       ecc_count_q[ARR_FILTER].corrected   <= ce_count;

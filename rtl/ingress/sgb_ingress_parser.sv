@@ -203,6 +203,7 @@ module sgb_ingress_parser
   logic          [15:0] udp_dest;
   logic          [15:0] udp_length;
   logic                 filter_hit;
+  pkt_id_t              next_id_q;
   parse_reason_e        reason;
   logic                 decide;
   logic                 accept;
@@ -243,21 +244,22 @@ module sgb_ingress_parser
   end
 
   sgb_ingress_filter u_filter (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .lookup_i     (decision_beat),
-    .lookup_addr_i(ip_dest),
-    .lookup_port_i(udp_dest),
-    .hit_o        (filter_hit),
-    .reg_req_i    (reg_req_i),
-    .reg_rsp_o    (reg_rsp_o),
-    .fault_o      (fault_o),
-    .ecc_count_o  (ecc_count_o),
-    .scrub_cfg_i  (scrub_cfg_i),
-    .ecc_inject_i (ecc_inject_i),
-    .inject_done_o(inject_done_o),
-    .init_done_o  (init_done_o),
-    .scrub_wrap_o (scrub_wrap_o[FILTER_WRAP])
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_i       (decision_beat),
+    .lookup_addr_i  (ip_dest),
+    .lookup_port_i  (udp_dest),
+    .lookup_pkt_id_i(next_id_q),
+    .hit_o          (filter_hit),
+    .reg_req_i      (reg_req_i),
+    .reg_rsp_o      (reg_rsp_o),
+    .fault_o        (fault_o),
+    .ecc_count_o    (ecc_count_o),
+    .scrub_cfg_i    (scrub_cfg_i),
+    .ecc_inject_i   (ecc_inject_i),
+    .inject_done_o  (inject_done_o),
+    .init_done_o    (init_done_o),
+    .scrub_wrap_o   (scrub_wrap_o[FILTER_WRAP])
   );
 
   for (genvar a = 0; a < ARRAYS; a++) begin : g_wrap_unused
@@ -302,7 +304,6 @@ module sgb_ingress_parser
   // Packet state
   // ===========================================================================
 
-  pkt_id_t                    next_id_q;
   pkt_id_t                    pkt_id_q;
   logic                       slot_q;
   frame_pos_t                 payload_last_q;

@@ -263,6 +263,18 @@ def main():
                 int(ready) if first else rng.randrange(2),
                 int(overrun) if first else rng.randrange(2), slot if first else 1 - slot))
 
+    def send_to(entry, accepted=True, **options):
+        """A good frame for the pair (address, port), which the filter must accept or
+        drop as given. Returns the packet ID of an accepted frame."""
+        packets = model.counts["PACKETS"]
+        pkt_id = model.next_id
+        data, tuser = build(rng, "good", {0: entry})
+        send(data, tuser, **options)
+        if (model.counts["PACKETS"] == packets + 1) != accepted:
+            raise ValueError("frame for %08x:%d not %s" % (entry[0], entry[1],
+                             "accepted" if accepted else "dropped"))
+        return pkt_id
+
     kinds = (["good"] * 10 + ["padding"] * 3 + ["tuser", "cut", "runt", "ethertype", "version",
              "checksum", "fragment", "protocol", "udp_length", "total_small", "total_large",
              "filter_addr", "filter_port"])
@@ -363,12 +375,11 @@ def main():
         stim.append("W %04x %08x 0" % (0x200 + 8 * entry, model.filters[entry][0]))
         # The injector rearms only after it has seen ARM low
         stim.append("S 4")
-    data, tuser = build(rng, "good", {0: model.filters[low]})
-    send(data, tuser)
+    pkt_id = send_to(model.filters[low])
     stim.append("S 50")
     faults[FAULT_ECC_CORRECTED] += 1
     stim.append("E 2 0")
-    stim.append("L %d %d" % (FAULT_ECC_CORRECTED, low))
+    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, low, pkt_id))
     data, tuser = build(rng, "good", {0: model.filters[high]})
     send(data, tuser)
     stim.append("S 50")
@@ -382,12 +393,11 @@ def main():
     stim.append("I %d %d 0 0" % (ARR_FILTER, 36))
     stim.append("W %04x %08x 0" % (0x200 + 8 * low, model.filters[low][0]))
     saved = model.filters.pop(high)
-    data, tuser = build(rng, "good", {0: model.filters[low]})
-    send(data, tuser)
+    pkt_id = send_to(model.filters[low])
     stim.append("S 50")
     faults[FAULT_TABLE_CORRUPT] += 1
     stim.append("E 1 1")
-    stim.append("L %d %d" % (FAULT_TABLE_CORRUPT, high))
+    stim.append("L %d %d %d" % (FAULT_TABLE_CORRUPT, high, pkt_id))
     stim.append("R %04x %08x 1" % (0x204 + 8 * high, 0))
     stim.append("E 0 1")
     stim.append("Q %d %d" % (FAULT_TABLE_CORRUPT, faults[FAULT_TABLE_CORRUPT]))
@@ -398,6 +408,99 @@ def main():
     stim.append("S 50")
     stim.append("E 0 0")
 
+    # Corrected write-backs that wait for a host write to another word, with the
+    # scrub still off. Each waiting cycle is counted, and the host word and every
+    # corrected word must hold their values afterwards.
+    waits = 0
+    v, w, o = sorted(model.filters)[:3]
+
+    def flip_on_write(word, bit):
+        entry, port_word = divmod(word, 2)
+        value = model.filters[entry][1] | 1 << 31 if port_word else model.filters[entry][0]
+        stim.append("I %d %d 0 0" % (ARR_FILTER, bit))
+        stim.append("W %04x %08x 0" % (0x200 + 4 * word, value))
+        stim.append("S 4")
+
+    def fresh(bits, used):
+        value = rng.randrange(1, 1 << bits)
+        while value in used:
+            value = rng.randrange(1, 1 << bits)
+        return value
+
+    # The lookup of beat 5 finds FILTER_ADDR[v] correctable while the host
+    # writes a new port into entry o, so the write-back follows one cycle later
+    stim.append("K")
+    flip_on_write(2 * v, 3)
+    new_port = fresh(16, {p for _, p in model.filters.values()})
+    stim.append("H 5 %04x %08x" % (0x204 + 8 * o, new_port | 1 << 31))
+    pkt_id = send_to(model.filters[v])
+    old_o = model.filters[o]
+    model.filters[o] = (old_o[0], new_port)
+    waits += 1
+    stim.append("S 50")
+    faults[FAULT_ECC_CORRECTED] += 1
+    stim.append("E 1 0")
+    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, v, pkt_id))
+    stim.append("Q %d %d" % (FAULT_ECC_CORRECTED, faults[FAULT_ECC_CORRECTED]))
+    send_to(model.filters[v])
+    send_to(model.filters[o])
+    send_to(old_o, accepted=False)
+    stim.append("S 20")
+    stim.append("E 0 0")
+    stim.append("R %04x %08x 0" % (0x200 + 8 * v, model.filters[v][0]))
+    stim.append("R %04x %08x 0" % (0x204 + 8 * o, new_port | 1 << 31))
+    stim.append("E 0 0")
+
+    # FILTER_ADDR[v] and the VALID bit of FILTER_PORT[w] are correctable. The
+    # lower word is written back in the lookup cycle, and a host write of a new
+    # address into entry o in the next cycle makes the other one wait.
+    flip_on_write(2 * v, 7)
+    flip_on_write(2 * w + 1, 16)
+    new_addr = fresh(32, {a for a, _ in model.filters.values()})
+    stim.append("H 6 %04x %08x" % (0x200 + 8 * o, new_addr))
+    pkt_id = send_to(model.filters[w], gap_choice=0)
+    old_o = model.filters[o]
+    model.filters[o] = (new_addr, old_o[1])
+    waits += 1
+    stim.append("S 50")
+    faults[FAULT_ECC_CORRECTED] += 1
+    stim.append("E 2 0")
+    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, v, pkt_id))
+    for entry in (v, w, o):
+        send_to(model.filters[entry])
+    send_to(old_o, accepted=False)
+    stim.append("S 20")
+    stim.append("E 0 0")
+    stim.append("R %04x %08x 0" % (0x200 + 8 * v, model.filters[v][0]))
+    stim.append("R %04x %08x 0" % (0x204 + 8 * w, model.filters[w][1] | 1 << 31))
+    stim.append("R %04x %08x 0" % (0x200 + 8 * o, new_addr))
+    stim.append("E 0 0")
+
+    # FILTER_ADDR[w] and FILTER_PORT[o] are correctable, and the host rewrites
+    # FILTER_PORT[o] in the lookup cycle. The lower word waits one cycle, and the
+    # write-back of the rewritten word is cancelled, so the host value stands.
+    flip_on_write(2 * w, 30)
+    flip_on_write(2 * o + 1, 35)
+    new_port = fresh(16, {p for _, p in model.filters.values()})
+    stim.append("H 5 %04x %08x" % (0x204 + 8 * o, new_port | 1 << 31))
+    pkt_id = send_to(model.filters[v])
+    old_o = model.filters[o]
+    model.filters[o] = (old_o[0], new_port)
+    waits += 1
+    stim.append("S 50")
+    faults[FAULT_ECC_CORRECTED] += 1
+    stim.append("E 2 0")
+    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, w, pkt_id))
+    stim.append("Q %d %d" % (FAULT_ECC_CORRECTED, faults[FAULT_ECC_CORRECTED]))
+    for entry in (w, o):
+        send_to(model.filters[entry])
+    send_to(old_o, accepted=False)
+    stim.append("S 20")
+    stim.append("E 0 0")
+    stim.append("R %04x %08x 0" % (0x200 + 8 * w, model.filters[w][0]))
+    stim.append("R %04x %08x 0" % (0x204 + 8 * o, new_port | 1 << 31))
+    stim.append("E 0 0")
+
     # An injection armed across a reset applies to the first initialization write
     stim.append("I %d %d 0 0" % (ARR_FILTER, 34))
     stim.append("X 4")
@@ -406,7 +509,7 @@ def main():
     faults[FAULT_ECC_CORRECTED] += 1
     stim.append("S 10")
     stim.append("E 1 0")
-    stim.append("L %d %d" % (FAULT_ECC_CORRECTED, 0))
+    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, 0, 0))
     stim.append("R %04x %08x 0" % (0x200, 0))
     stim.append("S 10")
     stim.append("E 0 0")
@@ -423,6 +526,7 @@ def main():
             f.write("C %d %d\n" % (idx, model.counts[name]))
         for code, count in faults.items():
             f.write("Q %d %d\n" % (code, count))
+        f.write("B 0 %d\n" % waits)
     print("beats %d, counters %s" % (len(expect), model.counts))
 
 

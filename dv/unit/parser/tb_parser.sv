@@ -84,6 +84,7 @@ module tb_parser;
   int unsigned first_beats;
   int unsigned wraps;
   int unsigned beats_checked;
+  int unsigned waited_write_backs;
   int          expect_fd;
 
   always @(posedge clk) begin
@@ -117,6 +118,11 @@ module tb_parser;
       end
       if (scrub_wrap[ARR_FILTER]) begin
         wraps++;
+      end
+      // Write-backs that waited, seen inside the filter
+      if (dut.u_filter.wb_valid && dut.u_filter.write_en
+          && (dut.u_filter.write_word != dut.u_filter.wb_word)) begin
+        waited_write_backs++;
       end
       if (tvalid && !tready) begin
         $fatal(1, "beat presented while not ready");
@@ -172,6 +178,22 @@ module tb_parser;
     end
   end
 
+  // Host write presented in the same cycle as one beat of the next frame
+  int          race_beat;
+  logic [15:0] race_addr;
+  logic [31:0] race_value;
+  logic        race_open;
+
+  task automatic write_with_beat(input logic [15:0] addr, input logic [31:0] value);
+    logic [31:0] rdata;
+    logic        error;
+    reg_access(1'b1, addr, value, rdata, error);
+    if (error) begin
+      $fatal(1, "W %h with a frame beat: response error", addr);
+    end
+    race_open = 1'b0;
+  endtask
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -182,6 +204,7 @@ module tb_parser;
     int          code;
     int          gap, keep, last, user, ready, ovr, slot_in, experr, count;
     int          array, bit_a, bit_b, double_bit;
+    int          frame_beat, pkt;
     logic [63:0] data;
     logic [15:0] addr;
     logic [31:0] value;
@@ -189,7 +212,10 @@ module tb_parser;
     logic        error;
     logic        in_frame;
 
-    in_frame = 1'b0;
+    in_frame   = 1'b0;
+    frame_beat = 0;
+    race_beat  = -1;
+    race_open  = 1'b0;
     fd = $fopen("stim.txt", "r");
     if (fd == 0) begin
       $fatal(1, "cannot open stim.txt");
@@ -213,7 +239,18 @@ module tb_parser;
         tvalid  = 1'b1;
         if (!in_frame) begin
           first_beats++;
+          frame_beat = 0;
         end
+
+        // The request goes out at this falling edge beside the beat
+        if (frame_beat == race_beat) begin
+          race_beat = -1;
+          race_open = 1'b1;
+          fork
+            write_with_beat(race_addr, race_value);
+          join_none
+        end
+        frame_beat++;
         in_frame = !last;
         @(negedge clk);
         tvalid = 1'b0;
@@ -223,6 +260,7 @@ module tb_parser;
         tuser  = 1'bx;
       end else if (kind == "W" || kind == "R") begin
         code = $fscanf(fd, "%h %h %d", addr, value, experr);
+        wait (!race_open);
         reg_access(kind == "W", addr, value, rdata, error);
         if (int'(error) != experr) begin
           $fatal(1, "%s %h: response error %0d, expected %0d", kind, addr, error, experr);
@@ -230,6 +268,10 @@ module tb_parser;
         if (kind == "R" && !error && rdata != value) begin
           $fatal(1, "R %h: read %h, expected %h", addr, rdata, value);
         end
+      end else if (kind == "H") begin
+        code = $fscanf(fd, "%d %h %h", race_beat, addr, value);
+        race_addr  = addr;
+        race_value = value;
       end else if (kind == "I") begin
         code = $fscanf(fd, "%d %d %d %d", array, bit_a, bit_b, double_bit);
         inject.arm        = 1'b1;
@@ -259,16 +301,19 @@ module tb_parser;
         ecc_corrected   = 0;
         ecc_uncorrected = 0;
       end else if (kind == "L") begin
-        code = $fscanf(fd, "%d %d", array, count);
-        if (int'(last_fault.code) != array || int'(last_fault.index) != count) begin
-          $fatal(1, "last fault code %0d index %0d, expected %0d and %0d", last_fault.code,
-                 last_fault.index, array, count);
+        // A packet ID of -1 is not checked
+        code = $fscanf(fd, "%d %d %d", array, count, pkt);
+        if (int'(last_fault.code) != array || int'(last_fault.index) != count
+            || (pkt >= 0 && last_fault.pkt_id != 32'(pkt))) begin
+          $fatal(1, "last fault code %0d index %0d packet %0d, expected %0d, %0d and %0d",
+                 last_fault.code, last_fault.index, last_fault.pkt_id, array, count, pkt);
         end
       end else if (kind == "S") begin
         code = $fscanf(fd, "%d", count);
         repeat (count) @(negedge clk);
       end else begin
         code = $fscanf(fd, "%d", count);
+        wait (!race_open);
         repeat (4) @(negedge clk);
         rst_n = 1'b0;
         repeat (count) @(negedge clk);
@@ -302,6 +347,10 @@ module tb_parser;
       if (tag == "Q" && faults[index] != value) begin
         $fatal(1, "fault code %0d: got %0d, expected %0d", index, faults[index], value);
       end
+      if (tag == "B" && waited_write_backs != value) begin
+        $fatal(1, "write-backs that waited for a host write: %0d, expected %0d",
+               waited_write_backs, value);
+      end
     end
     $fclose(fd);
     if (frame_starts != first_beats) begin
@@ -330,6 +379,7 @@ module tb_parser;
     inject      = '0;
     cycle       = 0;
     idle_cycles = 0;
+    waited_write_backs = 0;
     scrub_cfg.enable   = 1'b1;
     scrub_cfg.interval = 16'(SCRUB_INTERVAL);
     expect_fd = $fopen("expect.txt", "r");
