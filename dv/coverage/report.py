@@ -82,17 +82,31 @@ def read_exclusions(errors):
 
 
 def read_cover_points(errors):
+    """Rows of KIND NAME, and rtl MODULE PROPERTY for an RTL cover property. An RTL
+    property is returned with the name MODULE.PROPERTY."""
     points = []
     for number, line in enumerate(COVER_POINTS.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
         if not line:
             continue
         fields = line.split()
-        if len(fields) != 2 or fields[0] not in ("model", "port", "optional"):
-            errors.append(f"cover_points.txt:{number}: expected model|port|optional NAME")
-            continue
-        points.append((fields[0], fields[1]))
+        if fields[0] == "rtl" and len(fields) == 3:
+            points.append(("rtl", f"{fields[1]}.{fields[2]}"))
+        elif len(fields) == 2 and fields[0] in ("model", "port", "optional"):
+            points.append((fields[0], fields[1]))
+        else:
+            errors.append(f"cover_points.txt:{number}: expected model|port|optional NAME "
+                          f"or rtl MODULE PROPERTY")
     return points
+
+
+def rtl_module(fields):
+    """Module of an RTL cover property. Verilator names it in the page field
+    (v_user/MODULE), and the file of a module carries its name."""
+    page = fields.get("page", "")
+    if page.startswith("v_user/"):
+        return page[len("v_user/"):]
+    return Path(fields["f"]).stem
 
 
 BLOCKS = {"function": ("function", "endfunction"), "`ifndef": ("`if", "`endif")}
@@ -188,7 +202,7 @@ def main():
         if fields["t"] == "user" and name == PORT_TESTBENCH:
             port_hits[fields.get("o", "")] += count
         if fields["t"] == "user" and name.startswith("rtl/"):
-            rtl_covers[(name, fields.get("o", ""))] += count
+            rtl_covers[f"{rtl_module(fields)}.{fields.get('o', '')}"] += count
         if not name.startswith("rtl/") or fields["t"] not in KINDS:
             continue
         point = (name, int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
@@ -242,12 +256,15 @@ def main():
     listed = read_cover_points(errors)
     optional = {name for source, name in listed if source == "optional"}
     listed = [(source, name) for source, name in listed if source != "optional"]
+    hits_of = {"model": model_hits, "port": port_hits, "rtl": rtl_covers}
     missed = []
     for source, name in listed:
-        hits = model_hits[name] if source == "model" else port_hits[name]
-        if not hits:
+        # A required RTL property that the merged data does not hold cannot be checked
+        if source == "rtl" and name not in rtl_covers:
+            errors.append(f"cover point rtl {name} is not in the merged coverage data")
+        elif not hits_of[source][name]:
             missed.append(f"{source} {name}")
-    known_names = {name for _, name in listed} | optional
+    known_names = {name for source, name in listed if source != "rtl"} | optional
     for name in sorted(set(model_hits) | set(port_hits)):
         if name not in known_names:
             errors.append(f"cover point {name} is hit but not in cover_points.txt")
@@ -262,8 +279,9 @@ def main():
     lines.append("")
     lines.append(f"Cover points: {len(listed) - len(missed)} of {len(listed)} hit")
     for source, name in listed:
-        hits = model_hits[name] if source == "model" else port_hits[name]
-        where = ", ".join(sorted(model_tests[name])[:3]) if source == "model" else "tb_top"
+        hits = hits_of[source].get(name, 0)
+        where = {"model": ", ".join(sorted(model_tests[name])[:3]), "port": "tb_top",
+                 "rtl": "RTL"}[source]
         more = len(model_tests[name]) - 3 if source == "model" else 0
         where += f" and {more} more" if more > 0 else ""
         lines.append(f"  {source:<5} {name:<40} {hits:>9}  {where if hits else 'MISSED'}")
@@ -272,10 +290,12 @@ def main():
     for name in sorted(optional):
         lines.append(f"  {'opt':<5} {name:<40} {model_hits[name]:>9}")
     lines.append("")
-    lines.append(f"RTL cover properties (not test plan goals): "
-                 f"{sum(1 for c in rtl_covers.values() if c)} of {len(rtl_covers)} hit")
-    for (name, comment), hits in sorted(rtl_covers.items()):
-        lines.append(f"  {name}  {comment:<32} {hits:>9}{'' if hits else '  MISSED'}")
+    required = {name for source, name in listed if source == "rtl"}
+    lines.append(f"RTL cover properties: {sum(1 for c in rtl_covers.values() if c)} of "
+                 f"{len(rtl_covers)} hit, {len(required)} of them goals (marked goal)")
+    for name, hits in sorted(rtl_covers.items()):
+        goal = "  goal" if name in required else ""
+        lines.append(f"  {name:<56} {hits:>9}{'' if hits else '  MISSED'}{goal}")
     lines.append("")
     lines.append(f"Data files merged: {len(data)}")
 
