@@ -1343,7 +1343,9 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 | model_store | sgb_model_store with models of the node and  | gen.py (images and their CRC-32)       |
 |             | leaf banks                                   |                                        |
 +-------------+----------------------------------------------+----------------------------------------+
-| parser      | sgb_ingress_parser                           | gen.py, with scapy                     |
+| parser      | sgb_ingress_parser, including corrected      | gen.py, with scapy                     |
+|             | filter words whose write-back waits for a    |                                        |
+|             | host write of another word                   |                                        |
 +-------------+----------------------------------------------+----------------------------------------+
 | reduce      | sgb_leaf_reduce at 16 and 4 lanes            | gen.py, with SoftFloat                 |
 +-------------+----------------------------------------------+----------------------------------------+
@@ -1361,9 +1363,9 @@ mask of a beat.
 2.6 Mutants
 -----------
 
-dv/mutants/mutants.tsv holds 39 one-line faults of the RTL. Rows M01 to M30 were drawn by
+dv/mutants/mutants.tsv holds 40 one-line faults of the RTL. Rows M01 to M30 were drawn by
 dv/mutants/draw.py, 16 in control logic and 14 in data, one to three per unit, and rows M31 to
-M39 were chosen for the paths named in section 6. Each row gives the unit, the kind, the file and line, the
+M40 were chosen for the paths named in section 6. Each row gives the unit, the kind, the file and line, the
 old and the new text, and the unit test that must catch the fault. draw.py took each fault
 from a fixed list of operators, and later draws only add rows. make mutants
 applies each fault to a copy of the repository and runs its test, which must fail. make
@@ -1612,6 +1614,31 @@ and arrays of section 3.1 one by one. A cover point that the model counts but th
 reach is listed there as optional. The report gives the hits of the optional points too, and
 notes an optional point that a test hits, so that it can be made required.
 
+Some cover properties of the RTL guard logic that the port-level tests reach only with exact
+timing. The ones in the following table are goals as well, each listed in cover_points.txt
+as ``rtl MODULE PROPERTY``. Their hits are summed over every instance of the module in every
+unit and top-level test. A listed property that the merged data does not hold, for example
+after a rename, fails the target in the same way as one that no test hits.
+
++--------------------+------------------+----------------------------------------------+------------------+
+| Module             | Cover property   | Event                                        | Test             |
++====================+==================+==============================================+==================+
+| sgb_ingress_filter | write_back_waits | the write-back of a corrected word waits,    | parser unit test |
+|                    |                  | because a host write of another word takes   |                  |
+|                    |                  | the write port in the same cycle             |                  |
++--------------------+------------------+----------------------------------------------+------------------+
+
+The filter reads all 32 words in the cycle of a frame's lookup, which takes beat 5 of the
+frame (bytes 40 to 47), and writes back one corrected word per cycle, the lowest first. The
+write-back waits when a host write of another FILTER word is performed in the lookup cycle, or
+in any of the next k - 1 cycles when the lookup found k correctable words. The parser unit test
+places the host write in the lookup cycle after one and after two correctable words, and in the
+next cycle after two. At the ports of sgb_top a FILTER write is performed two cycles after its
+later AW or W handshake when no other host access is under way, so the handshake must be
+taken two clock edges before beat 5 of the frame, or with k correctable words up to k - 1
+edges later than that. The register path is not part of the Interface Specification, so a
+top-level test can only sweep the write across the beats of the frame.
+
 The target fails in the cases in the following table. A test listed in the Sutherlin-GBDT
 Known Issues stays a known failure, as in ``make test``, and its missing data is reported but
 does not fail the target.
@@ -1623,6 +1650,8 @@ does not fail the target.
 +-------------------------------------------------------------------------------------------+
 | A listed cover point that no test hits, or a hit one that the list does not hold          |
 +-------------------------------------------------------------------------------------------+
+| A listed RTL cover property that no test hits or that the merged data does not hold       |
++-------------------------------------------------------------------------------------------+
 | A test that fails or crashes                                                              |
 +-------------------------------------------------------------------------------------------+
 | A test without its coverage.dat, or a top-level test without its cover.txt                |
@@ -1632,8 +1661,8 @@ does not fail the target.
 +-------------------------------------------------------------------------------------------+
 
 The report is written to build/coverage/report.txt. It gives the points hit per file, the
-exclusions, the hits of every cover point with the tests that hit it, and the cover
-properties of the RTL, which are reported but are not goals. The points never hit are listed
+exclusions, the hits of every cover point with the tests that hit it, and every cover
+property of the RTL, with the goals among them marked. The points never hit are listed
 in build/coverage/holes.txt, and an annotated copy of every source is written to
 build/coverage/annotated.
 
@@ -1681,7 +1710,10 @@ the data of the same run, passed with the figures below.
 +-----------------------------------+------------+--------+---------+
 
 The 10 points not hit are listed in holes.txt. The list of cover points holds 160 points, of
-which the two optional ones were not hit. The top-level tests with coverage took 35 minutes of
+which the two optional ones were not hit. The RTL goals of section 3.3 were added after this
+run, so its report did not check them. Their check has been run only on the coverage data of
+the parser and ingress unit tests, in which write_back_waits was hit three times. That report
+failed only on the data of the runs left out (the other unit tests and every top-level test). The top-level tests with coverage took 35 minutes of
 wall time beside the rest of the CI run on an 8-core machine, of which test_scrub_full_rate
 alone took 25 minutes.
 
@@ -2339,6 +2371,10 @@ unit test, and the following table gives the check of that test that fails.
 | M39   | sgb_crc32           | the CRC taken over the low 32 bits of each 64-bit  | CRC of the preloaded   |
 |       |                     | word                                               | image                  |
 +-------+---------------------+----------------------------------------------------+------------------------+
+| M40   | sgb_ingress_filter  | a host write that meets a waiting write-back       | ECC counts of the      |
+|       |                     | cancels that write-back instead of its own, so the | lookups after the host |
+|       |                     | corrected word is never written                    | write                  |
++-------+---------------------+----------------------------------------------------+------------------------+
 
 M33, M36, M37 and M38 passed their unit tests as those tests stood, so the tests were
 extended. The feature unit test counts the FEATURE scrub passes under traffic beside the
@@ -2350,3 +2386,7 @@ order. The context unit test arms an SCB flip after the write-back of a packet's
 message, so that the commit drain finds it in the packet's second entry. In the last run of
 rows M31 to M39 (run_mutants.py with two build jobs) every row was killed. M33, M36, M37 and
 M38 were also run against the unit tests before the extension, and each passed them.
+
+Row M40 was written for the filter's waiting write-back, which no test reached before the
+parser unit test was extended, and it passed that test as it stood. The extended test
+kills it, together with the filter's and parser's drawn rows M01 and M02.
