@@ -524,7 +524,8 @@ counts one, the fault GAP is queued (INDEX the partition, PACKET_ID the packet) 
 IRQ_STATUS.GAP is set. A gapped packet has already done so at its end and does not count
 again. Either way every instrument of the partition is stale for the messages of later packets
 (section 6.3) until a snapshot message or a host clear refreshes it. The declared gap's
-GAP fault can follow faults of later packets in the fault queue.
+GAP fault can follow faults of later packets in the fault queue. Declared gaps take effect in
+the order of their packets, so their GAP faults keep that order.
 
 6.3 Staleness
 -------------

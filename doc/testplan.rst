@@ -1358,12 +1358,32 @@ the one-cycle ready, as the register file does. tb_reg_checks.svh adds checked w
 and polls, tb_check.svh the error count, watchdog and verdict, and tb_unit_pkg.sv the byte
 mask of a beat.
 
+The framer unit test ends with three directed cases in which gap declarations queue behind
+faults of the framer (cover property declare_queued of sgb_msg_framer). In each case the last
+beat of a packet is empty, so that its packet-end token is the only item of the beat, and the
+first beat of the next packet, with PARTITION 16 or more, is processed in the cycle after the
+token. The first case declares two gaps two cycles apart behind the gapped commit of one
+packet and the FORMAT fault of the next, the second three gaps in consecutive cycles behind
+the same two faults, and the third two gaps in consecutive cycles behind the FORMAT fault
+alone. The test checks every GAP
+fault against the model, with the declared gaps in their order, and GAPS, E[p], SYNCED[p] and
+EPOCH[p] of each partition concerned, after the case and again after one in-order packet of
+each of those partitions, whose items must not be gapped.
+
+These cases are tested at the unit because their port timing cannot be arranged from the top
+level. The context manager sends declarations at least two cycles apart, so two of them queue
+only behind two fault cycles of the framer in a row. The second of these is always the first
+beat of a packet, which must already wait in the ingress buffer when the token of the packet
+before it leaves. The cycle in which a declaration reaches the framer also depends on the
+latency of the field extractor, feature unit and context manager, which the Sutherlin-GBDT
+Interface Specification leaves free.
+
 2.6 Mutants
 -----------
 
-dv/mutants/mutants.tsv holds 39 one-line faults of the RTL. Rows M01 to M30 were drawn by
+dv/mutants/mutants.tsv holds 40 one-line faults of the RTL. Rows M01 to M30 were drawn by
 dv/mutants/draw.py, 16 in control logic and 14 in data, one to three per unit, and rows M31 to
-M39 were chosen for the paths named in section 6. Each row gives the unit, the kind, the file and line, the
+M40 were chosen for the paths named in section 6. Each row gives the unit, the kind, the file and line, the
 old and the new text, and the unit test that must catch the fault. draw.py took each fault
 from a fixed list of operators, and later draws only add rows. make mutants
 applies each fault to a copy of the repository and runs its test, which must fail. make
@@ -1684,6 +1704,10 @@ The 10 points not hit are listed in holes.txt. The list of cover points holds 16
 which the two optional ones were not hit. The top-level tests with coverage took 35 minutes of
 wall time beside the rest of the CI run on an 8-core machine, of which test_scrub_full_rate
 alone took 25 minutes.
+
+After that run, the RTL cover property declare_queued of sgb_msg_framer became a required
+point of the list. make coverage has not been run with it since. A coverage run of the framer
+unit test alone (run_tests.py --coverage --unit framer) hit it in five cycles.
 
 4. Limits
 =========
@@ -2302,8 +2326,10 @@ the units listed in dv/mutants/ci_units.txt, which names every unit, and
 Rows M01 to M30 were drawn by draw.py, which picks lines with shuf on a fixed seed and takes
 each fault from a fixed list of operators. Rows M31 to M39 were written for the modules
 that the draw left without a row, as faults that a designer could write: a lost qualifier, a
-wrong index or bit position, and an off-by-one compare or bound. Every one of them names a
-unit test, and the following table gives the check of that test that fails.
+wrong index or bit position, and an off-by-one compare or bound. Row M40 was written for the
+queue of declared gaps in sgb_msg_framer, which no test filled past one entry before the
+directed cases of section 2.5. Every one of them names a unit test, and the following table
+gives the check of that test that fails.
 
 +-------+---------------------+----------------------------------------------------+------------------------+
 | Row   | Module              | Fault                                              | Check that fails       |
@@ -2339,6 +2365,10 @@ unit test, and the following table gives the check of that test that fails.
 | M39   | sgb_crc32           | the CRC taken over the low 32 bits of each 64-bit  | CRC of the preloaded   |
 |       |                     | word                                               | image                  |
 +-------+---------------------+----------------------------------------------------+------------------------+
+| M40   | sgb_msg_framer      | the queue of declared gaps two entries deep, so a  | assertion              |
+|       |                     | third declaration that arrives while two wait is   | declare_never_lost,    |
+|       |                     | refused                                            | then the GAP faults    |
++-------+---------------------+----------------------------------------------------+------------------------+
 
 M33, M36, M37 and M38 passed their unit tests as those tests stood, so the tests were
 extended. The feature unit test counts the FEATURE scrub passes under traffic beside the
@@ -2349,4 +2379,7 @@ counts of the record FIFO. The buffer unit test checks the packet ID of every fa
 order. The context unit test arms an SCB flip after the write-back of a packet's first
 message, so that the commit drain finds it in the packet's second entry. In the last run of
 rows M31 to M39 (run_mutants.py with two build jobs) every row was killed. M33, M36, M37 and
-M38 were also run against the unit tests before the extension, and each passed them.
+M38 were also run against the unit tests before the extension, and each passed them. M40
+passed the framer unit test before its directed cases were added. It was then run with the
+framer rows M05 to M07 and M35, and M05, M07, M35 and M40 were killed and M06 proved
+equivalent.

@@ -35,6 +35,14 @@ class SequenceModel:
         self.epoch = [0] * PARTITIONS
         self.counts = {name: 0 for name in CNT}
         self.faults = []
+        self.own_gaps = []
+        self.declared_gaps = []
+
+    def declare(self, part, pkt_id):
+        """A gap declared after the commit of a packet that was not gapped."""
+        self.epoch[part] = (self.epoch[part] + 1) & 0xFFFFFFFF
+        self.counts["GAPS"] += 1
+        self.declared_gaps.append((part, pkt_id))
 
     def packet(self, pkt):
         """Items for one packet, given its payload, usable length and status."""
@@ -155,6 +163,7 @@ class SequenceModel:
             if gapped:
                 self.epoch[part] = (self.epoch[part] + 1) & 0xFFFFFFFF
                 self.counts["GAPS"] += 1
+                self.own_gaps.append((part, pkt["pkt_id"]))
         return items
 
 
@@ -257,8 +266,9 @@ def main():
     kinds_seen = set()
 
     def add_packet(kind, latency=False, part=None, sop_lane=None, cut_at=None,
-                   part_byte=None, lengths=None):
+                   part_byte=None, lengths=None, pad=None, tight=False, arm=None):
         nonlocal pkt_id
+        this_id = pkt_id
         if part is None:
             part = rng.randrange(PARTITIONS)
         if sop_lane is None:
@@ -316,7 +326,7 @@ def main():
         elif kind == "ecc":
             ecc_at = rng.randrange(0, nbeats)
         beats, usable, failed = to_beats(pay, sop_lane, status, cut, overrun_at, ecc_at,
-                                         pad_beat=rng.random() < 0.2)
+                                         pad_beat=rng.random() < 0.2 if pad is None else pad)
         slot = rng.randrange(2)
         pkt = dict(payload=pay, declared=declared, usable=usable, failed=failed,
                    tuser=status.get("tuser", 0), pkt_id=pkt_id, slot=slot,
@@ -334,13 +344,16 @@ def main():
                 it["order"] = order.get(k, 0)
                 order[k] = it["order"] + 1
         expect.extend(items)
-        for beat in beats:
-            gap = 0 if latency else rng.choice([0, 0, 0, 1, 2, rng.randrange(0, 6)])
+        for k, beat in enumerate(beats):
+            gap = 0 if latency or tight else rng.choice([0, 0, 0, 1, 2, rng.randrange(0, 6)])
+            if arm is not None and k == len(beats) - 1:
+                stim.append("Q %d " % len(arm) + " ".join("%d %d %08x" % d for d in arm))
             stim.append("B %d %016x %02x %d %d %08x %d %d %d %d %d %d" % (
                 gap, beat["data"], beat["keep"], beat["sop"], beat["eop"], pkt_id, slot,
                 declared, beat["tuser"], beat["lenerr"], beat["overrun"], beat["ecc"]))
         kinds_seen.add(kind)
         pkt_id = (pkt_id + rng.randrange(1, 3)) & 0xFFFFFFFF
+        return this_id
 
     def add_host():
         op = rng.choice([1, 2])
@@ -379,6 +392,44 @@ def main():
     for _ in range(6):
         add_packet("normal", latency=True)
 
+    # Gap declarations queued behind faults of the framer. The last beat of
+    # packet G is empty, so its token is the only item of that beat and leaves
+    # in the cycle after the beat is taken, and the first beat of B, whose
+    # PARTITION is out of range, follows at once. A gapped G and B give two
+    # fault cycles in a row. Each declaration is given by its cycle after the
+    # one in which G's last beat is taken, and its partition.
+    stim.append("W")
+    own_start = len(model.own_gaps)
+    declared_start = len(model.declared_gaps)
+    cases = [
+        (((0, 3), (2, 9)), 5, "gap"),
+        (((0, 11), (1, 4), (2, 11)), 11, "gap"),
+        (((1, 7), (2, 2)), 7, "normal"),
+    ]
+
+    def short():
+        return [rng.randrange(16, 65) for _ in range(rng.randrange(1, 3))]
+
+    for declarations, part_g, kind_g in cases:
+        ids = [add_packet("normal", part=p, tight=True, lengths=short())
+               for _, p in declarations]
+        add_packet("normal", part=part_g, tight=True, lengths=short())
+        arm = [(offset, p, i) for (offset, p), i in zip(declarations, ids)]
+        add_packet(kind_g, part=part_g, tight=True, lengths=short(), pad=True, arm=arm)
+        for _, p, i in arm:
+            model.declare(p, i)
+        add_packet("bad_partition", tight=True, lengths=short())
+        touched = sorted({p for _, p in declarations} | {part_g})
+        for follow in (False, True):
+            if follow:
+                for p in touched:
+                    add_packet("normal", part=p, tight=True, lengths=short())
+            stim.append("W")
+            for p in touched:
+                stim.append("E %d %016x %d %08x %d" % (p, model.expected[p], model.synced[p],
+                                                      model.epoch[p], model.counts["GAPS"]))
+    stim.append("X %d" % len(cases))
+
     missing = [(lane, length) for lane in range(8) for length in range(16, 65)
                if (lane, length) not in cover]
     if missing:
@@ -390,6 +441,11 @@ def main():
     with open(out / "faults.txt", "w") as f:
         for index, fault_pkt in model.faults:
             f.write("F %04x %08x\n" % (index, fault_pkt))
+    with open(out / "gaps.txt", "w") as f:
+        for part, gap_pkt in model.own_gaps[own_start:]:
+            f.write("O %04x %08x\n" % (part, gap_pkt))
+        for part, gap_pkt in model.declared_gaps[declared_start:]:
+            f.write("D %04x %08x\n" % (part, gap_pkt))
     with open(out / "final.txt", "w") as f:
         for name, idx in CNT.items():
             f.write("C %d %d\n" % (idx, model.counts[name]))

@@ -23,6 +23,8 @@ module tb_framer;
   logic           item_valid;
   logic           item_ready;
   gap_declare_t   gap_declare;
+  gap_declare_t   random_declare;
+  gap_declare_t   directed_declare;
   logic           gap_event;
   logic           busy;
   reg_req_t       reg_req;
@@ -88,7 +90,9 @@ module tb_framer;
       end
       if (fault.valid && fault.code == FAULT_GAP) begin
         gap_faults++;
-        if (declared_open.exists({fault.index[3:0], fault.pkt_id})) begin
+        if (directed_mode) begin
+          check_gap_fault();
+        end else if (declared_open.exists({fault.index[3:0], fault.pkt_id})) begin
           declared_open[{fault.index[3:0], fault.pkt_id}]--;
           if (declared_open[{fault.index[3:0], fault.pkt_id}] == 0) begin
             declared_open.delete({fault.index[3:0], fault.pkt_id});
@@ -97,6 +101,10 @@ module tb_framer;
       end
       if (dut.declare_waiting && !dut.declare_go) begin
         declare_waits++;
+      end
+      queued_q <= dut.declare_count > 1;
+      if (dut.declare_count > 1 && !queued_q) begin
+        queued_episodes++;
       end
     end
   end
@@ -128,31 +136,151 @@ module tb_framer;
   int unsigned declared_open  [logic [PART_W+PKT_ID_W-1:0]];
   int unsigned declare_waits;
   int unsigned declare_spacing;
+  bit          random_declare_off;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gap_declare     <= '0;
+      random_declare  <= '0;
       declare_spacing <= 0;
     end else begin
-      gap_declare <= '0;
+      random_declare <= '0;
       declare_spacing <= (declare_spacing == 0) ? 0 : declare_spacing - 1;
-      if (!driver_done && declare_spacing == 0 && $urandom_range(0, 99) < 4) begin
-        gap_declare.valid     <= 1'b1;
-        gap_declare.partition <= PART_W'($urandom_range(0, PARTITIONS - 1));
-        gap_declare.pkt_id    <= $urandom();
-        declare_spacing       <= $urandom_range(1, 6);
+      if (!driver_done && !random_declare_off && declare_spacing == 0
+          && $urandom_range(0, 99) < 4) begin
+        random_declare.valid     <= 1'b1;
+        random_declare.partition <= PART_W'($urandom_range(0, PARTITIONS - 1));
+        random_declare.pkt_id    <= $urandom();
+        declare_spacing          <= $urandom_range(1, 6);
       end
-      if (gap_declare.valid) begin
+      if (random_declare.valid && !directed_mode) begin
         declared_total++;
-        declared_part[gap_declare.partition]++;
-        if (declared_open.exists({gap_declare.partition, gap_declare.pkt_id})) begin
-          declared_open[{gap_declare.partition, gap_declare.pkt_id}]++;
+        declared_part[random_declare.partition]++;
+        if (declared_open.exists({random_declare.partition, random_declare.pkt_id})) begin
+          declared_open[{random_declare.partition, random_declare.pkt_id}]++;
         end else begin
-          declared_open[{gap_declare.partition, gap_declare.pkt_id}] = 1;
+          declared_open[{random_declare.partition, random_declare.pkt_id}] = 1;
         end
       end
     end
   end
+
+  // ===========================================================================
+  // Declarations queued behind faults of the framer
+  // ===========================================================================
+
+  bit          directed_mode;
+  logic        queued_q;
+  int unsigned queued_episodes;
+
+  assign gap_declare = directed_mode ? directed_declare : random_declare;
+
+  typedef struct packed {
+    logic [15:0]         index;
+    logic [PKT_ID_W-1:0] pkt_id;
+  } gap_entry_t;
+
+  // A GAP entry of the directed cases is the next one of its packet's own gap
+  // or the next declared gap. Declared gaps keep their order, but may follow
+  // the faults of later packets.
+  gap_entry_t own_gaps     [$];
+  gap_entry_t declared_gaps[$];
+
+  task automatic check_gap_fault();
+    gap_entry_t entry;
+    entry = '{index: fault.index, pkt_id: fault.pkt_id};
+    if (own_gaps.size() != 0 && own_gaps[0] == entry) begin
+      void'(own_gaps.pop_front());
+    end else if (declared_gaps.size() != 0 && declared_gaps[0] == entry) begin
+      void'(declared_gaps.pop_front());
+    end else begin
+      $fatal(1, "GAP fault index %h packet %h at cycle %0d, expected %p or %p", fault.index,
+             fault.pkt_id, cycle, own_gaps, declared_gaps);
+    end
+  endtask
+
+  task automatic read_gaps();
+    int                  fd;
+    string               tag;
+    logic [        15:0] index;
+    logic [PKT_ID_W-1:0] pkt_id;
+    gap_entry_t          entry;
+
+    fd = $fopen("gaps.txt", "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open gaps.txt");
+    end
+    while ($fscanf(fd, "%s %h %h", tag, index, pkt_id) == 3) begin
+      entry = '{index: index, pkt_id: pkt_id};
+      if (tag == "O") begin
+        own_gaps.push_back(entry);
+      end else begin
+        declared_gaps.push_back(entry);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Declarations at their cycles from the one in which the armed beat is
+  // taken, driven on falling edges
+  gap_declare_t armed_gaps   [$];
+  int unsigned  armed_offsets[$];
+
+  task automatic declare_armed();
+    gap_declare_t gaps   [$];
+    int unsigned  offsets[$];
+    gaps    = armed_gaps;
+    offsets = armed_offsets;
+    armed_gaps.delete();
+    armed_offsets.delete();
+    for (int unsigned k = 0; gaps.size() != 0; k++) begin
+      directed_declare = '0;
+      if (offsets[0] == k) begin
+        directed_declare = gaps.pop_front();
+        void'(offsets.pop_front());
+      end
+      @(negedge clk);
+    end
+    directed_declare = '0;
+  endtask
+
+  // The framer drains, and the random declarations stop before the directed
+  // cases drive the port
+  task automatic wait_idle();
+    random_declare_off = 1'b1;
+    do begin
+      repeat (4) @(negedge clk);
+    end while (busy || item_valid || random_declare.valid);
+    directed_mode = 1'b1;
+  endtask
+
+  task automatic check_partition(input int part, input logic [63:0] expected, input int synced,
+                                 input logic [31:0] epoch, input int unsigned gaps);
+    logic [31:0] rdata;
+    logic        error;
+
+    epoch += declared_part[part];
+    gaps  += declared_total;
+    reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part), '0, rdata, error);
+    if (error || rdata != expected[31:0]) begin
+      $fatal(1, "EXPECTED_LO[%0d] %h, expected %h", part, rdata, expected[31:0]);
+    end
+    reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 4), '0, rdata, error);
+    if (error || rdata != expected[63:32]) begin
+      $fatal(1, "EXPECTED_HI[%0d] %h, expected %h", part, rdata, expected[63:32]);
+    end
+    reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 8), '0, rdata, error);
+    if (error || rdata != epoch) begin
+      $fatal(1, "EPOCH[%0d] %h, expected %h", part, rdata, epoch);
+    end
+    reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 12), '0, rdata, error);
+    if (error || rdata != 32'(synced)) begin
+      $fatal(1, "SYNCED[%0d] %h, expected %0d", part, rdata, synced);
+    end
+    if (counters[CNT_GAPS] != gaps || gap_events != gaps || gap_faults != gaps) begin
+      $fatal(1, "GAPS %0d, gap events %0d, GAP faults %0d, expected %0d", counters[CNT_GAPS],
+             gap_events, gap_faults, gaps);
+    end
+  endtask
 
   // ===========================================================================
   // Source
@@ -193,6 +321,11 @@ module tb_framer;
     int    keep, sop, eop, slot, length, tuser, lenerr, overrun, ecc, op;
     logic [31:0] pkt_id;
     logic [31:0] symbol;
+    int unsigned  declarations, offset, part_index;
+    logic [31:0]  declared_pkt;
+    logic [63:0]  expected;
+    int unsigned  synced, gaps, part, cases;
+    logic [31:0]  epoch;
 
     fd = $fopen("stim.txt", "r");
     if (fd == 0) begin
@@ -220,11 +353,38 @@ module tb_framer;
         beat.status.overrun      = 1'(overrun);
         beat.status.ecc_error    = 1'(ecc);
         beat_valid               = 1'b1;
+        if (armed_gaps.size() != 0) begin
+          while (!beat_ready) @(negedge clk);
+          fork
+            declare_armed();
+          join_none
+        end
         do @(negedge clk); while (!beat_taken);
         beat_valid = 1'b0;
         beat       = 'x;
       end else if (kind == "L") begin
         latency_mode = 1'b1;
+      end else if (kind == "Q") begin
+        code = $fscanf(fd, "%d", declarations);
+        repeat (declarations) begin
+          code = $fscanf(fd, "%d %d %h", offset, part_index, declared_pkt);
+          armed_offsets.push_back(offset);
+          armed_gaps.push_back('{valid: 1'b1, partition: PART_W'(part_index),
+                                 pkt_id: declared_pkt});
+        end
+      end else if (kind == "W") begin
+        wait_idle();
+      end else if (kind == "E") begin
+        code = $fscanf(fd, "%d %h %d %h %d", part, expected, synced, epoch, gaps);
+        check_partition(part, expected, synced, epoch, gaps);
+      end else if (kind == "X") begin
+        code = $fscanf(fd, "%d", cases);
+        if (queued_episodes != cases) begin
+          $fatal(1, "two declarations queued in %0d of %0d cases", queued_episodes, cases);
+        end
+        if (own_gaps.size() != 0 || declared_gaps.size() != 0) begin
+          $fatal(1, "GAP faults missing: %p %p", own_gaps, declared_gaps);
+        end
       end else begin
         code = $fscanf(fd, "%d %d %h", gap, op, symbol);
         repeat (gap) @(negedge clk);
@@ -402,6 +562,9 @@ module tb_framer;
     idle_cycles   = 0;
     driver_done   = 1'b0;
     latency_mode  = 1'b0;
+    directed_mode = 1'b0;
+    directed_declare   = '0;
+    random_declare_off = 1'b0;
     beats_taken   = 0;
     latency_items = 0;
     latency_beats = 0;
@@ -412,6 +575,7 @@ module tb_framer;
     if (expect_fd == 0 || fault_fd == 0) begin
       $fatal(1, "cannot open expect.txt or faults.txt");
     end
+    read_gaps();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(negedge clk);
@@ -435,8 +599,8 @@ module tb_framer;
     if (declare_waits == 0) begin
       $fatal(1, "no declared gap met a fault of the framer");
     end
-    $display("declared gaps %0d, %0d cycles waiting behind a framer fault", declared_total,
-             declare_waits);
+    $display("declared gaps %0d, %0d cycles waiting behind a framer fault, %0d queued cases",
+             declared_total, declare_waits, queued_episodes);
     $display("latency checked on %0d items, %0d beats in %0d cycles without gaps",
              latency_items, latency_beats, latency_last - latency_first + 1);
     $display("items checked %0d, cycles %0d", items_checked, cycle);
