@@ -1360,12 +1360,32 @@ the one-cycle ready, as the register file does. tb_reg_checks.svh adds checked w
 and polls, tb_check.svh the error count, watchdog and verdict, and tb_unit_pkg.sv the byte
 mask of a beat.
 
+The framer unit test ends with three directed cases in which gap declarations queue behind
+faults of the framer (cover property declare_queued of sgb_msg_framer). In each case the last
+beat of a packet is empty, so that its packet-end token is the only item of the beat, and the
+first beat of the next packet, with PARTITION 16 or more, is processed in the cycle after the
+token. The first case declares two gaps two cycles apart behind the gapped commit of one
+packet and the FORMAT fault of the next, the second three gaps in consecutive cycles behind
+the same two faults, and the third two gaps in consecutive cycles behind the FORMAT fault
+alone. The test checks every GAP
+fault against the model, with the declared gaps in their order, and GAPS, E[p], SYNCED[p] and
+EPOCH[p] of each partition concerned, after the case and again after one in-order packet of
+each of those partitions, whose items must not be gapped.
+
+These cases are tested at the unit because their port timing cannot be arranged from the top
+level. The context manager sends declarations at least two cycles apart, so two of them queue
+only behind two fault cycles of the framer in a row. The second of these is always the first
+beat of a packet, which must already wait in the ingress buffer when the token of the packet
+before it leaves. The cycle in which a declaration reaches the framer also depends on the
+latency of the field extractor, feature unit and context manager, which the Sutherlin-GBDT
+Interface Specification leaves free.
+
 2.6 Mutants
 -----------
 
-dv/mutants/mutants.tsv holds 40 one-line faults of the RTL. Rows M01 to M30 were drawn by
+dv/mutants/mutants.tsv holds 41 one-line faults of the RTL. Rows M01 to M30 were drawn by
 dv/mutants/draw.py, 16 in control logic and 14 in data, one to three per unit, and rows M31 to
-M40 were chosen for the paths named in section 6. Each row gives the unit, the kind, the file and line, the
+M41 were chosen for the paths named in section 6. Each row gives the unit, the kind, the file and line, the
 old and the new text, and the unit test that must catch the fault. draw.py took each fault
 from a fixed list of operators, and later draws only add rows. make mutants
 applies each fault to a copy of the repository and runs its test, which must fail. make
@@ -1627,6 +1647,9 @@ after a rename, fails the target in the same way as one that no test hits.
 |                    |                  | because a host write of another word takes   |                  |
 |                    |                  | the write port in the same cycle             |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
+| sgb_msg_framer     | declare_queued   | a second gap declaration arrives while the   | framer unit test |
+|                    |                  | first still waits behind a framer fault      |                  |
++--------------------+------------------+----------------------------------------------+------------------+
 
 The filter reads all 32 words in the cycle of a frame's lookup, which takes beat 5 of the
 frame (bytes 40 to 47), and writes back one corrected word per cycle, the lowest first. The
@@ -1716,6 +1739,10 @@ the parser and ingress unit tests, in which write_back_waits was hit three times
 failed only on the data of the runs left out (the other unit tests and every top-level test). The top-level tests with coverage took 35 minutes of
 wall time beside the rest of the CI run on an 8-core machine, of which test_scrub_full_rate
 alone took 25 minutes.
+
+After that run, the RTL cover property declare_queued of sgb_msg_framer became a required
+point of the list. make coverage has not been run with it since. A coverage run of the framer
+unit test alone (run_tests.py --coverage --unit framer) hit it in five cycles.
 
 4. Limits
 =========
@@ -2334,8 +2361,10 @@ the units listed in dv/mutants/ci_units.txt, which names every unit, and
 Rows M01 to M30 were drawn by draw.py, which picks lines with shuf on a fixed seed and takes
 each fault from a fixed list of operators. Rows M31 to M39 were written for the modules
 that the draw left without a row, as faults that a designer could write: a lost qualifier, a
-wrong index or bit position, and an off-by-one compare or bound. Every one of them names a
-unit test, and the following table gives the check of that test that fails.
+wrong index or bit position, and an off-by-one compare or bound. Rows M40 and M41 were written for
+the waiting write-back of sgb_ingress_filter and the queue of declared gaps in
+sgb_msg_framer, which no test reached before the directed cases of section 2.5. Every one of them names a unit test, and the following table
+gives the check of that test that fails.
 
 +-------+---------------------+----------------------------------------------------+------------------------+
 | Row   | Module              | Fault                                              | Check that fails       |
@@ -2375,6 +2404,10 @@ unit test, and the following table gives the check of that test that fails.
 |       |                     | cancels that write-back instead of its own, so the | lookups after the host |
 |       |                     | corrected word is never written                    | write                  |
 +-------+---------------------+----------------------------------------------------+------------------------+
+| M41   | sgb_msg_framer      | the queue of declared gaps two entries deep, so a  | assertion              |
+|       |                     | third declaration that arrives while two wait is   | declare_never_lost,    |
+|       |                     | refused                                            | then the GAP faults    |
++-------+---------------------+----------------------------------------------------+------------------------+
 
 M33, M36, M37 and M38 passed their unit tests as those tests stood, so the tests were
 extended. The feature unit test counts the FEATURE scrub passes under traffic beside the
@@ -2390,3 +2423,8 @@ M38 were also run against the unit tests before the extension, and each passed t
 Row M40 was written for the filter's waiting write-back, which no test reached before the
 parser unit test was extended, and it passed that test as it stood. The extended test
 kills it, together with the filter's and parser's drawn rows M01 and M02.
+
+Row M41 was written for the framer's queue of declared gaps. It
+passed the framer unit test before its directed cases were added. It was then run with the
+framer rows M05 to M07 and M35, and M05, M07, M35 and M41 were killed and M06 proved
+equivalent.
