@@ -133,12 +133,16 @@ pnr:
 	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
 	[ -z "$$failed" ] || { echo "pnr: failed:$$failed"; exit 1; }
 
+# A unit that needs more hold buffers than the resizer's default of 20% of its
+# instances is given its own limit here (hold_percent_UNIT := 30). None does at present.
+
 pnr-unit:
 	mkdir -p $(PNR_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGB_ROOT=$(CURDIR) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT)) DESIGN_NAME=$(call unit_design,$(UNIT)) \
 	  SGB_CUT="$(call unit_cut,$(UNIT))" \
 	  VERILOG_TOP_PARAMS="$(call unit_params,$(call unit_design,$(UNIT)),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
+	  SGB_HOLD_BUFFER_PERCENT="$(hold_percent_$(UNIT))" \
 	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
 	  status=$${PIPESTATUS[0]}; \
 	  python3 syn/pnr_report.py $(PNR_DIR)/$(UNIT) && exit $$status

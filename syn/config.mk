@@ -73,7 +73,7 @@ export PLACE_DENSITY      ?= 0.55
 # clock, whose latency did not follow. This is a target of the repair only: the
 # checks of make pnr are the SDC's.
 export HOLD_SLACK_MARGIN       = 20
-export SGB_HOLD_BUFFER_PERCENT = 50
+export SGB_HOLD_BUFFER_PERCENT ?=
 export PRE_CTS_TCL             = $(SGB_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(SGB_ROOT)/syn/pnr_hold.tcl
 
