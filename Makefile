@@ -133,8 +133,12 @@ pnr:
 	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
 	[ -z "$$failed" ] || { echo "pnr: failed:$$failed"; exit 1; }
 
-# A unit that needs more hold buffers than the resizer's default of 20% of its
-# instances is given its own limit here (hold_percent_UNIT := 30). None does at present.
+# Per-unit settings of syn/pnr_unit.tcl: a hold buffer limit above the resizer's
+# default of 20% of the instances (hold_percent_UNIT), and a global routing derate
+# below the platform's 25% (routing_adjustment_UNIT). The tree level has about 4,800
+# pins on a die that its node bank macros fill, and its global routing ended with
+# two overflowing edges at 25%.
+routing_adjustment_sgb_tree_level := 0.20
 
 pnr-unit:
 	mkdir -p $(PNR_DIR)
@@ -143,6 +147,7 @@ pnr-unit:
 	  SGB_CUT="$(call unit_cut,$(UNIT))" \
 	  VERILOG_TOP_PARAMS="$(call unit_params,$(call unit_design,$(UNIT)),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
 	  SGB_HOLD_BUFFER_PERCENT="$(hold_percent_$(UNIT))" \
+	  SGB_ROUTING_ADJUSTMENT="$(routing_adjustment_$(UNIT))" \
 	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
 	  status=$${PIPESTATUS[0]}; \
 	  python3 syn/pnr_report.py $(PNR_DIR)/$(UNIT) && exit $$status

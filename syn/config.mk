@@ -74,8 +74,9 @@ export PLACE_DENSITY      ?= 0.55
 # checks of make pnr are the SDC's.
 export HOLD_SLACK_MARGIN       = 20
 export SGB_HOLD_BUFFER_PERCENT ?=
-export PRE_CTS_TCL             = $(SGB_ROOT)/syn/pnr_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL    = $(SGB_ROOT)/syn/pnr_hold.tcl
+export SGB_ROUTING_ADJUSTMENT  ?=
+export PRE_CTS_TCL             = $(SGB_ROOT)/syn/pnr_unit.tcl
+export PRE_GLOBAL_ROUTE_TCL    = $(SGB_ROOT)/syn/pnr_unit.tcl
 
 # Slack by corner and unrouted nets, for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL   = $(SGB_ROOT)/syn/pnr_final.tcl

@@ -1,5 +1,5 @@
 # =============================================================================
-# pnr_hold.tcl : hold buffer limit of one unit for timing repair
+# pnr_unit.tcl : per-unit repair and routing settings
 # =============================================================================
 
 # The resizer stops adding hold buffers at 20% of the instances. A unit that
@@ -12,4 +12,12 @@ if {[info exists ::env(SGB_HOLD_BUFFER_PERCENT)]
   proc repair_timing_helper {args} {
     sgb_repair_timing_helper -max_buffer_percent $::env(SGB_HOLD_BUFFER_PERCENT) {*}$args
   }
+}
+
+# The platform derates every routing layer by 25% for global routing. A unit
+# whose pins crowd its edges can take a smaller derate (routing_adjustment_UNIT),
+# because the detailed router still checks every track.
+if {[info exists ::env(SGB_ROUTING_ADJUSTMENT)] && $::env(SGB_ROUTING_ADJUSTMENT) ne ""} {
+  set_global_routing_layer_adjustment \
+    $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER) $::env(SGB_ROUTING_ADJUSTMENT)
 }
