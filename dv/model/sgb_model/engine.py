@@ -836,7 +836,7 @@ class Engine(errors.ErrorPaths):
         if regs.FILTER_BASE <= addr < regs.FILTER_BASE + 0x80:
             entry, port = (addr - regs.FILTER_BASE) // 8, addr & 4
             value = self.filter_port[entry] & 0x8000FFFF if port else self.filter_addr[entry]
-            return self.host_table_read(regs.ARR_FILTER, (entry, port), value)
+            return self.host_table_read(regs.ARR_FILTER, (entry, port), value, index=entry)
         raise ValueError(f"no expected value for register 0x{addr:04x}")
 
     # -------------------------------------------------------------------------
