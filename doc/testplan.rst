@@ -230,7 +230,7 @@ built in the three configurations of the following table.
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 131 runs of 122 tests. full_lanes has the tree array, and with it the node and
+The list holds 134 runs of 125 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -876,6 +876,56 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | first for a alone and ahead of eight others at line rate, |
 |                                      | and the lookup in every other committing case.            |
 +--------------------------------------+-----------------------------------------------------------+
+| test_edge_filter_writes_meet         | Reduced configuration, scrub stopped. A filter word of    |
+|                                      | entry 6 is stored with one flipped bit, and the host      |
+|                                      | writes another filter word while the corrected word is    |
+|                                      | written back: the address or port of entry 3 or 11, or    |
+|                                      | the other word of entry 6 with its own value. In four     |
+|                                      | sweeps of 32 attempts the reader is the filter lookup of  |
+|                                      | a frame and the write follows beat 3 of that frame by 0   |
+|                                      | to 31 cycles. In two sweeps of 12 attempts the reader is  |
+|                                      | a host read and the write is presented with it or held    |
+|                                      | back by up to 11 cycles. After every attempt both words   |
+|                                      | must read back as written and the corrected word must be  |
+|                                      | clean, and frames to the old and the new destination of   |
+|                                      | the written entry must be dropped and accepted. The ECC   |
+|                                      | counters and every ECC_CORRECTED entry are compared after |
+|                                      | each sweep, the PACKET_ID of a frame's entry excepted.    |
+|                                      | Each frame sweep reached write_back_waits of              |
+|                                      | sgb_ingress_filter at one of its 32 delays, and the host  |
+|                                      | read sweeps never did.                                    |
++--------------------------------------+-----------------------------------------------------------+
+| test_edge_filter_fault_packet_id     | Reduced configuration, scrub stopped. A correctable       |
+|                                      | address word and a correctable port word of entry 0, each |
+|                                      | found by the filter lookup of a frame that is accepted,   |
+|                                      | must enter ECC_CORRECTED with ARRAY 0, INDEX 0 and the    |
+|                                      | PACKET_ID of that packet, which its signal and confirm    |
+|                                      | records carry. The entry that a dropped frame's lookup    |
+|                                      | queues is compared without its PACKET_ID.                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_edge_gaps_back_to_back          | Reduced configuration, scrub stopped, one signaling       |
+|                                      | instrument in each of partitions 0 to 3. Short packets at |
+|                                      | one beat per cycle, 0 to 64 idle cycles apart, declare    |
+|                                      | gaps on two or three partitions in a row: gapped packets  |
+|                                      | and heartbeats, a RESET packet behind a gap of the same   |
+|                                      | partition, a failing gapped packet between them, and      |
+|                                      | gapped heartbeats behind 91 status messages. A host       |
+|                                      | operation on a fourth partition follows three gapped      |
+|                                      | heartbeats by 0 to 39 cycles. The same sweeps run while   |
+|                                      | an unused TYPE word is uncorrectable, so that every       |
+|                                      | packet declares a gap. Then an UPDATE word is made        |
+|                                      | uncorrectable in each of 32 rounds by a status message    |
+|                                      | behind an evaluating quote, and the heartbeats after it   |
+|                                      | declare gaps among packets that end in format errors. The |
+|                                      | in-order packets after each gap must score their          |
+|                                      | instruments as stale until a snapshot or a host clear.    |
+|                                      | The counters, EPOCH of every partition, IRQ_STATUS.GAP    |
+|                                      | and the GAP entries are compared after every batch, in    |
+|                                      | packet order except where a corrupt table's gap can       |
+|                                      | follow a later packet's entries (Interface Specification, |
+|                                      | section 6.2). The declarations reach declare_waits of     |
+|                                      | sgb_msg_framer but never declare_queued.                  |
++--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
 ----------------------
@@ -895,11 +945,12 @@ The checks and corner cases that the requirements name are covered as in the fol
 | frame end and a failed frame restores it | test_two_msgs_failing_frame,                          |
 |                                          | test_marker_last_beat_tuser and the random tests      |
 +------------------------------------------+-------------------------------------------------------+
-| No signal after a gap uses a stale       | test_gap_snapshot, test_gap_host_clear, and           |
-| instrument before its snapshot or a host | test_err_program_tables for the gap that a            |
-| clear                                    | table-corrupt abort declares: the expected features   |
-|                                          | of a stale instrument have every state word missing,  |
-|                                          | so stale use changes the score                        |
+| No signal after a gap uses a stale       | test_gap_snapshot, test_gap_host_clear,               |
+| instrument before its snapshot or a host | test_edge_gaps_back_to_back for gaps declared in      |
+| clear                                    | quick succession, and test_err_program_tables for the |
+|                                          | gap that a table-corrupt abort declares: the expected |
+|                                          | features of a stale instrument have every state word  |
+|                                          | missing, so stale use changes the score               |
 +------------------------------------------+-------------------------------------------------------+
 | Latency of 56 cycles                     | test_latency_32b and                                  |
 |                                          | test_latency_adjacent_markers, group 1                |

@@ -8,13 +8,14 @@ from . import fp
 from . import profile as pf
 from . import regs
 from .engine import ModelImage, KIND_FP32, KIND_SIGNED, KIND_SYMBOL, KIND_UNSIGNED
-from .error_tests import (check_disarmed, drain_faults, finish, host_read_result, inject,
-                          start)
-from .frames import MODE_BURST, MODE_LINE, Message, build_frame, packet_payload
+from .error_tests import (check_disarmed, check_ecc, check_irq, drain_faults, finish,
+                          host_read_result, inject, start)
+from .frames import MODE_BURST, MODE_FLOOD, MODE_LINE, Message, build_frame, packet_payload
 from .scenario import SINK_RANDOM, SINK_READY, SINK_STALLED
 from .tests import ALWAYS_HIGH, NEVER, close, same_partition, test, thresholds
 
 IRQ_ERRORS = regs.IRQ_FAULT | regs.IRQ_OVERFLOW | regs.IRQ_GAP | regs.IRQ_RETIRED
+FULL = 0xFFFFFFFF
 
 # -----------------------------------------------------------------------------
 # Rank trees
@@ -1736,6 +1737,422 @@ def test_edge_write_back_races(sc):
     for array in (regs.ARR_TYPE, regs.ARR_FIELD, regs.ARR_UPDATE, regs.ARR_FEATURE):
         sc.report(regs.ecc_corrected_addr(array), f"ECC_CORRECTED[{array}] of the scrub races")
     close(sc, items + [moved], partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# Host filter writes beside the write-back of another corrected filter word
+# -----------------------------------------------------------------------------
+
+PROBE_ENTRY = 6
+PROBE_DESTINATION = (0x0A060006, 7006)
+WRITTEN_ENTRIES = {3: (0x0A030003, 7003), 11: (0x0A0B000B, 7011)}
+FRAME_DELAYS = 32
+READ_DELAYS = 12
+
+
+def address_text(value):
+    return ".".join(str(value >> shift & 0xFF) for shift in (24, 16, 8, 0))
+
+
+def filter_word(entry, port):
+    return regs.filter_port(entry) if port else regs.filter_addr(entry)
+
+
+def filter_value(sc, entry, port):
+    return sc.engine.filter_port[entry] if port else sc.engine.filter_addr[entry]
+
+
+def filter_frame(feed, entry_value, **args):
+    """A heartbeat of partition 0 to one destination, accepted or dropped as the filter
+    decides."""
+    address, port = entry_value
+    return feed.frame(0, [], dst=address_text(address), dport=port, **args)
+
+
+@test
+def test_edge_filter_writes_meet(sc):
+    """Scrub stopped. A filter word is stored with one flipped bit, a reader finds it and
+    writes the corrected word back, and the host writes another filter word around the
+    same cycle. The reader is a frame's filter lookup, and the host write follows a fixed
+    beat of that frame by 0 to 31 cycles. Then the reader is a host read, and the write
+    is presented together with it or held back by up to 11 cycles. The written word is an
+    entry that the frame does not match, or the other word of the probe entry rewritten
+    with its own value, so the frame is accepted in every order. After every attempt both
+    words must read back as written, the corrected word without a second ECC event, and
+    frames to the old and the new destination of the written entry must be dropped and
+    accepted. The ECC counters and the ECC_CORRECTED entries are compared exactly after
+    each sweep, except the PACKET_ID of an entry found by a frame, which
+    test_edge_filter_fault_packet_id compares."""
+    rng = random.Random(524)
+    items = same_partition(sc, 2)
+    a = items[0]
+    feed = pf.Feed()
+    start(sc, items)
+    filters = dict(WRITTEN_ENTRIES)
+    filters[PROBE_ENTRY] = PROBE_DESTINATION
+    for entry, (address, port) in sorted(filters.items()):
+        sc.write(regs.filter_addr(entry), address)
+        sc.write(regs.filter_port(entry), port | 1 << 31)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)]), filter_frame(feed, PROBE_DESTINATION)])
+
+    def new_value(entry, port, attempt):
+        if entry == PROBE_ENTRY:
+            return filter_value(sc, entry, port)
+        address, base = WRITTEN_ENTRIES[entry]
+        if port:
+            return (base + 100 * (attempt % 2)) | 1 << 31
+        return (address & 0xFFFF00FF) | (attempt + 1) << 8
+
+    def destination(entry):
+        return (sc.engine.filter_addr[entry], sc.engine.filter_port[entry] & 0xFFFF)
+
+    def check_words(corrected, written, label):
+        sc.read(filter_word(*written), f"{label} written word")
+        sc.read(filter_word(*corrected), f"{label} corrected word")
+
+    def check_destinations(entry, before, label):
+        """Frames to the entry's destination before the write and after it."""
+        if entry == PROBE_ENTRY:
+            return
+        after = destination(entry)
+        sc.comment(f"{label}: {address_text(before[0])}:{before[1]} dropped, "
+                   f"{address_text(after[0])}:{after[1]} accepted")
+        sc.send([filter_frame(feed, before), filter_frame(feed, after)])
+
+    def arm_probe(corrected, attempt):
+        # a port word keeps its flip in the port bits, so an uncorrected word misses
+        bit = attempt % 16 if corrected[1] else (attempt * 7) % 32
+        arm_single(sc, regs.ARR_FILTER, bit)
+        sc.write(filter_word(*corrected), filter_value(sc, *corrected))
+
+    def frame_sweep(corrected, written, label):
+        sc.comment(f"{label}, found by a frame's filter lookup")
+        for delay in range(FRAME_DELAYS):
+            attempt = f"{label} {delay} cycles behind beat 3"
+            before = destination(written[0])
+            arm_probe(corrected, delay)
+            frame = filter_frame(feed, PROBE_DESTINATION)
+            batch = sc.send([frame], wait=False)
+            # the destination address and port end in beat 4
+            sc.wait_beat(frame, 3)
+            sc.idle(delay)
+            sc.write(filter_word(*written), new_value(*written, delay))
+            sc.wait_sent(batch)
+            sc.idle(40)
+            check_words(corrected, written, attempt)
+            check_destinations(written[0], before, attempt)
+        close_sweep(label, {regs.F_ECC_CORRECTED: (FULL, 0)})
+
+    def read_sweep(corrected, written, label):
+        sc.comment(f"{label}, found by a host read")
+        for delay in range(READ_DELAYS):
+            attempt = f"{label} write held {delay} cycles"
+            before = destination(written[0])
+            arm_probe(corrected, delay)
+            sc.host_timing(delay, delay, 0, 0)
+            sc.held_command(filter_word(*written), new_value(*written, delay))
+            sc.read(filter_word(*corrected), f"{attempt} corrected word as read")
+            sc.held_answer(attempt, timeout=1000)
+            sc.host_timing(0, 0, 0, 0)
+            sc.idle(20)
+            check_words(corrected, written, attempt)
+            check_destinations(written[0], before, attempt)
+        close_sweep(label)
+
+    def close_sweep(label, masks=None):
+        sc.idle(100)
+        check_ecc(sc, label)
+        check_irq(sc, label)
+        drain_faults(sc, label, masks)
+
+    frame_sweep((PROBE_ENTRY, 0), (3, 0), "address of entry 6 corrected, address of entry 3 "
+                "written")
+    frame_sweep((PROBE_ENTRY, 1), (11, 1), "port of entry 6 corrected, port of entry 11 "
+                "written")
+    frame_sweep((PROBE_ENTRY, 0), (PROBE_ENTRY, 1), "address of entry 6 corrected, its port "
+                "rewritten")
+    frame_sweep((PROBE_ENTRY, 1), (PROBE_ENTRY, 0), "port of entry 6 corrected, its address "
+                "rewritten")
+    read_sweep((PROBE_ENTRY, 1), (3, 0), "port of entry 6 corrected, address of entry 3 "
+               "written")
+    read_sweep((PROBE_ENTRY, 0), (PROBE_ENTRY, 1), "address of entry 6 corrected, its port "
+               "rewritten")
+
+    sc.comment("traffic through the probe entry and the written entries")
+    sc.send([feed.frame(0, [pf.quote(a, rng)], dst=address_text(PROBE_DESTINATION[0]),
+                        dport=PROBE_DESTINATION[1])]
+            + [filter_frame(feed, destination(entry)) for entry in sorted(WRITTEN_ENTRIES)])
+    finish(sc, items)
+
+
+@test
+def test_edge_filter_fault_packet_id(sc):
+    """Scrub stopped. A correctable FILTER word found by the filter lookup of a frame
+    that the filter accepts enters ECC_CORRECTED with the PACKET_ID of that packet, for
+    an address word and for a port word, and the signal and confirm records of the
+    packet carry the same ID. The entry of a dropped frame has no packet, so its
+    PACKET_ID is not compared."""
+    rng = random.Random(526)
+    items = same_partition(sc, 2)
+    a = items[0]
+    feed = pf.Feed()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    for port in (False, True):
+        label = f"{'port' if port else 'address'} word of entry 0 found by a packet"
+        sc.comment(label)
+        arm_single(sc, regs.ARR_FILTER, 9 if port else 20)
+        sc.write(filter_word(0, port), filter_value(sc, 0, port))
+        sc.send([feed.frame(0, [pf.quote(a, rng)])])
+        sc.wait_records()
+        check_ecc(sc, label)
+        drain_faults(sc, label)
+    label = "port word of entry 1 found by a dropped frame"
+    sc.comment(label)
+    arm_single(sc, regs.ARR_FILTER, 4)
+    sc.write(filter_word(1, True), filter_value(sc, 1, True))
+    sc.send([feed.frame(0, [pf.quote(a, rng)], dst="10.99.0.1", advance=False)])
+    sc.idle(100)
+    check_ecc(sc, label)
+    drain_faults(sc, label, {regs.F_ECC_CORRECTED: (FULL, 0)})
+    sc.send([feed.frame(0, [pf.quote(a, rng)])])
+    finish(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Gap declarations in quick succession
+# -----------------------------------------------------------------------------
+
+GAP_SPACINGS = [0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64]
+CORRUPT_TYPE = 14
+HOST_DELAYS = 40
+BEHIND_DELAYS = 32
+
+
+def read_faults_in_order(sc, label):
+    """Every entry of the queue through FAULT_LO and FAULT_HI, in queue order. The test
+    holds only entries of the message framer here, which enter in the order of their
+    events."""
+    count = len(sc.engine.fault_queue)
+    sc.read(regs.FAULT_COUNT, f"{label} FAULT_COUNT")
+    for k in range(count):
+        sc.read(regs.FAULT_LO, f"{label} entry {k} FAULT_LO")
+        sc.read(regs.FAULT_HI, f"{label} entry {k} FAULT_HI")
+    sc.read(regs.FAULT_COUNT, f"{label} FAULT_COUNT after reading")
+
+
+@test
+def test_edge_gaps_back_to_back(sc):
+    """Scrub stopped, one instrument in each of partitions 0 to 3, every instrument
+    signaling. Short packets at one beat per cycle, 0 to 64 idle cycles apart, declare
+    gaps on two or three partitions in a row: gapped packets and heartbeats, a RESET
+    packet right behind a gap on the same partition, a failing gapped packet among them,
+    which declares nothing, and gapped heartbeats queued behind 91 status messages. The
+    in-order packets that follow must score their instruments as stale, and a snapshot
+    or a host clear makes them current again. A host operation on a fourth partition is
+    then written 0 to 39 cycles behind three gapped heartbeats. Next a TYPE word of an
+    unused type is made uncorrectable, so every packet aborts and declares a gap, and
+    the same sweeps run with in-order packets and heartbeats. After the word is
+    rewritten every instrument must score as stale until its snapshot or a host clear.
+    Last, an UPDATE word is made uncorrectable in each of 32 rounds, found by a status
+    message behind an evaluating quote, and the heartbeats that follow declare gaps
+    while the packets between them end in format errors. EPOCH of every partition, the
+    counters and the GAP entries are compared after every batch, in the order of the
+    packets where the Interface Specification fixes it."""
+    rng = random.Random(525)
+    items = []
+    for p in range(4):
+        item = pf.Instrument(2600 + 17 * p, (p * 41 + 9) % sc.instruments, p)
+        items.append(item)
+    partitions = tuple(range(4))
+    feed = pf.Feed()
+    start(sc, items)
+    for item in items:
+        thresholds(sc, item, ALWAYS_HIGH)
+
+    def fill(group):
+        """Packets that leave every instrument of the group current with valid words."""
+        return [feed.frame(item.partition, [pf.quote(item, rng), pf.trade(item, rng),
+                                            pf.tick(item, rng), pf.status(item, rng)])
+                for item in group]
+
+    sc.send(fill(items))
+
+    def burst(frames, spacing, delays=None, wait=True):
+        """Frames back to back at one beat per cycle, spacing idle cycles apart, or the
+        idle cycles that delays gives for a frame."""
+        sc.spacing = False
+        for k, frame in enumerate(frames):
+            frame.mode = MODE_FLOOD
+            frame.idle = 300 if k == 0 else (delays or {}).get(k, spacing)
+        batch = sc.send(frames, wait=wait)
+        sc.spacing = True
+        return batch
+
+    def check_batch(label, ordered=True):
+        sc.wait_records()
+        sc.set_enable(False)
+        sc.check_counters(label)
+        sc.check_sequence(partitions)
+        sc.read(regs.IRQ_STATUS, f"{label} IRQ_STATUS", mask=IRQ_ERRORS)
+        sc.write(regs.IRQ_STATUS, regs.IRQ_GAP)
+        if ordered:
+            read_faults_in_order(sc, label)
+        else:
+            drain_faults(sc, label)
+        sc.set_enable(True)
+
+    def backlog(item):
+        return feed.frame(item.partition, [pf.status(item, rng) for _ in range(91)])
+
+    def gapped(item, messages, skip=2, **args):
+        p = item.partition
+        return feed.frame(p, messages, sequence=feed.next[p] + skip, **args)
+
+    def refresh(stale, round_):
+        """A snapshot for half of the stale instruments and a host clear for the others,
+        each followed by a quote that shows the instrument current again."""
+        for k, item in enumerate(stale):
+            if (k + round_) % 2:
+                sc.send([feed.frame(item.partition, [pf.snapshot(item, rng),
+                                                     pf.quote(item, rng)])])
+            else:
+                sc.host_clear(item.symbol)
+                sc.send(fill([item]))
+
+    def host_operation_sweep(kind, declaring):
+        """Three declaring heartbeats at one beat per cycle, and a host operation on the
+        fourth partition written 0 to HOST_DELAYS - 1 cycles after the first one ends."""
+        for delay in range(HOST_DELAYS):
+            p, q, r, s = [items[(delay + k) % 4] for k in range(4)]
+            code = regs.CMD_HOST_READ if delay % 2 else regs.CMD_HOST_CLEAR
+            label = f"{kind} with a host operation {delay} cycles behind"
+            sc.comment(label)
+            frames = [declaring(item) for item in (p, q, r)]
+            sc.write(regs.COMMAND_ARG, s.symbol)
+            batch = burst(frames, 0, wait=False)
+            sc.wait_beat(frames[0], len(frames[0].beats()) - 1)
+            sc.idle(delay)
+            sc.write(regs.COMMAND, code)
+            sc.poll(regs.COMMAND_STATUS, 1, 0, 100000, "COMMAND_STATUS.BUSY")
+            sc.wait_sent(batch)
+            check_batch(label)
+
+    sc.comment("gapped packets of different partitions in quick succession")
+    for round_, spacing in enumerate(GAP_SPACINGS):
+        p, q, r, s = [items[(round_ + k) % 4] for k in range(4)]
+        pattern = round_ % 5
+        label = f"gap round {round_}, {spacing} cycles apart"
+        sc.comment(label)
+        if pattern == 0:
+            frames = [gapped(p, [pf.quote(p, rng)]), gapped(q, []),
+                      feed.frame(p.partition, [pf.quote(p, rng)]),
+                      feed.frame(q.partition, [pf.quote(q, rng)])]
+            stale = [p, q]
+        elif pattern == 1:
+            frames = [gapped(p, []), gapped(q, []), gapped(r, [], skip=1000),
+                      feed.frame(p.partition, [pf.quote(p, rng)]),
+                      feed.frame(r.partition, [pf.quote(r, rng)])]
+            stale = [p, q, r]
+        elif pattern == 2:
+            restart = rng.getrandbits(64)
+            frames = [gapped(p, [pf.status(p, rng)]), gapped(q, [pf.quote(q, rng)]),
+                      feed.frame(p.partition, [pf.quote(p, rng)], sequence=restart,
+                                 reset=True),
+                      feed.frame(p.partition, [pf.quote(p, rng)])]
+            stale = [p, q]
+        elif pattern == 3:
+            frames = [gapped(p, [pf.quote(p, rng)]),
+                      gapped(q, [pf.snapshot(q, rng)], advance=False, tuser=True),
+                      gapped(r, [pf.status(r, rng)]),
+                      feed.frame(q.partition, [pf.quote(q, rng)]),
+                      feed.frame(r.partition, [pf.quote(r, rng)])]
+            stale = [p, r]
+        else:
+            # 91 status messages arrive faster than the state path takes them, so the
+            # gapped heartbeats behind them leave the ingress buffer back to back
+            frames = [backlog(s), gapped(p, []), gapped(q, []), gapped(r, []),
+                      feed.frame(p.partition, [pf.quote(p, rng)])]
+            stale = [p, q, r]
+        burst(frames, spacing)
+        check_batch(label)
+        refresh(stale, round_)
+
+    host_operation_sweep("gapped heartbeats", lambda item: gapped(item, []))
+
+    sc.comment(f"TYPE[{CORRUPT_TYPE}] uncorrectable, so every packet aborts and declares a gap")
+    sc.set_enable(False)
+    inject(sc, regs.ARR_TYPE, bit_a=3, bit_b=9)
+    sc.write(regs.type_addr(CORRUPT_TYPE), 0)
+    check_disarmed(sc, f"the write of TYPE[{CORRUPT_TYPE}]")
+    sc.read(regs.type_addr(CORRUPT_TYPE), "corrupt TYPE word as read", mask=0)
+    check_ecc(sc, "corrupt TYPE word")
+    drain_faults(sc, "corrupt TYPE word")
+    sc.set_enable(True)
+    for round_, spacing in enumerate(GAP_SPACINGS):
+        p, q, r, s = [items[(round_ + k) % 4] for k in range(4)]
+        label = f"corrupt table round {round_}, {spacing} cycles apart"
+        sc.comment(label)
+        if round_ % 4 == 3:
+            frames = [backlog(s)] + [feed.frame(item.partition, []) for item in (p, q, r, p, q)]
+        elif round_ % 4 == 0:
+            frames = [feed.frame(p.partition, []), feed.frame(q.partition, []),
+                      feed.frame(r.partition, []), feed.frame(s.partition, [])]
+        elif round_ % 4 == 1:
+            frames = [feed.frame(p.partition, [pf.quote(p, rng)]),
+                      feed.frame(q.partition, [pf.status(q, rng)]),
+                      gapped(p, []), feed.frame(p.partition, [pf.quote(p, rng)])]
+        else:
+            frames = [feed.frame(p.partition, [pf.status(p, rng)]),
+                      feed.frame(q.partition, [pf.quote(q, rng)], advance=False, tuser=True),
+                      feed.frame(q.partition, [pf.quote(q, rng)],
+                                 sequence=feed.next[q.partition] - 1, advance=False),
+                      feed.frame(r.partition, [pf.quote(r, rng)])]
+        burst(frames, spacing)
+        # The GAP entry of a gap that a corrupt table declares can follow that of a
+        # later gapped packet, so a batch with both is matched in any order
+        check_batch(label, ordered=round_ % 4 != 1)
+
+    host_operation_sweep("corrupt table", lambda item: feed.frame(item.partition, []))
+
+    sc.comment(f"TYPE[{CORRUPT_TYPE}] rewritten: every instrument is stale until refreshed")
+    sc.set_enable(False)
+    sc.write(regs.type_addr(CORRUPT_TYPE), 0)
+    sc.set_enable(True)
+    sc.send([feed.frame(item.partition, [pf.quote(item, rng)]) for item in items])
+    refresh(items, 0)
+    sc.send([feed.frame(item.partition, [pf.quote(item, rng)]) for item in items])
+
+    sc.comment("declarations released behind an evaluation, among format errors")
+    update_word = regs.update_addr(pf.T_STATUS, 10)
+    update_value = sc.engine.update_reg[pf.T_STATUS][10][0]
+    for delay in range(BEHIND_DELAYS):
+        a, b = items[delay % 4], items[(delay + 1) % 4]
+        label = f"declarations behind an evaluation, {delay} cycles later"
+        sc.comment(label)
+        sc.set_enable(False)
+        inject(sc, regs.ARR_UPDATE, bit_a=2, bit_b=5)
+        sc.write(update_word, update_value)
+        sc.set_enable(True)
+        # b's status message finds the word, and the heartbeats behind it declare
+        # gaps while the framer meets the format errors of the packets after them
+        frames = [feed.frame(a.partition, [pf.quote(a, rng)]),
+                  feed.frame(b.partition, [pf.status(b, rng)])]
+        for k in range(4):
+            item = items[(delay + k) % 4]
+            frames += [feed.frame(item.partition, []),
+                       feed.frame(item.partition, [], advance=False, trailer=bytes(8)),
+                       build_frame(packet_payload(16 + k, 5, []))]
+        burst(frames, 0, {2: delay})
+        check_batch(label, ordered=False)
+        sc.set_enable(False)
+        sc.write(update_word, update_value)
+        sc.set_enable(True)
+    refresh(items, 1)
+    sc.send([feed.frame(item.partition, [pf.quote(item, rng)]) for item in items])
+    finish(sc, items, partitions=partitions)
 
 
 # -----------------------------------------------------------------------------
