@@ -1437,7 +1437,9 @@ THRESHOLD fault that an evaluation's prefetch found carries that evaluation's pa
 ----------------
 
 The fault queue holds 64 entries of 64 bits. Each unit enters at most one fault per cycle,
-and the faults of one unit enter in the order of their events. Faults of different units in
+and the faults of one unit enter in the order of their events. The event of a declared gap is
+its application in the message framer, so its GAP fault can follow faults of later packets
+(section 6.2). Faults of different units in
 the same cycle enter in the order of their source numbers, lowest first, as given in the
 following table.
 
