@@ -8,6 +8,10 @@ proc selected {args} {
   return [tee -q -s result.string select -list {*}$args]
 }
 
+proc lines {text} {
+  return [lsearch -all -inline -not -exact [split $text "\n"] ""]
+}
+
 set top $::env(DESIGN_NAME)
 set pattern {}
 foreach module $::env(SGB_CUT) {
@@ -20,6 +24,39 @@ foreach module $::env(SGB_CUT) {
 select -set cut_cells {*}$pattern
 if {[llength [selected @cut_cells]] == 0} {
   error "cut: no instance of $::env(SGB_CUT) in $top"
+}
+
+# A connection by expression (a select, an inversion) has a net without a
+# name, which expose skips, and its logic would be removed with the instance.
+# Such a net is named after the instance pin it reaches.
+foreach module $::env(SGB_CUT) {
+  set ports {}
+  foreach port [lines [selected =$module/x:*]] {
+    lappend ports [lindex [split $port /] end]
+  }
+  foreach cell [lines [selected $top/t:$module]] {
+    set instance [lindex [split $cell /] end]
+    foreach port $ports {
+      set unnamed {}
+      foreach wire [lines [selected $cell %x1:+\[$port\] $cell %d]] {
+        set name [string range $wire [string length $top/] end]
+        if {[string index $name 0] eq "\$"} {
+          lappend unnamed $name
+        }
+      }
+      set part 0
+      foreach name $unnamed {
+        set new_name ${instance}_$port
+        if {[llength $unnamed] > 1} {
+          append new_name _$part
+        }
+        yosys cd $top
+        yosys rename $name $new_name
+        yosys cd ..
+        incr part
+      }
+    }
+  }
 }
 select -set cut_driven @cut_cells %co1 @cut_cells %d
 select -set cut_read @cut_cells %ci1 @cut_cells %d @cut_driven %d
