@@ -85,6 +85,7 @@ cut_sgb_feature_unit    := sgb_feature_lane sgb_fp_mul_bf16 sgb_feature_tables s
 cut_sgb_feature_update  := sgb_fp_fma_bf16
 cut_sgb_field_extractor := sgb_field_lane
 cut_sgb_context_mgr     := sgb_context_ring
+cut_sgb_error_mgr       := sgb_ram_1r1w
 
 # Top module and cut modules of a unit or piece: $(call unit_design,UNIT)
 unit_design = $(firstword $(subst ., ,$(1)))
@@ -92,7 +93,9 @@ unit_cut    = $(if $(filter %.rest,$(1)),$(cut_$(call unit_design,$(1))))
 
 # Size parameters of a unit alone: $(call unit_params,UNIT,LANES,INSTRUMENTS). The
 # level piece is the deepest level, which has the largest node banks, and the RAM
-# piece is the evaluation queue's storage (4 words of 2,190 bits in flops).
+# piece is the evaluation queue's storage (4 words of 2,190 bits in flops), the
+# widest instance of the module, which also stands for the 16 fault queue banks
+# of the error manager (4 words of 72 bits).
 trees_per_lane = $(shell echo $$((128 / $(1))))
 unit_params = $(strip \
   $(if $(filter sgb_model_store sgb_tree_array sgb_leaf_reduce,$(1)),LANES $(2)) \
@@ -122,7 +125,7 @@ PNR_UNITS       ?= sgb_model_store sgb_ingress_buffer sgb_decision sgb_regfile s
                    sgb_ram_1r1w sgb_tree_array.rest sgb_feature_lane sgb_fp_fma_bf16 \
                    sgb_fp_mul_bf16 sgb_feature_tables sgb_feature_update.rest sgb_feature_results \
                    sgb_feature_unit.rest sgb_leaf_reduce \
-                   sgb_context_ring sgb_context_mgr.rest sgb_error_mgr sgb_field_lane \
+                   sgb_context_ring sgb_context_mgr.rest sgb_error_mgr.rest sgb_field_lane \
                    sgb_field_extractor.rest
 
 # Every unit is run and checked, and the target fails at the end if any unit did
