@@ -77,7 +77,7 @@ given in the following table.
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them, for the units listed in dv/mutants/ci_units.txt (at present all, so make mutants runs the same rows) | yes |
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
-| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision passes, sgb_model_store meets timing but its clock arrival lies below the SDC latency it ran with, sgb_tree_level misses setup after two attempts, the rest has not been run with it, Sutherlin-GBDT Known Issues, K2 and K43); the tree array, feature unit, field extractor and context manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
+| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision passes, sgb_model_store meets timing but its clock arrival lies below the SDC latency it ran with, sgb_tree_level misses setup after two attempts, the rest has not been run with it, Sutherlin-GBDT Known Issues, K2 and K43); the tree array, feature unit, field extractor, context manager and error manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
 | make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, and in Verilator assignments and flops written in place, with the largest units verilated apart as libraries), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (results below) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
@@ -96,6 +96,7 @@ removed first. The pieces are given in the following table.
 | sgb_feature_unit | sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16, sgb_feature_tables, sgb_feature_update.rest (the state word update and write-back without its 16 FMAs), sgb_feature_results (the four feature registers of one lane), sgb_feature_unit.rest (intake, item registers, the operand select of the multipliers and the evaluation output, without its 16 lanes, 16 multipliers, program tables, update and 16 feature register groups) |
 | sgb_field_extractor | sgb_field_lane, sgb_field_extractor.rest (the extractor without its 16 field lanes) |
 | sgb_context_mgr | sgb_context_ring, sgb_context_mgr.rest (the manager without its ring) |
+| sgb_error_mgr | sgb_error_mgr.rest (acceptance, write stage, read side, counters and register window, without the 16 fault queue banks), the banks as sgb_ram_1r1w (4 words of 72 bits, the same module as the evaluation queue's storage, whose wider piece stands for them) |
 
 Every simulation starts from random initial state on a fixed seed (the seed lists are
 named in the test plan). `.ci/run` starts make coverage at once, beside lint, elaboration and
@@ -106,6 +107,90 @@ and the mutants' equivalence proofs start before their tests. make formal runs t
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
 the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, on an 8-core machine beside the layout of sgb_model_store, ended after 2,125 s (35 minutes, Known Issues, K41). Lint, elaboration, 15 unit tests, 146 coverage runs (the 131 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived) passed. Its coverage report failed on one new model cover point that was hit but not yet listed; with the point added, the report passes on the data of that run, with line coverage 99.9%, branch coverage 99.4% and all 158 required cover points of the test plan hit (Test Plan, section 3.4). The coverage builds took 8 to 10 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+
+## Split paths
+
+A cut splits every register-to-register path of its unit that crosses it. Each piece times
+its side of such a path to the cut with the budget of its own part, given by piece and port
+in the split path section of syn/constraints.sdc, so that the parts add up to the period
+less the uncertainty (3,075 ps). The parts are shared by the delays that OpenSTA measured at
+the slow corner on the netlists of make synth-unit at reduced size. A short part gets twice
+its delay plus 50 ps, and the longest part keeps the rest. Where that would leave the
+longest part less than 1.5 times its delay, every part gets the same multiple of its own.
+A connection made by an expression (the operand select of the multipliers, for example) is
+cut on a net named after the instance pin, such as g_product_0_u_mul_a_i. The split paths
+are given in the following table, in which a unit port counts as a part of 937.5 ps where a
+path starts or ends there.
+
+| Path (ports at the cuts) | Parts in ps | Sum |
+|---|---|---|
+| Tree level compare to the read address two levels down and to the position register of the next level (next_position_o, next_position, eval_addr and g_level_*_position, read_addr_i and position_i) | level 2,575, lane 100, level 400 (the level address figure of the SDC) | 3,075 |
+| Evaluation queue head to the issue of the tree array and back into the queue (head_valid_o, head_after_token_o, token_valid_o, head_pop, then ram_read, ram_write, accept_o, or token_pop) | queue 850 to 900, array 300 to 350, queue 1,275 to 1,350, then the RAM's read or word enables 550 or 600, or the array's in-flight count 525, or queue 850, array 1,700 and queue 525 by token_pop | 3,075 |
+| Fault queue writes and reads (bank_write, bank_write_row, bank_read) | error manager 2,475, RAM 600, or unit port 937.5, error manager 1,587.5 and RAM 550 | 3,075 |
+| Queue busy and accepted slot (busy_o, accept_slot_o) | queue 1,925, array 212.5, unit port 937.5, or unit port 937.5, queue 1,612.5, array 525 | 3,075 |
+| Node bank check of a level to the write-back register of its lane (eval_ce_o and eval_ue_o, then writeback_eval or eval_fault_level) | level 1,625, array 1,100 or 725, lane 350 or 725 | 3,075 |
+| Host, scrub and write-back requests to the node banks and the lanes (maint_lane_req, maint_we, maint_writeback, maint_slot, maint_level, maint_addr, maint_wdata, maint_flip, writeback_load) | unit port 937.5 (node_req_i), array 1,387.5 to 1,737.5, level or lane 400 to 750 | 3,075 |
+| Node bank words between a level and its lane (bank_rdata_o, eval_corrected_o, writeback_code) | level 700, lane 2,375, or level 2,750, lane 325, or lane 2,625, level 450 | 3,075 |
+| Stage and front registers of the feature unit, and the FMA results, through the update to a lane's word input (stage_q, front_same_q, front_ctx_q, blend, lane_word_o) | unit 400 or 250, or FMA 250, then update 450 to 600, lane 2,225 | 3,075 |
+| Front registers of the feature unit and the update to the lanes and FMAs (front_value_q, front_coef_q, before_q) | register side 250 or 275, lane or FMA 2,800 or 2,825 | 3,075 |
+| Program select of a feature lane (g_lane_*_u_lane_program_i) | unit 500, lane 2,575 | 3,075 |
+| Program table rows to the multipliers (update_ctrl_o, g_product_*_u_mul_a_i, update_coef_o) | tables 1,125, unit 475, multiplier 1,475, or unit port 937.5, unit 662.5, multiplier 1,475, or tables 1,500, multiplier 1,575 | 3,075 |
+| Program table use and its check (use_tables, use_ue_o) | unit port 937.5 (rsp_valid_i), unit 462.5, tables 1,675, or tables 575 after use_i and unit 1,100 | 3,075 |
+| Program table fault and lane result (bad_o, value_o of the lane) | tables 2,650, unit 425, or lane 2,800, results 275 | 3,075 |
+| Message plan through a field lane and back (the plan bits of the lanes, raw_o, launch, value_o of the lane) | extractor 1,375, lane 975, extractor 725, or extractor 2,875, lane 200, or lane 1,950, extractor 187.5, unit port 937.5 | 3,075 |
+| Context probe through the ring (probe, probe_slot, newest_spec_o, newest_com_o, older_com_o, alloc) | manager 1,175, ring 850 or 975, manager 1,050 or 925, or manager 325 to alloc and ring 725 | 3,075 |
+| State write grant through the ring (state_write_grant, drain_fault_o, drain_ce_count_o, drain_ue_count_o, host_clear_done_o, tokens_done_o) | unit port 937.5 (wb_i), manager 1,087.5, ring 450, manager 600, or ring 300, manager 1,725, ring 1,050 | 3,075 |
+| Epoch select (epoch_partition, epoch_o) | manager 375, ring 700, manager 2,000 | 3,075 |
+| Other ring and manager signals (init_done, alloc_clear, alloc_lost, alloc_pkt_id, scb_read, full_o, drained_o, read_ctx_o, read_poison_o, read_ce_o, read_ue_o, read_ce_count_o, read_ue_count_o, state_write_index_o, state_write_ctx_o, state_write_poison_o, busy_o) | cut at 425 to 2,775 by the same rule | 3,075 |
+
+The other cut ports meet only a register or a macro pin on the other side and keep the
+30 % of a unit port. In the tree array these are the head entry and token of the
+evaluation queue, its drop reports, injection done and write and read pointers, the queue
+word written to the RAM and read from it, the feature vectors, read enables, slots, issue
+numbers, compare vector and initialization flag sent to the levels, the lane's maintenance
+read and check, and the level's evaluation address. In the error manager they are the
+fault queue write data, read pointer and read words. In the feature unit they are the
+other front registers, the pass number and valid, the missing flags of the lanes, the
+feature programs of the result registers, take_item, the tables' row ready and feature
+programs, the update's after words and instrument, the results, the lane's valid, pass and
+missing flag, and the products. In the field extractor they are the two-beat window and
+the fraction width of a field lane, and in the context manager the allocated slot, read
+entry, tail index, clear pending, state write, drain done and injection done. The split
+paths with the least room are the context probe through the ring (1.32 times the
+synthesized delay of each part), the stage register of the feature unit through the
+update to a lane (1.33 times) and the program select of a feature lane (1.42 times).
+
+The pieces were synthesized again with these budgets (make synth-unit UNIT=name
+SYNTH_LANES=4 SYNTH_INSTRUMENTS=256), with the results in the following table. The error
+manager's 16 banks are the same module as the evaluation queue's storage, and one bank was
+synthesized alone at its own size (4 words of 72 bits) for the table.
+
+| Piece | Cells | Flops | Macros | Worst setup slack |
+|---|---|---|---|---|
+| sgb_tree_level | 10,393 | 270 | 4 | 231.1 ps |
+| sgb_tree_lane.rest | 4,231 | 169 | 0 | 78.6 ps |
+| sgb_eval_queue.rest | 28,578 | 2,357 | 0 | 292.8 ps |
+| sgb_ram_1r1w (evaluation queue storage, 4 words of 2,190 bits) | 44,296 | 10,950 | 0 | 303.1 ps |
+| sgb_ram_1r1w (one fault queue bank, 4 words of 72 bits) | 1,463 | 360 | 0 | 355.7 ps |
+| sgb_tree_array.rest | 22,817 | 5,281 | 0 | 141.3 ps |
+| sgb_feature_lane | 8,933 | 298 | 0 | 335.3 ps |
+| sgb_fp_fma_bf16 | 5,582 | 298 | 0 | 152.0 ps |
+| sgb_fp_mul_bf16 | 2,440 | 98 | 0 | 589.7 ps |
+| sgb_feature_tables | 50,064 | 4,573 | 18 | 284.8 ps |
+| sgb_feature_update.rest | 28,005 | 2,329 | 0 | 121.1 ps |
+| sgb_feature_results | 4,808 | 152 | 0 | 168.7 ps |
+| sgb_feature_unit.rest | 25,017 | 2,853 | 0 | 99.1 ps |
+| sgb_field_lane | 3,402 | 210 | 0 | 133.3 ps |
+| sgb_field_extractor.rest | 39,690 | 4,848 | 8 | 127.5 ps |
+| sgb_context_ring | 39,095 | 4,783 | 11 | 65.4 ps |
+| sgb_context_mgr.rest | 26,614 | 3,280 | 13 | 84.2 ps |
+| sgb_error_mgr.rest | 39,508 | 2,991 | 0 | 1,030.1 ps |
+
+The slacks are smaller than with 30 % on both sides of a cut, because a short part now
+gets only its own budget, and the slack is the room that part keeps for wires and
+buffers. sgb_feature_unit.rest now contains the operand select of the multipliers and the
+program select and missing flags of the lanes, which the cut had removed with the
+instances before the nets were named.
 
 ## Measured results
 
