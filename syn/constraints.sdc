@@ -78,10 +78,11 @@ split_budget sgb_tree_lane.rest g_level_*_position output $level_address
 # SYNTH_INSTRUMENTS=256 (each from a register, a macro or a port of the unit,
 # whose 30 % is counted as it stands). A part that is short beside the rest of
 # its path gets twice its delay plus 50 ps and is rounded up to 25 ps, and the
-# longest part keeps the rest. Twice covers what placement added to the short
-# paths of the level piece (read_addr_i to the bank address 139 to 303 ps,
-# writeback_code_i to the bank data 188 to 389 ps), and the 50 ps is for the
-# wire across the cut. Where that would leave the longest part less than 1.5
+# longest part keeps the rest. Twice covers what placement and its buffering
+# added to the short paths of the level piece (make pnr-unit UNIT=sgb_tree_level
+# after placement, read_addr_i to the bank address 139 to 303 ps and
+# writeback_code_i to the bank data 188 to 389 ps, setup included), and the
+# 50 ps is for the wire across the cut. Where that would leave the longest part less than 1.5
 # times its delay, every part gets the same multiple of its own. A cut port that
 # meets only a register or a macro pin on the other side keeps the delay of a
 # unit port, unless that leaves the logic behind it less than 1.5 times its
