@@ -163,7 +163,8 @@ update to a lane (1.33 times) and the program select of a feature lane (1.42 tim
 The pieces were synthesized again with these budgets (make synth-unit UNIT=name
 SYNTH_LANES=4 SYNTH_INSTRUMENTS=256), with the results in the following table. The error
 manager's 16 banks are the same module as the evaluation queue's storage, and one bank was
-synthesized alone at its own size (4 words of 72 bits) for the table.
+synthesized alone at its own size for the table (SGB_DESIGN=sgb_ram_1r1w SGB_PARAMS="WIDTH
+72 DEPTH 4" bash syn/synth.sh).
 
 | Piece | Cells | Flops | Macros | Worst setup slack |
 |---|---|---|---|---|
