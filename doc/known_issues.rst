@@ -112,11 +112,3 @@ failure, so it does not fail the run.
 |        |                                                              | the wires. The whole lane times it only in     |
 |        |                                                              | make synth.                                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K44    | test:test_edge_filter_fault_packet_id fails. A correctable   | The RTL was not read to find the cause. The    |
-|        | FILTER word found by the filter lookup of a frame that the   | specification leaves only the PACKET_ID of a   |
-|        | filter accepts enters ECC_CORRECTED with PACKET_ID 0, where  | dropped frame's entry free (Test Plan, section |
-|        | the Interface Specification, section 14.5, gives the packet  | 2.3), and it gives the accepted frame its      |
-|        | whose access found it. The address word and the port word of | packet ID, so either the parser's entry or the |
-|        | an entry both do so, and CODE, ARRAY, INDEX and the ECC      | specification must change.                     |
-|        | counters are right.                                          | test_edge_filter_writes_meet masks this field. |
-+--------+--------------------------------------------------------------+------------------------------------------------+
