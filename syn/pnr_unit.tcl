@@ -16,8 +16,10 @@ if {[info exists ::env(SGB_HOLD_BUFFER_PERCENT)]
 
 # The platform derates every routing layer by 25% for global routing. A unit
 # whose pins crowd its edges can take a smaller derate (routing_adjustment_UNIT),
-# because the detailed router still checks every track.
-if {[info exists ::env(SGB_ROUTING_ADJUSTMENT)] && $::env(SGB_ROUTING_ADJUSTMENT) ne ""} {
+# because the detailed router still checks every track. The routing layers are
+# known to the flow from global routing on, so CTS skips this.
+if {[info exists ::env(SGB_ROUTING_ADJUSTMENT)] && $::env(SGB_ROUTING_ADJUSTMENT) ne ""
+    && [info exists ::env(MIN_ROUTING_LAYER)]} {
   set_global_routing_layer_adjustment \
     $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER) $::env(SGB_ROUTING_ADJUSTMENT)
 }

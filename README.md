@@ -124,7 +124,7 @@ path starts or ends there.
 
 | Path (ports at the cuts) | Parts in ps | Sum |
 |---|---|---|
-| Tree level compare to the read address two levels down and to the position register of the next level (next_position_o, next_position, eval_addr and g_level_*_position, read_addr_i and position_i) | level 2,575, lane 100, level 400 (the level address figure of the SDC) | 3,075 |
+| Tree level compare to the read address two levels down and to the position register of the next level (next_position_o, next_position, eval_addr and g_level_*_position, read_addr_i and position_i) | level 2,625, lane 100, level 350 (the level address figure of the SDC) | 3,075 |
 | Evaluation queue head to the issue of the tree array and back into the queue (head_valid_o, head_after_token_o, token_valid_o, head_pop, then ram_read, ram_write, accept_o, or token_pop) | queue 850 to 900, array 300 to 350, queue 1,275 to 1,350, then the RAM's read or word enables 550 or 600, or the array's in-flight count 525, or queue 850, array 1,700 and queue 525 by token_pop | 3,075 |
 | Fault queue writes and reads (bank_write, bank_write_row, bank_read) | error manager 2,475, RAM 600, or unit port 937.5, error manager 1,587.5 and RAM 550 | 3,075 |
 | Queue busy and accepted slot (busy_o, accept_slot_o) | queue 1,925, array 212.5, unit port 937.5, or unit port 937.5, queue 1,612.5, array 525 | 3,075 |
