@@ -531,6 +531,44 @@ The design departs from the plan in the ways listed in the following table.
 |     | site (DPL-0036 in     |          |                             |                                          |
 |     | CTS).                 |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D19 | The port delays were  | timing   | Every port delay is         | make pnr-unit UNIT=sgb_decision (passes, |
+|     | referenced to a       |          | referenced with             | hold slack 10.7 ps at BC). On its final  |
+|     | virtual clock with    |          | -reference_pin to the clock | layout the earlier SDC gives -110.0 ps   |
+|     | one latency pair, 66  |          | pin of one register of the  | on ecc_count_o[183] and -19.7 ps on      |
+|     | ps and 274 ps,        |          | unit, the first in name     | prefetch_i[35] at BC, this SDC +65.1 ps  |
+|     | measured in two       |          | order, so each corner uses  | and +13.2 ps                             |
+|     | units' layouts at BC  |          | the unit's own insertion    |                                          |
+|     | and WC. A BC hold     |          | delay and the SDC holds no  |                                          |
+|     | check then took the   |          | measured value. The latency |                                          |
+|     | WC arrival at the     |          | check of make pnr is        |                                          |
+|     | capture of an output, |          | removed.                    |                                          |
+|     | and every layout had  |          |                             |                                          |
+|     | to be measured again. |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D20 | A path of a unit that | timing   | Each cut port takes the     | make synth-unit of every piece (every    |
+|     | a layout cut splits   |          | budget of its own side of   | port pattern matched, positive slack),   |
+|     | was timed in each     |          | the path, and the parts of  | make pnr-unit UNIT=sgb_tree_level        |
+|     | piece with 30 % of    |          | every split path add up to  |                                          |
+|     | the period at the     |          | the period less the         |                                          |
+|     | cut, as if both ends  |          | uncertainty (split path     |                                          |
+|     | were unit ports. The  |          | section of                  |                                          |
+|     | tree level's compare  |          | syn/constraints.sdc).       |                                          |
+|     | paid both budgets and |          |                             |                                          |
+|     | missed setup (Known   |          |                             |                                          |
+|     | Issues, K43).         |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D21 | syn/cut.tcl deleted   | timing   | Such a connection is cut on | make synth-unit                          |
+|     | the logic of an       |          | a net named after the       | UNIT=sgb_feature_unit.rest (the operand  |
+|     | instance port         |          | instance pin, so the        | select is in the netlist)                |
+|     | connected to an       |          | expression stays in the     |                                          |
+|     | expression rather     |          | piece that holds it.        |                                          |
+|     | than a net, so the    |          |                             |                                          |
+|     | operand select of the |          |                             |                                          |
+|     | multipliers and the   |          |                             |                                          |
+|     | program select of the |          |                             |                                          |
+|     | lanes were in no      |          |                             |                                          |
+|     | piece.                |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces
 ==========================================
@@ -549,8 +587,8 @@ with proc, flatten and opt, without mapping to cells. Each output bit was traced
 combinational cells to the input ports, and the trace stopped at flops and macros. Inputs and
 outputs without the _i or _o suffix are nets of a cut instance, which become ports of the piece.
 sgb_ram_1r1w, sgb_feature_lane, sgb_fp_fma_bf16, sgb_fp_mul_bf16 and sgb_error_mgr have no such
-path. Since the changes below, sgb_tree_level is the only piece that has been synthesized and
-laid out again (Sutherlin-GBDT Known Issues, K43).
+path. Since the changes below, every piece has been synthesized again with the split path
+budgets of row D20 (README, Split paths).
 
 The paths in the following table were not needed in the same cycle and were registered at the
 producing side. The scrub pass pulses and the statistics increments now reach the error manager
