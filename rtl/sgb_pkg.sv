@@ -42,6 +42,7 @@ package sgb_pkg;
   localparam int unsigned SCB_IDX_W = 7;
   localparam int unsigned INGRESS_BEATS = 256;
   localparam int unsigned EVAL_QUEUE_DEPTH = 4;
+  localparam int unsigned LEAF_TOKEN_DEPTH = 16;
   localparam int unsigned OUT_FIFO_RECORDS = 32;
   localparam int unsigned FAULT_QUEUE_DEPTH = 64;
 

@@ -189,6 +189,7 @@ module sgb_top
   logic           [        LANES-1:0][LEAF_IDX_W-1:0] leaf_idx;
   token_t                                             tree_token;
   logic                                               tree_token_valid;
+  logic                                               tree_token_free;
 
   score_t                                             score;
 
@@ -491,6 +492,7 @@ module sgb_top
     .leaf_idx_o      (leaf_idx),
     .token_o         (tree_token),
     .token_valid_o   (tree_token_valid),
+    .token_free_i    (tree_token_free),
     .node_req_i      (node_req),
     .node_req_ready_o(node_req_ready),
     .leaf_wait_i     (leaf_wait),
@@ -519,6 +521,7 @@ module sgb_top
     .leaf_idx_i      (leaf_idx),
     .token_i         (tree_token),
     .token_valid_i   (tree_token_valid),
+    .token_free_o    (tree_token_free),
     .score_o         (score),
     .leaf_req_i      (leaf_req),
     .leaf_req_ready_o(leaf_req_ready),

@@ -14,6 +14,7 @@ module sgb_leaf_reduce
   input  logic       [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx_i,
   input  token_t                                 token_i,
   input  logic                                   token_valid_i,
+  output logic                                   token_free_o,
   output score_t                                 score_o,
 
   input  leaf_bank_req_t leaf_req_i,
@@ -44,7 +45,7 @@ module sgb_leaf_reduce
   localparam int unsigned SPATIAL = $clog2(LANES);
   localparam int unsigned TEMPORAL = $clog2(SLOTS);
   localparam int unsigned TAG_W = 4;
-  localparam int unsigned TOKEN_DEPTH = 8;
+  localparam int unsigned TOKEN_DEPTH = LEAF_TOKEN_DEPTH;
   localparam int unsigned TOKEN_W = TAG_W + $bits(token_t);
 
   localparam logic [ISSUE_SLOT_W-1:0] LAST_SLOT = ISSUE_SLOT_W'(SLOTS - 1);
@@ -259,6 +260,15 @@ module sgb_leaf_reduce
 
   assign token_due = token_head_valid && (token_head[TOKEN_W-1-:TAG_W] == scores_out_q);
   assign token_go  = token_due && !score_valid;
+
+  // Credit back to the tree array, which launches a token only into free room
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_free_o <= 1'b0;
+    end else begin
+      token_free_o <= token_go;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -22,6 +22,7 @@ module sgb_tree_array
   output logic          [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx_o,
   output token_t                                    token_o,
   output logic                                      token_valid_o,
+  input  logic                                      token_free_i,
 
   input  node_bank_req_t       node_req_i,
   output logic                 node_req_ready_o,
@@ -58,6 +59,7 @@ module sgb_tree_array
   localparam int unsigned LEAF_LATENCY = LEVELS + 2;
   localparam int unsigned INFLIGHT_W = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(EVAL_QUEUE_DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(LEAF_TOKEN_DEPTH + 1);
 
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(TREES_PER_LANE - 1);
 
@@ -138,6 +140,8 @@ module sgb_tree_array
   logic                                                  bubble_taken;
   logic                                                  want_start;
   logic                                                  launch_token;
+  logic                                                  token_room;
+  logic         [  CREDIT_W-1:0]                         tokens_out_q;
   logic                                                  may_start;
   logic                                                  start;
   logic                                                  suppress;
@@ -152,7 +156,11 @@ module sgb_tree_array
 
   // A token rides with the first issue cycle after the evaluations ahead of
   // it, and an evaluation may start beside it, so it costs no issue slot.
-  assign launch_token = queue_token_valid && !cur_active_q && !init_active;
+  // token_i of the leaf unit has no ready, so a token leaves only while the
+  // leaf unit's FIFO has room for it and every token still in the pipe, and
+  // the evaluations behind it wait in the queue.
+  assign token_room   = tokens_out_q < CREDIT_W'(LEAF_TOKEN_DEPTH);
+  assign launch_token = queue_token_valid && token_room && !cur_active_q && !init_active;
   assign want_start   = (head_valid || (head_after_token && launch_token))
                         && !cur_active_q && !init_active;
   assign may_start = want_start && !bubble_due;
@@ -214,6 +222,15 @@ module sgb_tree_array
       for (int j = 0; j < LEAF_LATENCY; j++) begin
         token_pipe_q[j+1] <= token_pipe_q[j];
       end
+    end
+  end
+
+  // Tokens launched and not yet freed by the leaf unit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_out_q <= '0;
+    end else begin
+      tokens_out_q <= tokens_out_q + CREDIT_W'(launch_token) - CREDIT_W'(token_free_i);
     end
   end
 
@@ -529,11 +546,25 @@ module sgb_tree_array
                                && (pipe_q[LEAF_LATENCY].slot != '0);
 
   `SGB_ASSERT(token_after_last_slot, token_valid_o |-> !leaf_mid_evaluation)
+
+  // Tokens between launch and the leaf unit, all covered by credit
+  logic [CREDIT_W-1:0] tokens_in_pipe;
+
+  always_comb begin
+    tokens_in_pipe = '0;
+    for (int j = 0; j <= LEAF_LATENCY; j++) begin
+      tokens_in_pipe = tokens_in_pipe + CREDIT_W'(token_pipe_q[j].valid);
+    end
+  end
+
+  `SGB_ASSERT(tokens_in_pipe_counted, tokens_in_pipe <= tokens_out_q)
 `endif
   `SGB_ASSERT(inflight_no_underflow, inflight_q[0] != '1 && inflight_q[1] != '1)
   `SGB_ASSERT_KNOWN(leaf_valid_known, leaf_slot_o.valid)
   `SGB_ASSERT_KNOWN(token_valid_known, token_valid_o)
   `SGB_ASSERT(no_issue_during_init, init_active |-> !issue.valid && !launch_token)
+  `SGB_ASSERT(token_credit_bound, tokens_out_q <= CREDIT_W'(LEAF_TOKEN_DEPTH))
+  `SGB_ASSERT(token_free_owed, token_free_i |-> tokens_out_q != '0)
   `SGB_ASSERT(inflight_bounded, 32'(inflight_q[0]) + 32'(inflight_q[1]) <= EVAL_QUEUE_DEPTH + 3)
 
 endmodule

@@ -601,3 +601,75 @@ def test_lookup_meets_drain(sc):
              tuser=True)
     sc.set_enable(True)
     finish(sc, items)
+
+
+# -----------------------------------------------------------------------------
+# Packet-end tokens released in a burst
+# -----------------------------------------------------------------------------
+
+
+@test
+def test_token_burst_flood(sc):
+    """Four packets of one evaluating quote, then 40 heartbeats, every frame at one beat
+    per cycle. The heartbeats' tokens queue behind the four evaluations and then leave the
+    evaluation queue one per cycle, while the last score is still in the reduction. The
+    same traffic follows at line rate. Every quote packet gets its signal and confirm."""
+    rng = random.Random(607)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.spacing = False
+    for mode, speed in ((MODE_FLOOD, "at one beat per cycle"), (MODE_LINE, "at line rate")):
+        sc.comment(f"4 quote packets and 40 heartbeats {speed}")
+        frames = [feed.frame(0, [pf.quote(items[k % 2], rng)], mode=mode) for k in range(4)]
+        frames += [feed.frame(0, [], mode=mode) for _ in range(40)]
+        sc.send(frames)
+        sc.wait_records()
+        sc.comment(f"a quote packet after the heartbeats {speed}")
+        sc.send([feed.frame(0, [pf.quote(a, rng)], idle=500)])
+    close_all(sc, items)
+
+
+@test
+def test_token_burst_backlog(sc):
+    """Packets of one 16-byte evaluating message at line rate arrive faster than the
+    reduced tree array issues them, so every packet's token waits behind its evaluation
+    and the ingress buffer fills. Heartbeats at line rate follow. They leave the ingress
+    buffer faster than line rate while the last evaluations issue, and their tokens then
+    leave the evaluation queue one per cycle. Input stays at line rate at the port."""
+    rng = random.Random(608)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    sc.spacing = False
+    sc.loose_groups.add(1)
+    sc.comment("group 1: 40 packets of one 16-byte evaluating message, then 40 heartbeats")
+    frames = [feed.frame(0, [pf.tick(items[k % 2], rng)], group=1) for k in range(40)]
+    frames += [feed.frame(0, [], group=1) for _ in range(40)]
+    sc.send(frames)
+    sc.wait_records()
+    sc.comment("a quote packet after the backlog")
+    sc.send([feed.frame(0, [pf.quote(a, rng)], idle=500)])
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters(reported=("EVAL_DROPPED", "SIGNALS"))
+    sc.report(regs.counter_addr("EVAL_DROPPED"), "EVAL_DROPPED", check=2)
+    sc.report(regs.counter_addr("PKT_OVERRUN"), "PKT_OVERRUN")
+    sc.check_sequence((0,))
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
+
+
+def close_all(sc, items):
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.check_sequence((0,))
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()

@@ -26,6 +26,7 @@ module tb_reduce_lanes
   logic [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx;
   token_t                           token;
   logic                             token_valid;
+  logic                             token_free;
   score_t                           score;
   leaf_bank_req_t                   leaf_req;
   logic                             leaf_req_ready;
@@ -51,6 +52,7 @@ module tb_reduce_lanes
     .leaf_idx_i       (leaf_idx),
     .token_i          (token),
     .token_valid_i    (token_valid),
+    .token_free_o     (token_free),
     .score_o          (score),
     .leaf_req_i       (leaf_req),
     .leaf_req_ready_o (leaf_req_ready),
@@ -186,6 +188,22 @@ module tb_reduce_lanes
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
+  end
+
+  // One credit back to the tree array in the cycle after each token leaves
+  logic token_left_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_n) begin
+      token_left_q <= 1'b0;
+    end else begin
+      if (token_free != token_left_q) begin
+        $display("ERROR: " , "LANES=%0d token_free_o %0d, a token left the cycle before: %0d", LANES,
+                 token_free, token_left_q);
+        errors_o++;
+      end
+      token_left_q <= score.valid && score.is_token;
+    end
   end
 
   task automatic load_expected();

@@ -30,6 +30,7 @@ module tb_tree_env #(
   logic           [ LANES-1:0][LEAF_IDX_W-1:0] leaf_idx;
   token_t                                      token;
   logic                                        token_valid;
+  logic                                        token_free;
   node_bank_req_t                              node_req;
   logic                                        node_req_ready;
   logic                                        leaf_wait;
@@ -61,6 +62,7 @@ module tb_tree_env #(
     .leaf_idx_o      (leaf_idx),
     .token_o         (token),
     .token_valid_o   (token_valid),
+    .token_free_i    (token_free),
     .node_req_i      (node_req),
     .node_req_ready_o(node_req_ready),
     .leaf_wait_i     (leaf_wait),
@@ -399,6 +401,32 @@ module tb_tree_env #(
   end
 
   // ===========================================================================
+  // Leaf unit token FIFO
+  // ===========================================================================
+
+  // Tokens leave at a random pace, one cycle in four at most, so that the
+  // credit runs out whenever tokens come back to back
+  int tokens_held;
+  int tokens_held_max;
+  bit hold_tokens;
+
+  always @(posedge clk_i) begin
+    bit go;
+    if (!rst_n) begin
+      tokens_held = 0;
+      token_free <= 1'b0;
+    end else begin
+      go = !hold_tokens && (tokens_held != 0) && ($urandom_range(3) == 0);
+      token_free <= go;
+      tokens_held = tokens_held + int'(token_valid) - int'(go);
+      if (tokens_held > tokens_held_max) tokens_held_max = tokens_held;
+      if (tokens_held > int'(LEAF_TOKEN_DEPTH)) begin
+        fail($sformatf("%0d tokens held, room for %0d", tokens_held, LEAF_TOKEN_DEPTH));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -427,6 +455,8 @@ module tb_tree_env #(
     completed       = 0;
     expected_slot   = 0;
     tokens_seen     = 0;
+    tokens_held_max = 0;
+    hold_tokens     = 1'b0;
     prefetch_seen   = 0;
     drops           = 0;
     suppressed      = 0;
@@ -496,6 +526,36 @@ module tb_tree_env #(
     if (first_latency != TPL + 9) fail($sformatf("latency %0d cycles", first_latency));
     $display("[%0d lanes] acceptance to last leaf index: %0d cycles", LANES, first_latency);
     $display("[%0d lanes] %0t: stream done", LANES, $time);
+
+    // Token burst while the leaf unit frees none. The credit lets 16 tokens
+    // out; the other 4 and the evaluation among them wait in the queue.
+    begin
+      int done_before;
+      int seen_before;
+      wait (tokens_held == 0);
+      repeat (2) @(posedge clk_i);
+      #1;
+      done_before = completed;
+      seen_before = tokens_seen;
+      hold_tokens = 1'b1;
+      push_eval(0, id);
+      id++;
+      for (int k = 0; k < 19; k++) push_token(id);
+      push_eval(1, id);
+      id++;
+      push_token(id);
+      repeat (200) @(posedge clk_i);
+      #1;
+      if (tokens_seen - seen_before != int'(LEAF_TOKEN_DEPTH)) begin
+        fail($sformatf("%0d tokens left without credit", tokens_seen - seen_before));
+      end
+      if (completed - done_before != 1) fail("evaluation overtook tokens waiting for credit");
+      hold_tokens = 1'b0;
+      wait_idle();
+      if (tokens_seen - seen_before != 20) fail("tokens lost after the credit returned");
+      if (completed - done_before != 2) fail("evaluation lost behind the token burst");
+    end
+    $display("[%0d lanes] %0t: token burst done", LANES, $time);
 
     // Burst: the queue keeps four, the rest are dropped and counted
     begin
@@ -989,8 +1049,8 @@ module tb_tree_env #(
       if (completed - done_before != 8) fail("evaluations after reset");
     end
 
-    $display("[%0d lanes] %0d evaluations, %0d tokens, %0d dropped, %0d suppressed, %0d errors",
-             LANES, completed, tokens_seen, drops, suppressed, errors);
+    $display("[%0d lanes] %0d evaluations, %0d tokens (at most %0d held), %0d dropped, %0d suppressed, %0d errors",
+             LANES, completed, tokens_seen, tokens_held_max, drops, suppressed, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end
