@@ -531,6 +531,37 @@ The design departs from the plan in the ways listed in the following table.
 |     | site (DPL-0036 in     |          |                             |                                          |
 |     | CTS).                 |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D19 | Packet-end tokens     | lost     | The tree array counts the   | test_token_burst_flood and               |
+|     | leave the tree array  | record   | tokens that it has launched | test_token_burst_backlog (fail on the    |
+|     | one per cycle once    |          | and the leaf unit has not   | previous RTL at the assertion            |
+|     | the evaluations ahead |          | yet released, and launches  | token_room, pass), tree unit test (a     |
+|     | of them have issued,  |          | a token only while fewer    | burst of 20 tokens and an evaluation     |
+|     | and the leaf and      |          | than 16 are counted. The    | while the leaf unit releases none: 16    |
+|     | reduction unit holds  |          | FIFO holds 16 tokens, which | leave, the rest wait, none lost,         |
+|     | them in a FIFO of 8   |          | covers a token stream       | passes), assertions token_credit_bound,  |
+|     | without a ready until |          | without a score to wait     | token_free_owed and                      |
+|     | the last score ahead  |          | for. A token without credit | tokens_in_pipe_counted                   |
+|     | has left, 16 cycles   |          | waits in the evaluation     |                                          |
+|     | after its last issue  |          | queue and the evaluations   |                                          |
+|     | slot arrived. In the  |          | behind it wait too          |                                          |
+|     | reduced               |          | (specification, sections    |                                          |
+|     | configuration, four   |          | 10.3 and 18).               |                                          |
+|     | quote packets and 40  |          |                             |                                          |
+|     | heartbeats at one     |          |                             |                                          |
+|     | beat per cycle, or 40 |          |                             |                                          |
+|     | packets of one        |          |                             |                                          |
+|     | 16-byte evaluating    |          |                             |                                          |
+|     | message and 40        |          |                             |                                          |
+|     | heartbeats at line    |          |                             |                                          |
+|     | rate, whose           |          |                             |                                          |
+|     | heartbeats leave the  |          |                             |                                          |
+|     | ingress buffer back   |          |                             |                                          |
+|     | to back, bring more   |          |                             |                                          |
+|     | than 8 tokens, so a   |          |                             |                                          |
+|     | token and its confirm |          |                             |                                          |
+|     | or retract could be   |          |                             |                                          |
+|     | lost.                 |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces
 ==========================================

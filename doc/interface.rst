@@ -933,6 +933,12 @@ evaluating message whose state version is unreadable (an uncorrectable STATE row
 MAP word, section 14.4), or that arrives while a program table is corrupt, produces no request
 and counts EVAL_SUPPRESSED.
 
+Packet-end tokens pass through the same queue in order with the requests, in a token FIFO
+of 4 beside it that holds the feature unit when it is full. A token leaves the queue once the
+requests ahead of it have been issued and the leaf and reduction unit has room for it (section
+18), and the requests behind it wait until it has left. A burst of packet ends behind
+evaluations can therefore fill the queue and drop later requests by the rule above.
+
 EVALUATIONS counts every request produced, dropped ones included. Each counted request then
 ends in exactly one of three ways. It is dropped (EVAL_DROPPED), it is suppressed
 (EVAL_SUPPRESSED_MODEL when its model slot cannot be used or its evaluation queue entry is
@@ -2229,6 +2235,14 @@ decision unit with the output FIFO. The model store, the error manager and the r
 sit beside the chain. A packet-end token follows each packet's last message through every
 unit, and each unit acts on the packet's outcome when the token reaches it, so the commit
 never overtakes an update or a score.
+
+A token takes no issue slot of the tree array and leaves it in the first free issue cycle,
+one per cycle. The leaf and reduction unit releases it only after the last score ahead of it
+has left, 16 cycles after that evaluation's last issue slot reached the unit. Tokens that
+come faster wait there in a FIFO of 16 tokens, which cannot stall the tree array's pipe of 9
+cycles. The tree array therefore counts the tokens that it has launched and the unit has not
+yet released, and it launches a token only while fewer than 16 are counted, so no token is
+lost.
 
 One active context beside the feature unit holds the state of the instrument being updated.
 When a message names another instrument, the context retires through a second register that

@@ -225,12 +225,13 @@ built in the three configurations of the following table.
 |            |       |             | test_format_fault_index, test_last_context_packet_end,       |
 |            |       |             | test_format_with_length_error, test_version_in_flight,       |
 |            |       |             | test_message_cut_by_frame_end, test_register_fields,         |
-|            |       |             | test_state_word_invalid and test_lookup_meets_drain          |
+|            |       |             | test_state_word_invalid, test_lookup_meets_drain,            |
+|            |       |             | test_token_burst_flood and test_token_burst_backlog          |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 134 runs of 125 tests. full_lanes has the tree array, and with it the node and
+The list holds 136 runs of 127 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -875,6 +876,24 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | committed state. With the current RTL the drain came      |
 |                                      | first for a alone and ahead of eight others at line rate, |
 |                                      | and the lookup in every other committing case.            |
++--------------------------------------+-----------------------------------------------------------+
+| test_token_burst_flood               | Reduced configuration. Four packets of one evaluating     |
+|                                      | quote and then 40 heartbeats, every frame at one beat per |
+|                                      | cycle, and the same traffic at line rate. The heartbeats' |
+|                                      | tokens leave the evaluation queue back to back while the  |
+|                                      | last score is still in the reduction, so the tree array   |
+|                                      | runs out of token credit and holds the queue. Every       |
+|                                      | signal, confirm and counter must match the model, and the |
+|                                      | assertion token_room must hold.                           |
++--------------------------------------+-----------------------------------------------------------+
+| test_token_burst_backlog             | Reduced configuration. 40 packets of one 16-byte          |
+|                                      | evaluating message at line rate, which the tree array     |
+|                                      | issues more slowly than they arrive, so the ingress       |
+|                                      | buffer fills, then 40 heartbeats at line rate that leave  |
+|                                      | the buffer back to back. Input stays at line rate at the  |
+|                                      | port. The records of the loose group, EVAL_DROPPED and    |
+|                                      | PKT_OVERRUN are reported, and every other counter and     |
+|                                      | record must match the model.                              |
 +--------------------------------------+-----------------------------------------------------------+
 | test_edge_filter_writes_meet         | Reduced configuration, scrub stopped. A filter word of    |
 |                                      | entry 6 is stored with one flipped bit, and the host      |
