@@ -881,10 +881,10 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | quote and then 40 heartbeats, every frame at one beat per |
 |                                      | cycle, and the same traffic at line rate. The heartbeats' |
 |                                      | tokens leave the evaluation queue back to back while the  |
-|                                      | last score is still in the reduction, so the tree array   |
-|                                      | runs out of token credit and holds the queue. Every       |
-|                                      | signal, confirm and counter must match the model, and the |
-|                                      | assertion token_room must hold.                           |
+|                                      | last score is still in the reduction, so up to 15 tokens  |
+|                                      | are out between the tree array and the leaf unit's        |
+|                                      | release. Every signal, confirm and counter must match the |
+|                                      | model, and the assertion token_room must hold.            |
 +--------------------------------------+-----------------------------------------------------------+
 | test_token_burst_backlog             | Reduced configuration. 40 packets of one 16-byte          |
 |                                      | evaluating message at line rate, which the tree array     |
@@ -1421,7 +1421,9 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 +-------------+----------------------------------------------+----------------------------------------+
 | regfile     | sgb_regfile behind an AXI4-Lite host         | client models in the testbench         |
 +-------------+----------------------------------------------+----------------------------------------+
-| tree_lane   | sgb_tree_array at 16 and 4 lanes             | gen.py, with SoftFloat                 |
+| tree_lane   | sgb_tree_array at 16 and 4 lanes, with a     | gen.py, with SoftFloat                 |
+|             | model of the leaf unit's token FIFO that     |                                        |
+|             | frees tokens at a random pace or not at all  |                                        |
 +-------------+----------------------------------------------+----------------------------------------+
 
 The testbenches share the files in dv/unit itself. tb_reg_bus.svh is the host of the register
@@ -1449,6 +1451,12 @@ beat of a packet, which must already wait in the ingress buffer when the token o
 before it leaves. The cycle in which a declaration reaches the framer also depends on the
 latency of the field extractor, feature unit and context manager, which the Sutherlin-GBDT
 Interface Specification leaves free.
+
+The tree unit test sends a burst of 19 packet-end tokens behind one evaluation, then a second
+evaluation and one more token, while its model of the leaf unit frees no token. Exactly 16
+tokens must leave, the rest and the second evaluation must wait, and once tokens are freed
+again all 20 tokens and both evaluations must leave in order, with no more than 16 tokens
+held by the model at any time.
 
 2.6 Mutants
 -----------
@@ -1719,6 +1727,10 @@ after a rename, fails the target in the same way as one that no test hits.
 +--------------------+------------------+----------------------------------------------+------------------+
 | sgb_msg_framer     | declare_queued   | a second gap declaration arrives while the   | framer unit test |
 |                    |                  | first still waits behind a framer fault      |                  |
++--------------------+------------------+----------------------------------------------+------------------+
+| sgb_tree_array     | token_waits_for_ | a packet-end token could leave the           | tree unit test   |
+|                    | credit           | evaluation queue but waits, because 16       |                  |
+|                    |                  | tokens are out in the leaf unit              |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
 
 The filter reads all 32 words in the cycle of a frame's lookup, which takes beat 5 of the

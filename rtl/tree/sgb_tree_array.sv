@@ -159,7 +159,7 @@ module sgb_tree_array
   // token_i of the leaf unit has no ready, so a token leaves only while the
   // leaf unit's FIFO has room for it and every token still in the pipe, and
   // the evaluations behind it wait in the queue.
-  assign token_room   = tokens_out_q < CREDIT_W'(LEAF_TOKEN_DEPTH);
+  assign token_room = tokens_out_q < CREDIT_W'(LEAF_TOKEN_DEPTH);
   assign launch_token = queue_token_valid && token_room && !cur_active_q && !init_active;
   assign want_start   = (head_valid || (head_after_token && launch_token))
                         && !cur_active_q && !init_active;
@@ -565,6 +565,8 @@ module sgb_tree_array
   `SGB_ASSERT(no_issue_during_init, init_active |-> !issue.valid && !launch_token)
   `SGB_ASSERT(token_credit_bound, tokens_out_q <= CREDIT_W'(LEAF_TOKEN_DEPTH))
   `SGB_ASSERT(token_free_owed, token_free_i |-> tokens_out_q != '0)
+  `SGB_COVER(token_waits_for_credit,
+             queue_token_valid && !token_room && !cur_active_q && !init_active)
   `SGB_ASSERT(inflight_bounded, 32'(inflight_q[0]) + 32'(inflight_q[1]) <= EVAL_QUEUE_DEPTH + 3)
 
 endmodule
