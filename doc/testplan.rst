@@ -225,12 +225,13 @@ built in the three configurations of the following table.
 |            |       |             | test_format_fault_index, test_last_context_packet_end,       |
 |            |       |             | test_format_with_length_error, test_version_in_flight,       |
 |            |       |             | test_message_cut_by_frame_end, test_register_fields,         |
-|            |       |             | test_state_word_invalid and test_lookup_meets_drain          |
+|            |       |             | test_state_word_invalid, test_lookup_meets_drain,            |
+|            |       |             | test_token_burst_flood and test_token_burst_backlog          |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 134 runs of 125 tests. full_lanes has the tree array, and with it the node and
+The list holds 136 runs of 127 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -876,6 +877,24 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | first for a alone and ahead of eight others at line rate, |
 |                                      | and the lookup in every other committing case.            |
 +--------------------------------------+-----------------------------------------------------------+
+| test_token_burst_flood               | Reduced configuration. Four packets of one evaluating     |
+|                                      | quote and then 40 heartbeats, every frame at one beat per |
+|                                      | cycle, and the same traffic at line rate. The heartbeats' |
+|                                      | tokens leave the evaluation queue back to back while the  |
+|                                      | last score is still in the reduction, so up to 15 tokens  |
+|                                      | are out between the tree array and the leaf unit's        |
+|                                      | release. Every signal, confirm and counter must match the |
+|                                      | model, and the assertion token_room must hold.            |
++--------------------------------------+-----------------------------------------------------------+
+| test_token_burst_backlog             | Reduced configuration. 40 packets of one 16-byte          |
+|                                      | evaluating message at line rate, which the tree array     |
+|                                      | issues more slowly than they arrive, so the ingress       |
+|                                      | buffer fills, then 40 heartbeats at line rate that leave  |
+|                                      | the buffer back to back. Input stays at line rate at the  |
+|                                      | port. The records of the loose group, EVAL_DROPPED and    |
+|                                      | PKT_OVERRUN are reported, and every other counter and     |
+|                                      | record must match the model.                              |
++--------------------------------------+-----------------------------------------------------------+
 | test_edge_filter_writes_meet         | Reduced configuration, scrub stopped. A filter word of    |
 |                                      | entry 6 is stored with one flipped bit, and the host      |
 |                                      | writes another filter word while the corrected word is    |
@@ -1402,7 +1421,9 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 +-------------+----------------------------------------------+----------------------------------------+
 | regfile     | sgb_regfile behind an AXI4-Lite host         | client models in the testbench         |
 +-------------+----------------------------------------------+----------------------------------------+
-| tree_lane   | sgb_tree_array at 16 and 4 lanes             | gen.py, with SoftFloat                 |
+| tree_lane   | sgb_tree_array at 16 and 4 lanes, with a     | gen.py, with SoftFloat                 |
+|             | model of the leaf unit's token FIFO that     |                                        |
+|             | frees tokens at a random pace or not at all  |                                        |
 +-------------+----------------------------------------------+----------------------------------------+
 
 The testbenches share the files in dv/unit itself. tb_reg_bus.svh is the host of the register
@@ -1430,6 +1451,12 @@ beat of a packet, which must already wait in the ingress buffer when the token o
 before it leaves. The cycle in which a declaration reaches the framer also depends on the
 latency of the field extractor, feature unit and context manager, which the Sutherlin-GBDT
 Interface Specification leaves free.
+
+The tree unit test sends a burst of 19 packet-end tokens behind one evaluation, then a second
+evaluation and one more token, while its model of the leaf unit frees no token. Exactly 16
+tokens must leave, the rest and the second evaluation must wait, and once tokens are freed
+again all 20 tokens and both evaluations must leave in order, with no more than 16 tokens
+held by the model at any time.
 
 2.6 Mutants
 -----------
@@ -1700,6 +1727,10 @@ after a rename, fails the target in the same way as one that no test hits.
 +--------------------+------------------+----------------------------------------------+------------------+
 | sgb_msg_framer     | declare_queued   | a second gap declaration arrives while the   | framer unit test |
 |                    |                  | first still waits behind a framer fault      |                  |
++--------------------+------------------+----------------------------------------------+------------------+
+| sgb_tree_array     | token_waits_for_ | a packet-end token could leave the           | tree unit test   |
+|                    | credit           | evaluation queue but waits, because 16       |                  |
+|                    |                  | tokens are out in the leaf unit              |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
 
 The filter reads all 32 words in the cycle of a frame's lookup, which takes beat 5 of the
