@@ -568,6 +568,7 @@ The design departs from the plan in the ways listed in the following table.
 |     | program select of the |          |                             |                                          |
 |     | lanes were in no      |          |                             |                                          |
 |     | piece.                |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D22 | Packet-end tokens     | lost     | The tree array counts the   | test_token_burst_flood and               |
 |     | leave the tree array  | record   | tokens that it has launched | test_token_burst_backlog (fail on the    |
 |     | one per cycle once    |          | and the leaf unit has not   | previous RTL at the assertion            |
