@@ -77,7 +77,7 @@ given in the following table.
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them, for the units listed in dv/mutants/ci_units.txt (at present all, so make mutants runs the same rows) | yes |
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
-| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with the port delays referenced to a virtual clock that carries the clock tree's insertion delay (sgb_decision passes, sgb_model_store meets timing but its clock arrival lies below the SDC latency it ran with, sgb_tree_level misses setup after two attempts, the rest has not been run with it, Sutherlin-GBDT Known Issues, K2 and K43); the tree array, feature unit, field extractor, context manager and error manager are laid out in pieces (below); make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
+| make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with every port delay referenced to the clock pin of one register of the unit and every path that a cut splits given its own part of the period (Port delays and split paths, below); the tree array, feature unit, field extractor, context manager and error manager are laid out in pieces (below), and the results are in the Layout table; make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
 | make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, and in Verilator assignments and flops written in place, with the largest units verilated apart as libraries), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (results below) | no |
 | make model | the two Murphi models of the context protocol (Debian package rumur) | no |
 
@@ -108,7 +108,15 @@ proofs, cover tasks and simulations at a time, the longest first. Verilator buil
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
 the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, on an 8-core machine beside the layout of sgb_model_store, ended after 2,125 s (35 minutes, Known Issues, K41). Lint, elaboration, 15 unit tests, 146 coverage runs (the 131 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived) passed. Its coverage report failed on one new model cover point that was hit but not yet listed; with the point added, the report passes on the data of that run, with line coverage 99.9%, branch coverage 99.4% and all 158 required cover points of the test plan hit (Test Plan, section 3.4). The coverage builds took 8 to 10 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
-## Split paths
+## Port delays and split paths
+
+The SDC gives every data input and output of a unit or piece 30 % of the period as its maximum
+delay and 2 % as its minimum, with 50 ps of clock uncertainty for setup and hold. The delays
+are referenced to the clock pin of one register of the unit itself (set_input_delay and
+set_output_delay with -reference_pin, the first register clock pin in name order), so that
+after the clock tree each corner times a port against that corner's own insertion delay, as
+the neighbouring unit's register would be clocked in the chip. The flow's SDC rewrites keep
+the reference pin, and the SDC holds no measured latency.
 
 A cut splits every register-to-register path of its unit that crosses it. Each piece times
 its side of such a path to the cut with the budget of its own part, given by piece and port
