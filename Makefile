@@ -120,13 +120,13 @@ PNR_CORES       ?= 3
 PNR_DIR         ?= $(BUILD)/pnr
 # Last flow stage of make pnr-unit (finish, or for example cts to look at the clock tree)
 PNR_STAGE       ?= finish
-PNR_UNITS       ?= sgb_model_store sgb_ingress_buffer sgb_decision sgb_regfile sgb_msg_framer \
-                   sgb_ingress_parser sgb_tree_level sgb_tree_lane.rest sgb_eval_queue.rest \
-                   sgb_ram_1r1w sgb_tree_array.rest sgb_feature_lane sgb_fp_fma_bf16 \
-                   sgb_fp_mul_bf16 sgb_feature_tables sgb_feature_update.rest sgb_feature_results \
-                   sgb_feature_unit.rest sgb_leaf_reduce \
-                   sgb_context_ring sgb_context_mgr.rest sgb_error_mgr.rest sgb_field_lane \
-                   sgb_field_extractor.rest
+# Riskiest first
+PNR_UNITS       ?= sgb_tree_level sgb_leaf_reduce sgb_context_mgr.rest sgb_feature_lane \
+                   sgb_fp_fma_bf16 sgb_field_extractor.rest sgb_eval_queue.rest sgb_tree_array.rest \
+                   sgb_tree_lane.rest sgb_ram_1r1w sgb_feature_tables sgb_feature_update.rest \
+                   sgb_feature_results sgb_feature_unit.rest sgb_field_lane sgb_context_ring \
+                   sgb_fp_mul_bf16 sgb_error_mgr.rest sgb_regfile sgb_msg_framer sgb_ingress_parser \
+                   sgb_ingress_buffer sgb_model_store sgb_decision
 
 # Every unit is run and checked, and the target fails at the end if any unit did
 pnr:
