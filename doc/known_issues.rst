@@ -78,20 +78,6 @@ failure, so it does not fail the run.
 |        |                                                              | harness proves the 128-entry ring alone (Test  |
 |        |                                                              | Plan, section 5.4).                            |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K41    | The CI run is longer than its half-hour aim. The last        | The coverage simulations use most of the run's |
-|        | .ci/run on a clean clone ended after 2,125 s (35 minutes) on | CPU time, and their counters sit mostly on     |
-|        | 8 cores beside a small layout. Its coverage builds took 8 to | lines inside loops of the secded decoder, the  |
-|        | 10 minutes each and test_scrub_full_rate under coverage 25   | field lane, the leading-zero count and the     |
-|        | minutes (1,501 s), and test_scrub_issue_load and             | error injection. The scrub tests simulate      |
-|        | test_scrub_line_rate about 18 minutes each, so the           | 7,000 frames at line rate under coverage.      |
-|        | full_lanes build and test_scrub_full_rate set the length of  | Builds compile each file alone, long functions |
-|        | the run. The CI mutants (39 rows) ended after 1,301 s and    | are split at 3,000 statements, the full_lanes  |
-|        | make formal after 1,381 s, of which the fault queue proof    | build gets three compiler jobs, the mutant     |
-|        | took 947 s.                                                  | equivalence proofs start first and make formal |
-|        |                                                              | runs three jobs at a time, longest first.      |
-|        |                                                              | About 2,000 CPU-s less of coverage simulation  |
-|        |                                                              | would be needed for 30 minutes.                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K42    | Mutant M09 (an extra pass of the extractor's field loop) is  | The extra pass reads and writes element FIELDS |
 |        | waived, not caught or proved equivalent, so make mutants     | of arrays indexed 0 to FIELDS-1, which         |
 |        | counts it as good without running a test or a proof.         | SystemVerilog ignores on a write, so no port   |

@@ -1794,37 +1794,30 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 146
-simulations: the 131 top-level runs and the 15 unit tests, all of which passed. It measured
-the figures in the following table. Its report failed on one new model cover point that was
-hit but not yet listed. The point was then added to the list, and the report, run again on
-the data of the same run, passed with the figures below.
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 151
+simulations: the 136 top-level runs and the 15 unit tests, all of which passed. It measured
+the figures in the following table, and its report passed.
 
 +-----------------------------------+------------+--------+---------+
 | Measure                           | Points hit | Points | Result  |
 +===================================+============+========+=========+
-| Line points                       |        898 |    899 |  99.9%  |
+| Line points                       |        900 |    901 |  99.9%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points                     |      1,431 |  1,440 |  99.4%  |
+| Branch points                     |      1,437 |  1,446 |  99.4%  |
 +-----------------------------------+------------+--------+---------+
-| Line points before exclusions     |        914 |    931 |  98.2%  |
+| Line points before exclusions     |        918 |    935 |  98.2%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points before exclusions   |      1,444 |  1,456 |  99.2%  |
+| Branch points before exclusions   |      1,450 |  1,462 |  99.2%  |
 +-----------------------------------+------------+--------+---------+
-| Cover points of sections 3.1, 3.2 |        158 |    158 | all hit |
+| Cover points of sections 3.1, 3.2 |        161 |    161 | all hit |
+| and the RTL goals of section 3.3  |            |        |         |
 +-----------------------------------+------------+--------+---------+
 
-The 10 points not hit are listed in holes.txt. The list of cover points holds 160 points, of
-which the two optional ones were not hit. The RTL goals of section 3.3 were added after this
-run, so its report did not check them. Their check has been run only on the coverage data of
-the parser and ingress unit tests, in which write_back_waits was hit three times. That report
-failed only on the data of the runs left out (the other unit tests and every top-level test). The top-level tests with coverage took 35 minutes of
-wall time beside the rest of the CI run on an 8-core machine, of which test_scrub_full_rate
-alone took 25 minutes.
-
-After that run, the RTL cover property declare_queued of sgb_msg_framer became a required
-point of the list. make coverage has not been run with it since. A coverage run of the framer
-unit test alone (run_tests.py --coverage --unit framer) hit it in five cycles.
+The 10 points not hit are listed in holes.txt. The list of cover points holds 163 points, of
+which the two optional ones were not hit. Of the RTL goals, write_back_waits was hit 7 times
+(the parser unit test and test_edge_filter_writes_meet), declare_queued 5 times (the framer
+unit test) and token_waits_for_credit 205 times (the tree unit test). The run took 30 minutes
+on an 8-core machine with four jobs, beside two layouts.
 
 4. Limits
 =========

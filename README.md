@@ -106,7 +106,7 @@ jobs and the other two builds two each. The plain unit tests and then the CI mut
 and the mutants' equivalence proofs start before their tests. make formal runs three of its
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
-the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, on an 8-core machine beside the layout of sgb_model_store, ended after 2,125 s (35 minutes, Known Issues, K41). Lint, elaboration, 15 unit tests, 146 coverage runs (the 131 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof) and 39 of 39 mutant rows (36 caught, M06 and M12 proved equivalent, M09 waived) passed. Its coverage report failed on one new model cover point that was hit but not yet listed; with the point added, the report passes on the data of that run, with line coverage 99.9%, branch coverage 99.4% and all 158 required cover points of the test plan hit (Test Plan, section 3.4). The coverage builds took 8 to 10 minutes each, and the longest simulation, test_scrub_full_rate under coverage, 25 minutes. The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, on an 8-core machine with four jobs (JOBS=4) beside two layouts, passed in 1,792 s (30 minutes). Lint, elaboration, 15 unit tests, 151 coverage runs (the 136 top-level runs and the unit tests), all nine proofs, the three cover runs and nine Verilator runs of make formal (the context manager and fault queue proofs close by k-induction; a cover run is reported as reached, not as a proof; 569 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; 727 s) passed. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 161 required cover points of the test plan hit, three of them RTL cover properties (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Port delays and split paths
 
@@ -265,8 +265,8 @@ evaluating messages of 80 per frame, and its longest scaled pass was 1,053,936 c
 ms, the symbol table).
 
 `make test` runs 15 unit tests and 136 top-level simulations (127 tests in three
-configurations, nine of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 39 deliberate test bugs,
-30 drawn at random across the units and nine chosen for modules that the draw missed
-(Test Plan, section 6). Two of them (M06, M12) change no behaviour, which dv/mutants/equiv.sh proves and
+configurations, nine of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 41 deliberate test bugs,
+30 drawn at random across the units, nine chosen for modules that the draw missed and two for
+corner cases that no test reached before (Test Plan, section 6). Two of them (M06, M12) change no behaviour, which dv/mutants/equiv.sh proves and
 dv/mutants/survivors.tsv records, and one (M09) is waived (Sutherlin-GBDT Known Issues, K42).
 The Known Issues list every other open point too.
