@@ -546,16 +546,15 @@ The design departs from the plan in the ways listed in the following table.
 |     | to be measured again. |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D20 | A path of a unit that | timing   | Each cut port takes the     | make synth-unit of every piece (every    |
-|     | a layout cut splits   |          | budget of its own side of   | port pattern matched, positive slack),   |
-|     | was timed in each     |          | the path, and the parts of  | make pnr-unit UNIT=sgb_tree_level        |
-|     | piece with 30 % of    |          | every split path add up to  |                                          |
-|     | the period at the     |          | the period less the         |                                          |
-|     | cut, as if both ends  |          | uncertainty (split path     |                                          |
-|     | were unit ports. The  |          | section of                  |                                          |
+|     | a layout cut splits   |          | budget of its own side of   | port pattern matched, positive slack);   |
+|     | was timed in each     |          | the path, and the parts of  | make pnr-unit UNIT=sgb_tree_level, where |
+|     | piece with 30 % of    |          | every split path add up to  | the compare to next_position_o keeps     |
+|     | the period at the     |          | the period less the         | 174.2 ps after routing, but the level    |
+|     | cut, as if both ends  |          | uncertainty (split path     | misses setup and hold on its macro       |
+|     | were unit ports. The  |          | section of                  | inputs (Known Issues, K43)               |
 |     | tree level's compare  |          | syn/constraints.sdc).       |                                          |
 |     | paid both budgets and |          |                             |                                          |
-|     | missed setup (Known   |          |                             |                                          |
-|     | Issues, K43).         |          |                             |                                          |
+|     | missed setup.         |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D21 | syn/cut.tcl deleted   | timing   | Such a connection is cut on | make synth-unit                          |
 |     | the logic of an       |          | a net named after the       | UNIT=sgb_feature_unit.rest (the operand  |

@@ -24,50 +24,24 @@ failure, so it does not fail the run.
 |        | back, where 250 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make pnr has laid out few units with the current SDC and     | A layout of 16,000 to 24,000 cells takes about |
-|        | flow (port clock latency, 50 ps hold repair margin, macros 5 | 1.5 to 2 hours on this machine shared with     |
-|        | um apart horizontally). sgb_decision passes (make pnr-unit   | other work, most of it in detailed routing,    |
-|        | UNIT=sgb_decision: 23,523 cells, setup slack 116.6 ps at WC, | and one layout runs at a time, because a       |
-|        | hold slack 11.3 ps at BC, 0 DRC violations, 0 unrouted       | layout of about 60,000 cells takes about 18 GB |
-|        | nets), from the RTL before its scrub pass and count outputs  | and the machine has 24 GB. The remaining units |
-|        | were registered. sgb_model_store, laid out again at the      | are laid out in the order of PNR_UNITS.        |
-|        | revision of the release read, met setup and hold at both     |                                                |
-|        | corners with 0 DRC violations and 0 unrouted nets (8,939     |                                                |
-|        | cells, setup slack 236.3 ps at WC, hold slack 31.7 ps at BC, |                                                |
-|        | 1,115 hold buffers), but its earliest register clock         |                                                |
-|        | arrival, 66.4 ps, lies below the 74 ps that the SDC then     |                                                |
-|        | gave, so make pnr-unit fails it; the SDC now gives 66 ps and |                                                |
-|        | the unit has not been run with it. sgb_ingress_buffer passed |                                                |
-|        | with the earlier SDC and has not been rerun. The first       |                                                |
-|        | layout of sgb_tree_level stopped in CTS (DPL-0036, hold      |                                                |
-|        | buffers on the pins behind its node-bank macros found no     |                                                |
-|        | site) with one setup endpoint unrepaired, the path from      |                                                |
-|        | position_i to next_position_o, 521 ps short after placement. |                                                |
-|        | Its second attempt, with the macros 5 um apart and that path |                                                |
-|        | registered in the level, passed CTS with worst setup slack   |                                                |
-|        | -66.4 ps on the compare loop from feature_i to               |                                                |
-|        | next_position_o, which crosses the cut, and 4,057 hold       |                                                |
-|        | buffers after CTS, and passed global routing without         |                                                |
-|        | overflow. It had not finished detailed routing at this       |                                                |
-|        | revision (K43). Not laid out with the current flow:          |                                                |
-|        | sgb_regfile, sgb_msg_framer, sgb_ingress_parser,             |                                                |
-|        | sgb_leaf_reduce, sgb_error_mgr, and the pieces of the four   |                                                |
-|        | units above about 60,000 cells at reduced size               |                                                |
-|        | (sgb_tree_lane.rest, sgb_eval_queue.rest, sgb_ram_1r1w,      |                                                |
-|        | sgb_tree_array.rest; sgb_feature_lane, sgb_fp_fma_bf16,      |                                                |
-|        | sgb_fp_mul_bf16, sgb_feature_tables,                         |                                                |
+| K2     | make pnr has laid out few units and pieces with the current  | A layout takes 30 minutes to 2 hours here, and |
+|        | SDC (port delays referenced to a register of the unit, split | at most two run at a time, because a layout of |
+|        | path budgets). sgb_decision, sgb_ingress_parser and          | about 60,000 cells takes about 18 GB of the    |
+|        | sgb_feature_lane pass (README, Layout). sgb_tree_level       | machine's 24. sgb_context_mgr.rest needs the   |
+|        | misses setup after two attempts (K43). The first attempt at  | machine alone: its die, sized by 13 RAM        |
+|        | sgb_context_mgr.rest was killed by the out-of-memory killer  | macros, took 16 to 18 GB in detailed routing.  |
+|        | in detailed routing at 18.1 GB, beside the CI run and        | The rest are laid out in the order of          |
+|        | another layout, after global routing had passed with setup   | PNR_UNITS.                                     |
+|        | slack 16.3 ps at WC and hold slack 0.4 ps (54,511 cells,     |                                                |
+|        | 7,998 hold buffers). Not laid out with the current SDC:      |                                                |
+|        | sgb_leaf_reduce, sgb_fp_fma_bf16, sgb_field_extractor.rest,  |                                                |
+|        | sgb_eval_queue.rest, sgb_tree_array.rest,                    |                                                |
+|        | sgb_tree_lane.rest, sgb_ram_1r1w, sgb_feature_tables,        |                                                |
 |        | sgb_feature_update.rest, sgb_feature_results,                |                                                |
-|        | sgb_feature_unit.rest; sgb_field_lane,                       |                                                |
-|        | sgb_field_extractor.rest; sgb_context_ring,                  |                                                |
-|        | sgb_context_mgr.rest). The three feature unit pieces made by |                                                |
-|        | its split are estimated at 31,000, 3,400 and 19,000 cells    |                                                |
-|        | from their registers and selects and have not been           |                                                |
-|        | synthesized. A path that crosses a cut, such as a level's    |                                                |
-|        | compare into the read address of the level two below, is     |                                                |
-|        | timed in each piece against the port delays of the SDC       |                                                |
-|        | rather than against the part of the cycle that the other     |                                                |
-|        | piece leaves, so no layout times it whole. Only make synth   |                                                |
-|        | does.                                                        |                                                |
+|        | sgb_feature_unit.rest, sgb_field_lane, sgb_context_ring,     |                                                |
+|        | sgb_fp_mul_bf16, sgb_error_mgr.rest, sgb_regfile,            |                                                |
+|        | sgb_msg_framer, sgb_ingress_buffer and sgb_model_store. The  |                                                |
+|        | last two passed with earlier SDCs.                           |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -85,16 +59,19 @@ failure, so it does not fail the run.
 |        |                                                              | not finish within 10 minutes                   |
 |        |                                                              | (dv/mutants/survivors.tsv).                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K43    | sgb_tree_level misses setup in layout after two attempts     | The failing path runs from the feature vector  |
-|        | (make pnr-unit UNIT=sgb_tree_level). The second attempt      | inputs through the 64-to-1 feature select and  |
-|        | passed CTS and global routing without overflow, and the      | the compare to next_position_o. In the lane it |
-|        | worst setup slack at WC was -66.4 ps after CTS and -201.1 ps | is one register-to-register cycle that ends in |
-|        | after global routing (total -4,505.2 ps), on                 | the read address of the level two below. Cut   |
-|        | next_position_o, with 4,752 hold buffers. Detailed routing   | out alone, the level gives that path both port |
-|        | had not finished at this revision. The first attempt stopped | budgets of the SDC, 30 % of the period at each |
-|        | in CTS (DPL-0036).                                           | end, and about 4,800 pins around a die that    |
-|        |                                                              | its four node-bank macros fill, so it has      |
-|        |                                                              | about 1,000 ps for the select, the compare and |
-|        |                                                              | the wires. The whole lane times it only in     |
-|        |                                                              | make synth.                                    |
+| K43    | sgb_tree_level misses setup and hold after two attempts with | The node bank macros' clock pins hang on a     |
+|        | the current SDC (make pnr-unit UNIT=sgb_tree_level). The     | long wire from a first-level clock buffer, so  |
+|        | first, with the platform's 25 % routing derate, passed CTS   | they are clocked 124 ps after the reference    |
+|        | with setup slack 14.2 ps at WC and 351 hold buffers, and     | register at WC and 163 ps after it at BC. The  |
+|        | global routing ended with two overflowing edges. The second, | hold repair therefore pads every path from an  |
+|        | with a 20 % derate and the lane wiring part of the split     | input port into a macro, and the short part of |
+|        | path budget, routed every net with 0 DRC violations, but its | the split path that the budget leaves there    |
+|        | final setup slack is -226.3 ps at WC (total -2,828.6 ps) and | (twice the synthesized delay plus 50 ps)       |
+|        | its hold slack -35.3 ps at BC (total -254.7 ps), with 20,661 | cannot hold the padding. Either the macros'    |
+|        | cells and 602 hold buffers. The worst setup path runs from   | clock must be balanced with the registers in   |
+|        | writeback_code_i[60] to the data input of a slot 1 node bank | CTS, or the budget of a macro input must count |
+|        | macro through four hold buffers (about 510 ps), and the      | the skew and the padding. Neither was done.    |
+|        | worst hold path from maint_flip_i[61] to the same macro.     |                                                |
+|        | read_addr_i to the bank address misses by 123.5 ps, and the  |                                                |
+|        | compare to next_position_o keeps 174.2 ps.                   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

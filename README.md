@@ -229,14 +229,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Layout pieces and the units laid out whole beside them, each alone at reduced size (4 lanes, 256 instruments) after synthesis, slow corner, no wire load, ports timed by the SDC | 320 MHz | worst setup slack (cells): sgb_tree_level 177.8 ps (10,638), sgb_tree_lane.rest 1,178.6 ps (4,231), sgb_eval_queue.rest 504.6 ps (28,397), sgb_ram_1r1w 1,854.0 ps (44,416), both at the earlier queue word of 2,195 bits, sgb_tree_array.rest 432.8 ps (22,866), sgb_feature_lane 330.2 ps (8,933), sgb_fp_fma_bf16 438.4 ps (5,582), sgb_fp_mul_bf16 1,252.2 ps (2,440), sgb_feature_tables 577.5 ps (50,333), sgb_feature_unit.rest 872.8 ps (108,384, before the update and the feature registers were split out, Known Issues, K2), sgb_field_lane 759.1 ps (3,402), sgb_field_extractor.rest 357.8 ps (37,580), sgb_context_ring 579.6 ps (39,481), sgb_context_mgr.rest 155.9 ps (26,072); whole, sgb_context_mgr 155.9 ps (64,946) and sgb_leaf_reduce 143.5 ps (34,516) | make synth-unit UNIT=name SYNTH_LANES=4 SYNTH_INSTRUMENTS=256 |
-| Place and route of sgb_model_store, reduced size (4 lanes), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps, hold repair margin 50 ps, revision of the release read | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | timing met but the run fails its latency check: 8,939 cells, 856.8 um2, setup slack 236.3 ps at WC, hold slack 31.7 ps at BC, 1,115 hold buffers, 0 DRC violations, 0 unrouted nets, 49 min beside the CI run; its earliest register clock arrival, 66.4 ps at BC, lies below the 74 ps of the SDC, so its input hold checks were up to 7.6 ps optimistic. The SDC now takes 66 ps, and the unit is to be laid out again with it (Known Issues, K2) | make pnr-unit UNIT=sgb_model_store |
-| Place and route of sgb_ingress_buffer, unit by unit, slow (WC) and fast (BC) corners, earlier run with the previous clock tree | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 9,327 cells and 6 macros, 2,662.6 um2, setup slack 693.3 ps at WC, hold slack 8.0 ps at BC, 0 DRC violations, 0 unrouted nets | make pnr |
-| Place and route of sgb_decision, reduced size (256 instruments), unit by unit, slow (WC) and fast (BC) corners, port clock latency 74 to 274 ps, hold repair margin 50 ps, RTL before its scrub pass and count outputs were registered | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | met: 23,523 cells and 5 macros, 4,173.9 um2, setup slack 116.6 ps at WC, hold slack 11.3 ps at BC, 0 DRC violations, 0 unrouted nets, register clock arrival 93.0 ps earliest (BC) to 271.0 ps latest (WC), 107 min on a shared machine | make pnr-unit UNIT=sgb_decision |
-| Hold buffers, sgb_decision at reduced size | none stated | 3,661, 16 % of its cells (3,487 after CTS, 174 after global routing) with the 50 ps repair margin; 994 with a 10 ps margin, which left hold slack -26.6 ps at BC after detailed routing; 4,367 with the earlier SDC | make pnr-unit UNIT=sgb_decision |
-| Place and route of sgb_regfile, sgb_msg_framer and sgb_ingress_parser at reduced size | as above | started, stopped before routing finished (Known Issues, K2) | make pnr |
-| Place and route of the pieces of sgb_tree_array and sgb_context_mgr, and of sgb_leaf_reduce and sgb_error_mgr, at reduced size (4 lanes, 256 instruments) | as above | sgb_tree_level: the first attempt stopped in CTS (detailed placement of hold buffers failed); the second, with the macros 5 um apart and the position input registered in the level, passed CTS with worst setup slack -66.4 ps (feature_i to next_position_o, the compare loop that crosses the cut) and global routing without overflow with -201.1 ps and 4,752 hold buffers, and had not finished detailed routing when this table was written, so it misses setup after two attempts (K43); the others not run (Known Issues, K2) | make pnr-unit UNIT=name |
-| Place and route of the pieces of sgb_feature_unit and sgb_field_extractor at reduced size | as above | not run (Known Issues, K2) | make pnr |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 3 of 24 units and pieces pass with the current SDC, sgb_tree_level fails after two attempts, sgb_context_mgr.rest stopped out of memory, and the rest have not been run with it (Layout, below; Known Issues, K2 and K43) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -270,3 +263,58 @@ configurations, nine of them both full and reduced), and `make elab` and `make l
 corner cases that no test reached before (Test Plan, section 6). Two of them (M06, M12) change no behaviour, which dv/mutants/equiv.sh proves and
 dv/mutants/survivors.tsv records, and one (M09) is waived (Sutherlin-GBDT Known Issues, K42).
 The Known Issues list every other open point too.
+
+## Layout
+
+make pnr lays out every unit and piece in the order of PNR_UNITS, riskiest first, and
+syn/pnr_report.py reads the reports of each one (cells and utilization after global routing,
+area, slack at both corners, hold buffers, router DRC violations and unrouted nets), failing
+a unit whose report is missing or cannot be read. The following table gives the latest layout
+of each with the SDC described above, by make pnr-unit UNIT=name at the revision named. Cells
+include the buffers of timing repair, hold buffers those of both hold repairs.
+
+| Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| sgb_tree_level | 20,661 | 7,350.3 | -226.3 ps | -35.3 ps | 602 | 0 | 0 | 035b435 | fails setup and hold after two attempts (K43) |
+| sgb_leaf_reduce | | | | | | | | | not run with this SDC |
+| sgb_context_mgr.rest | 54,511 after global routing | | 16.3 ps after global routing | 0.4 ps after global routing | 7,998 | | | 71c8d5e | first attempt stopped in detailed routing by the out-of-memory killer at 18.1 GB (K2) |
+| sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
+| sgb_fp_fma_bf16 | | | | | | | | | not run with this SDC |
+| sgb_field_extractor.rest | | | | | | | | | not run with this SDC |
+| sgb_eval_queue.rest | | | | | | | | | not run with this SDC |
+| sgb_tree_array.rest | | | | | | | | | not run with this SDC |
+| sgb_tree_lane.rest | | | | | | | | | not run with this SDC |
+| sgb_ram_1r1w | | | | | | | | | not run with this SDC |
+| sgb_feature_tables | | | | | | | | | not run with this SDC |
+| sgb_feature_update.rest | | | | | | | | | not run with this SDC |
+| sgb_feature_results | | | | | | | | | not run with this SDC |
+| sgb_feature_unit.rest | | | | | | | | | not run with this SDC |
+| sgb_field_lane | | | | | | | | | not run with this SDC |
+| sgb_context_ring | | | | | | | | | not run with this SDC |
+| sgb_fp_mul_bf16 | | | | | | | | | not run with this SDC |
+| sgb_error_mgr.rest | | | | | | | | | not run with this SDC |
+| sgb_regfile | | | | | | | | | not run with this SDC |
+| sgb_msg_framer | | | | | | | | | not run with this SDC |
+| sgb_ingress_parser | 25,205 | 3,115.1 | 45.3 ps | 15.0 ps | 3,371 | 0 | 0 | 02f9637 | pass |
+| sgb_ingress_buffer | | | | | | | | | not run with this SDC |
+| sgb_model_store | | | | | | | | | not run with this SDC |
+| sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
+
+The layouts in the table pass or fail as stated, and the rest have not been run with this
+SDC. sgb_ingress_buffer (setup slack 693.3 ps, hold slack 8.0 ps) and sgb_model_store (236.3
+ps and 31.7 ps) passed with the earlier SDC, whose port delays were referenced to a virtual
+clock with a fixed latency. sgb_decision ran before the hold buffer limit returned to the
+resizer's default of 20 % of the instances, and sgb_ingress_parser before that and before the
+split path budgets, which do not apply to a whole unit. Both stayed below 20 %.
+
+The reference register changes what a port path is charged at each corner. On the final
+layout of sgb_decision, the worst hold path from an input at BC (prefetch_i[35] to the
+threshold macro's address) launches at the reference register's clock arrival of 98.9 ps and
+keeps 13.2 ps. The earlier SDC launched it at the virtual clock's 66 ps and gave -19.7 ps.
+The worst hold path to an output (ecc_count_o[183], its register clocked at 96.8 ps) is
+captured at the reference register's 98.9 ps and keeps 65.1 ps, where the earlier SDC
+captured it at 274 ps, the WC latency, and gave -110.0 ps. The layout took 2,781 hold buffers
+with a 20 ps repair margin, against 3,661 with the earlier SDC, a 50 ps margin and the RTL
+before its scrub pass and count outputs were registered. The 20 ps margin of syn/config.mk is
+the only one tried with this SDC, and it left no negative hold slack after detailed routing in
+the layouts that pass.
