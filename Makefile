@@ -143,6 +143,12 @@ pnr:
 # two overflowing edges at 25%.
 routing_adjustment_sgb_tree_level := 0.20
 
+# A piece with more pins than the die edge holds at the flow's 40 % utilization is given a
+# lower utilization, so that its die is large enough for the pins (core_utilization_UNIT).
+# The figures follow from the perimeter that the pin placer asked for.
+core_utilization_sgb_eval_queue.rest := 9
+core_utilization_sgb_tree_lane.rest  := 24
+
 pnr-unit:
 	mkdir -p $(PNR_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGB_ROOT=$(CURDIR) \
@@ -151,6 +157,7 @@ pnr-unit:
 	  VERILOG_TOP_PARAMS="$(call unit_params,$(call unit_design,$(UNIT)),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
 	  SGB_HOLD_BUFFER_PERCENT="$(hold_percent_$(UNIT))" \
 	  SGB_ROUTING_ADJUSTMENT="$(routing_adjustment_$(UNIT))" \
+	  $(if $(core_utilization_$(UNIT)),CORE_UTILIZATION=$(core_utilization_$(UNIT))) \
 	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
 	  status=$${PIPESTATUS[0]}; \
 	  python3 syn/pnr_report.py $(PNR_DIR)/$(UNIT) && exit $$status
