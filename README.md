@@ -274,7 +274,7 @@ of each with the SDC described above, by make pnr-unit UNIT=name at the revision
 include the buffers of timing repair, hold buffers those of both hold repairs. Three pieces
 take flow settings of their own from the Makefile: sgb_tree_level a global routing derate of
 20 % instead of 25 %, and sgb_eval_queue.rest and sgb_tree_lane.rest a core utilization of 9 %
-and 24 % instead of 40 %, because their first attempts stopped in pin placement with more pins
+and 20 % instead of 40 %, because their first attempts stopped in pin placement with more pins
 than the die edge held.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
