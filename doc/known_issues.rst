@@ -27,22 +27,27 @@ failure, so it does not fail the run.
 | K2     | make pnr has laid out few units and pieces with the current  | A layout takes 10 minutes to 2 hours here, and |
 |        | SDC (port delays referenced to a register of the unit, split | at most two run at a time, because a layout of |
 |        | path budgets). sgb_feature_lane, sgb_fp_fma_bf16,            | about 60,000 cells takes about 18 GB of the    |
-|        | sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16,        | machine's 24. sgb_context_mgr.rest needs the   |
-|        | sgb_ingress_parser and sgb_decision pass (README, Layout).   | machine alone: its die, sized by 13 RAM        |
-|        | sgb_tree_level misses setup and hold after two attempts      | macros, took 16 to 18 GB in detailed routing.  |
-|        | (K43). The first attempt at sgb_context_mgr.rest was killed  | The rest are laid out in the order of          |
-|        | by the out-of-memory killer in detailed routing at 18.1 GB,  | PNR_UNITS.                                     |
-|        | beside the CI run and another layout, after global routing   |                                                |
-|        | had passed with setup slack 16.3 ps at WC and hold slack 0.4 |                                                |
-|        | ps (54,511 cells, 7,998 hold buffers). Not laid out with the |                                                |
-|        | current SDC: sgb_leaf_reduce, sgb_field_extractor.rest,      |                                                |
-|        | sgb_eval_queue.rest, sgb_tree_array.rest,                    |                                                |
-|        | sgb_tree_lane.rest, sgb_ram_1r1w, sgb_feature_tables,        |                                                |
-|        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
-|        | sgb_context_ring, sgb_error_mgr.rest, sgb_regfile,           |                                                |
-|        | sgb_msg_framer, sgb_ingress_buffer and sgb_model_store.      |                                                |
-|        | sgb_ingress_buffer and sgb_model_store passed with earlier   |                                                |
-|        | SDCs.                                                        |                                                |
+|        | sgb_tree_lane.rest, sgb_feature_results, sgb_field_lane,     | machine's 24. sgb_context_mgr.rest needs the   |
+|        | sgb_fp_mul_bf16, sgb_ingress_parser and sgb_decision pass    | machine alone: its die, sized by 13 RAM        |
+|        | (README, Layout). sgb_tree_level misses setup and hold after | macros, took 16 to 18 GB in detailed routing.  |
+|        | two attempts (K43). The first attempt at                     | The rest are laid out in the order of          |
+|        | sgb_context_mgr.rest was killed by the out-of-memory killer  | PNR_UNITS.                                     |
+|        | in detailed routing at 18.1 GB, beside the CI run and        |                                                |
+|        | another layout, after global routing had passed with setup   |                                                |
+|        | slack 16.3 ps at WC and hold slack 0.4 ps (54,511 cells,     |                                                |
+|        | 7,998 hold buffers). The first attempt at                    |                                                |
+|        | sgb_eval_queue.rest stopped in pin placement with 8,891 pins |                                                |
+|        | on a die edge for 4,276, and the second, at 9 % utilization, |                                                |
+|        | had setup slack -60.8 ps at WC and hold slack 20.3 ps at BC  |                                                |
+|        | after global routing (44,340 cells, 4,586 hold buffers) and  |                                                |
+|        | had not finished detailed routing at this revision. Not laid |                                                |
+|        | out with the current SDC: sgb_leaf_reduce,                   |                                                |
+|        | sgb_field_extractor.rest, sgb_tree_array.rest, sgb_ram_1r1w, |                                                |
+|        | sgb_feature_tables, sgb_feature_update.rest,                 |                                                |
+|        | sgb_feature_unit.rest, sgb_context_ring, sgb_error_mgr.rest, |                                                |
+|        | sgb_regfile, sgb_msg_framer, sgb_ingress_buffer and          |                                                |
+|        | sgb_model_store. sgb_ingress_buffer and sgb_model_store      |                                                |
+|        | passed with earlier SDCs.                                    |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
