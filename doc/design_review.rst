@@ -16,13 +16,13 @@ review of the revised plan added the cases S1 to S6. The plan was then fixed, an
 are part of the Sutherlin-GBDT Interface Specification.
 
 Each table gives the failing case, its severity, the fix or the reason for none, and the test
-or run that covers it. Top-level tests are named test_<name>, and a proof is named by its
-harness in make formal. Every test named here, unit or top-level, passed in the latest CI run,
-whose make coverage runs every test of make test, and the proofs named passed in its make
-formal. The scrub find of the model store unit test (S5) was added after that run and has
-passed when run alone with dv/run_tests.py. The synthesis and layout runs named here were made on earlier revisions of the RTL
-and have not been repeated since its latest changes. Where no test or run reaches part of a
-case, the cell says so.
+or run that covers it. Top-level tests are named test_<name>, a unit test by its folder in
+dv/unit, and a proof by its harness in make formal. Every test named here, unit or top-level,
+passed in the latest CI run, whose make coverage runs every test of make test, and the proofs
+named passed in its make formal. The scrub find of the model_store unit test (S5) was added
+after that run and has passed when run alone with dv/run_tests.py. The synthesis and layout
+runs named here were made on earlier revisions of the RTL and have not been repeated since its
+latest changes. Where no test or run reaches part of a case, the cell says so.
 
 2. Ordinary operation
 =====================
@@ -116,9 +116,9 @@ The findings on limits, errors and mode changes are listed in the following tabl
 |     | takes the last entry, the    |            | reservations. An       | (passes, 31 records queued and nothing   |
 |     | packet then fails, and its   |            | assertion checks that  | reserved, so the first signal is         |
 |     | retract finds the FIFO full  |            | occupancy plus         | dropped), random backpressure in         |
-|     | and is lost.                 |            | reservations never     | test_random_<seed> (passes), decision    |
-|     |                              |            | exceeds 32.            | proof (make formal, reserve_bound and    |
-|     |                              |            |                        | first_signal_room)                       |
+|     | and is lost.                 |            | reservations never     | test_random_1 to test_random_10 (pass),  |
+|     |                              |            | exceeds 32.            | decision proof (make formal,             |
+|     |                              |            |                        | reserve_bound and first_signal_room)     |
 +-----+------------------------------+------------+------------------------+------------------------------------------+
 | E4  | After a gap the host clears  | wrong      | Host state operations  | test_gap_host_clear (passes, a clear of  |
 |     | instrument A while A has a   | records    | enter the context      | a stale instrument between packets),     |
@@ -144,12 +144,12 @@ The findings on limits, errors and mode changes are listed in the following tabl
 |     | words fail in the same way.  |            |                        | the sweep crosses its read. TYPE, FIELD, |
 |     |                              |            |                        | UPDATE and FEATURE words are rewritten   |
 |     |                              |            |                        | while the scrub reads with               |
-|     |                              |            |                        | SCRUB_INTERVAL at 1. Tree array unit     |
-|     |                              |            |                        | test (NODE words, a host write in the    |
-|     |                              |            |                        | cycle of the corrected read and while    |
-|     |                              |            |                        | its write-back waits), reduction unit    |
-|     |                              |            |                        | test (LEAF words, cancelled write-backs  |
-|     |                              |            |                        | counted), feature unit test              |
+|     |                              |            |                        | SCRUB_INTERVAL at 1. tree_lane unit test |
+|     |                              |            |                        | (NODE words, a host write in the cycle   |
+|     |                              |            |                        | of the corrected read and one to the     |
+|     |                              |            |                        | other slot while its write-back waits),  |
+|     |                              |            |                        | reduce unit test (LEAF words, cancelled  |
+|     |                              |            |                        | write-backs counted), feature unit test  |
 |     |                              |            |                        | (test_host_meets_write_back, an UPDATE   |
 |     |                              |            |                        | word). STATE rows and MAP words have no  |
 |     |                              |            |                        | host write, and their write-backs        |
@@ -278,7 +278,7 @@ The second review of the revised plan found the cases in the following table.
 |     |                  |            |                                | over it fails, and a READ of it during a |
 |     |                  |            |                                | later walk ends that walk before the     |
 |     |                  |            |                                | walk reaches it, so the word is counted  |
-|     |                  |            |                                | once), model store unit test (passes, a  |
+|     |                  |            |                                | once), model_store unit test (passes, a  |
 |     |                  |            |                                | READ of a bad node or leaf word, an      |
 |     |                  |            |                                | evaluation error and a scrub find, which |
 |     |                  |            |                                | carries no packet ID, each end a running |
@@ -313,12 +313,12 @@ The design departs from the plan in the ways listed in the following table.
 |     | which does not fit    |          | exponent of the sum, and    | imbalance features over special values   |
 |     | the feature unit's    |          | the feature is missing when | read by the trees, sums that are zero,   |
 |     | 7-cycle latency       |          | the sum is zero, subnormal, | subnormal, infinite or NaN among them),  |
-|     | share.                |          | infinite or NaN.            | feature cases in test_random_<seed>      |
-|     |                       |          |                             | (passes)                                 |
+|     | share.                |          | infinite or NaN.            | feature cases in test_random_1 to        |
+|     |                       |          |                             | test_random_10 (pass)                    |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D2  | The suggested EWMA    | missed   | The EWMA is fma(BETA, s,    | test_single_instrument_16b_line_rate     |
-|     | form fma(ALPHA, x,    | target   | ALPHA times x), so the      | (passes), FP32 unit test (dv/unit/fp)    |
-|     | BETA times s) puts a  |          | loop-carried path is one    |                                          |
+|     | form fma(ALPHA, x,    | target   | ALPHA times x), so the      | (passes), fp unit test (FMA cases,       |
+|     | BETA times s) puts a  |          | loop-carried path is one    | passes)                                  |
 |     | multiply and an FMA   |          | FMA and ALPHA times x is    |                                          |
 |     | in the loop-carried   |          | formed before it. The       |                                          |
 |     | path of one           |          | formula is fixed in the     |                                          |
@@ -413,10 +413,10 @@ The design departs from the plan in the ways listed in the following table.
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D9  | The scrub and host    | missed   | A bubble is left after 512  | test_scrub_line_rate (passes),           |
 |     | accesses of the       | target   | cycles of waiting. One      | test_scrub_issue_load (passes),          |
-|     | active slot's banks   |          | bubble serves a node step,  | test_throughput_20000 (passes), tree     |
-|     | get a bubble after    |          | which reads one word of     | array unit test (scrub of the active     |
+|     | active slot's banks   |          | bubble serves a node step,  | test_throughput_20000 (passes),          |
+|     | get a bubble after    |          | which reads one word of     | tree_lane unit test (scrub of the active |
 |     | waiting 4,096 cycles, |          | every node bank in every    | slot under load, bubble for a waiting    |
-|     | and a bubble scrubs   |          | lane and level as it passes | host or leaf access, passes), reduction  |
+|     | and a bubble scrubs   |          | lane and level as it passes | host or leaf access, passes), reduce     |
 |     | one word of one bank. |          | down, and a leaf step,      | unit test (passes)                       |
 |     | With the reduced tree |          | which reads one word of     |                                          |
 |     | array saturated, the  |          | every leaf bank. A pass     |                                          |
@@ -441,7 +441,7 @@ The design departs from the plan in the ways listed in the following table.
 |     |                       |          | through it takes one more   |                                          |
 |     |                       |          | cycle.                      |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
-| D11 | A MODEL_CMD WRITE of  | data     | The sibling is stored as    | model store unit test                    |
+| D11 | A MODEL_CMD WRITE of  | data     | The sibling is stored as    | model_store unit test                    |
 |     | one node or leaf into | error    | its empty value with valid  | (test_write_into_uncorrectable, passes), |
 |     | a pair word that      |          | check bits, and the read is | test_err_model_write (passes)            |
 |     | holds an              |          | counted and enters          |                                          |
@@ -452,7 +452,7 @@ The design departs from the plan in the ways listed in the following table.
 |     | stored as a good      |          |                             |                                          |
 |     | word.                 |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
-| D12 | Whether a HOST_CLEAR  | open     | The write is held without a | register file unit test                  |
+| D12 | Whether a HOST_CLEAR  | open     | The write is held without a | regfile unit test                        |
 |     | or HOST_READ written  | rule     | response until INIT_DONE is | (test_command_before_init, passes),      |
 |     | before                |          | 1, then BUSY is set, the    | test_host_command_before_init (passes)   |
 |     | STATUS.INIT_DONE is   |          | response follows and the    |                                          |
@@ -460,7 +460,7 @@ The design departs from the plan in the ways listed in the following table.
 |     | once with BUSY set    |          | (sections 2.5 and 15.3).    |                                          |
 |     | was not settled.      |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
-| D13 | Unused addresses of   | open     | They are answered at once,  | register file unit test                  |
+| D13 | Unused addresses of   | open     | They are answered at once,  | regfile unit test                        |
 |     | the filter and type   | rule     | within 4 cycles, before     | (test_at_once_before_init, passes),      |
 |     | windows and refusals  |          | INIT_DONE as after it. The  | test_no_array_access_timing (the 4       |
 |     | that need no array    |          | register file answers the   | cycles), axil proof (write_once_bound    |
