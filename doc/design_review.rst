@@ -425,11 +425,11 @@ The design departs from the plan in the ways listed in the following table.
 |     | 6.4 ms.               |          | has words, so it is bounded |                                          |
 |     |                       |          | at both sizes.              |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
-| D10 | The output FIFO       | timing   | The path from score_i       | make pnr (sgb_decision), make formal     |
-|     | encodes a record for  |          | through the threshold       | (output_fifo, decision), decision unit   |
-|     | its RAM in the cycle  |          | compare, the admission, the | test, test_sink_stall_failing_packet,    |
-|     | the decision unit     |          | SECDED encoder and the      | test_err_out_fifo                        |
-|     | forms it.             |          | error injection to the      |                                          |
+| D10 | The output FIFO       | timing   | The path from score_i       | make pnr-unit UNIT=sgb_decision          |
+|     | encodes a record for  |          | through the threshold       | (passes), make formal (output_fifo,      |
+|     | its RAM in the cycle  |          | compare, the admission, the | decision), decision unit test,           |
+|     | the decision unit     |          | SECDED encoder and the      | test_sink_stall_failing_packet,          |
+|     | forms it.             |          | error injection to the      | test_err_out_fifo                        |
 |     |                       |          | macro missed 320 MHz by     |                                          |
 |     |                       |          | 23.6 ps after routing. A    |                                          |
 |     |                       |          | record bound for the RAM is |                                          |
