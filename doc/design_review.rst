@@ -239,12 +239,12 @@ The second review of the revised plan found the cases in the following table.
 |     | engine.          |            |                                |                                          |
 +-----+------------------+------------+--------------------------------+------------------------------------------+
 | S2  | After a backlog, | data       | A packet's first lookup waits  | Murphi pipeline model (make model),      |
-|     | the first lookup | corruption | until the previous packet's    | test_back_to_back_packets_abort (passes) |
-|     | of packet P2     |            | commit or abort is complete.   |                                          |
-|     | reads P1's       |            |                                |                                          |
-|     | speculative      |            |                                |                                          |
-|     | state before     |            |                                |                                          |
-|     | P1's abort has   |            |                                |                                          |
+|     | the first lookup | corruption | until the previous packet's    | test_back_to_back_packets_abort          |
+|     | of packet P2     |            | commit or abort is complete.   | (passes), test_last_context_packet_end   |
+|     | reads P1's       |            |                                | (passes, a packet whose last message     |
+|     | speculative      |            |                                | updates the instrument aborts and the    |
+|     | state before     |            |                                | next packet evaluates it at once, at     |
+|     | P1's abort has   |            |                                | line rate and at one beat per cycle)     |
 |     | been applied.    |            |                                |                                          |
 +-----+------------------+------------+--------------------------------+------------------------------------------+
 | S3  | Back-to-back     | data       | The EWMA is computed as        | test_single_instrument_16b_line_rate     |
