@@ -1452,11 +1452,11 @@ before it leaves. The cycle in which a declaration reaches the framer also depen
 latency of the field extractor, feature unit and context manager, which the Sutherlin-GBDT
 Interface Specification leaves free.
 
-The tree unit test sends a burst of 19 packet-end tokens behind one evaluation, then a second
-evaluation and one more token, while its model of the leaf unit frees no token. Exactly 16
-tokens must leave, the rest and the second evaluation must wait, and once tokens are freed
-again all 20 tokens and both evaluations must leave in order, with no more than 16 tokens
-held by the model at any time.
+The tree_lane unit test sends a burst of 19 packet-end tokens behind one evaluation, then a
+second evaluation and one more token, while its model of the leaf unit frees no token. Exactly
+16 tokens must leave, the rest and the second evaluation must wait, and once tokens are freed
+again all 20 tokens and both evaluations must leave in order, with no more than 16 tokens held
+by the model at any time.
 
 2.6 Mutants
 -----------
@@ -1728,8 +1728,8 @@ after a rename, fails the target in the same way as one that no test hits.
 | sgb_msg_framer     | declare_queued   | a second gap declaration arrives while the   | framer unit test |
 |                    |                  | first still waits behind a framer fault      |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
-| sgb_tree_array     | token_waits_for_ | a packet-end token could leave the           | tree unit test   |
-|                    | credit           | evaluation queue but waits, because 16       |                  |
+| sgb_tree_array     | token_waits_for_ | a packet-end token could leave the           | tree_lane unit   |
+|                    | credit           | evaluation queue but waits, because 16       | test             |
 |                    |                  | tokens are out in the leaf unit              |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
 
@@ -1816,8 +1816,8 @@ the figures in the following table, and its report passed.
 The 10 points not hit are listed in holes.txt. The list of cover points holds 163 points, of
 which the two optional ones were not hit. Of the RTL goals, write_back_waits was hit 7 times
 (the parser unit test and test_edge_filter_writes_meet), declare_queued 5 times (the framer
-unit test) and token_waits_for_credit 205 times (the tree unit test). The run took 30 minutes
-on an 8-core machine with four jobs, beside two layouts.
+unit test) and token_waits_for_credit 205 times (the tree_lane unit test). The run took 30
+minutes on an 8-core machine with four jobs, beside two layouts.
 
 4. Limits
 =========
@@ -1873,7 +1873,7 @@ is checked instead.
 |                                          | tests), or in a failing packet whose instrument never |
 |                                          | signals (test_cross_host_ops_failing_packet). An      |
 |                                          | operation on an instrument of a packet that is still  |
-|                                          | arriving is left to the context manager's unit test   |
+|                                          | arriving is left to the context unit test             |
 |                                          | and the Murphi models.                                |
 +------------------------------------------+-------------------------------------------------------+
 | Fault entries and ECC counts of the      | The random tests leave the scrub running, so whether  |
@@ -1892,8 +1892,8 @@ is checked instead.
 | The 4-cycle response bound of the        | test_no_array_access_timing times a selection of      |
 | Interface Specification, section 2.5,    | these accesses, one at a time, before and after       |
 | for every access answered at once        | INIT_DONE. The bound with an access of the other      |
-|                                          | direction being performed is checked in the register  |
-|                                          | file unit test with client models that answer in one  |
+|                                          | direction being performed is checked in the regfile   |
+|                                          | unit test with client models that answer in one       |
 |                                          | cycle, and the axil proof bounds the responses by 8   |
 |                                          | cycles (section 5.2).                                 |
 +------------------------------------------+-------------------------------------------------------+
@@ -2370,7 +2370,7 @@ order of a FAULT_HI read and a fault that arrives at a full queue in the same cy
 the specification leaves free, to the one the RTL has: the removal makes room from the cycle
 after the read is accepted. A fault written while an injection into the queue is armed is
 never the watched one, so the correction of a flipped entry and the return of an
-uncorrectable entry as read are left to the error manager's unit test, test_err_fault_queue
+uncorrectable entry as read are left to the error_mgr unit test, test_err_fault_queue
 and test_err_fault_queue_corrected. The fault that a corrected entry enters is source 10 of
 the proof, so its order and its drop at a full queue are proved as for the units' faults, but
 its INDEX is checked only by those tests. The ECC counters and the scrub counters of the error
@@ -2414,8 +2414,8 @@ The axil harness checks the handshakes, ownership, response bound and address de
 the register contents or the behaviour behind the client windows. Its response bound counts
 from INIT_DONE, because accesses that reach an array wait for initialization. Before
 INIT_DONE it bounds only the accesses listed with write_once_bound. The refusals of
-SYMBOL_ENTRY, THR_INSTR and table writes while STATUS.IDLE is 0 are left to the register file
-unit test, because the harness instance has 1,024 instruments and no view of IDLE.
+SYMBOL_ENTRY, THR_INSTR and table writes while STATUS.IDLE is 0 are left to the regfile unit
+test, because the harness instance has 1,024 instruments and no view of IDLE.
 
 The RTL's own assertions use implication, so the proofs define SYNTHESIS and leave them out.
 They run in every Verilator simulation.
