@@ -414,11 +414,13 @@ def main():
     waits = 0
     v, w, o = sorted(model.filters)[:3]
 
-    def flip_on_write(word, bit):
+    def word_value(word):
         entry, port_word = divmod(word, 2)
-        value = model.filters[entry][1] | 1 << 31 if port_word else model.filters[entry][0]
+        return model.filters[entry][1] | 1 << 31 if port_word else model.filters[entry][0]
+
+    def flip_on_write(word, bit):
         stim.append("I %d %d 0 0" % (ARR_FILTER, bit))
-        stim.append("W %04x %08x 0" % (0x200 + 4 * word, value))
+        stim.append("W %04x %08x 0" % (0x200 + 4 * word, word_value(word)))
         stim.append("S 4")
 
     def fresh(bits, used):
@@ -427,29 +429,41 @@ def main():
             value = rng.randrange(1, 1 << bits)
         return value
 
+    def write_in_lookup(beat, word, value, probe, corrected, found, **options):
+        """The host writes value into a filter word in one beat of a frame for entry
+        probe, whose lookup corrects some words and reports entry found. Returns the
+        pair that the written entry held before."""
+        nonlocal waits
+        entry, port_word = divmod(word, 2)
+        stim.append("H %d %04x %08x" % (beat, 0x200 + 4 * word, value))
+        pkt_id = send_to(model.filters[probe], **options)
+        old = model.filters[entry]
+        model.filters[entry] = (old[0], value & 0xFFFF) if port_word else (value, old[1])
+        waits += 1
+        stim.append("S 50")
+        faults[FAULT_ECC_CORRECTED] += 1
+        stim.append("E %d 0" % corrected)
+        stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, found, pkt_id))
+        return old
+
+    def read_words(*words):
+        stim.append("S 20")
+        stim.append("E 0 0")
+        for word in words:
+            stim.append("R %04x %08x 0" % (0x200 + 4 * word, word_value(word)))
+        stim.append("E 0 0")
+
     # The lookup of beat 5 finds FILTER_ADDR[v] correctable while the host
     # writes a new port into entry o, so the write-back follows one cycle later
     stim.append("K")
     flip_on_write(2 * v, 3)
     new_port = fresh(16, {p for _, p in model.filters.values()})
-    stim.append("H 5 %04x %08x" % (0x204 + 8 * o, new_port | 1 << 31))
-    pkt_id = send_to(model.filters[v])
-    old_o = model.filters[o]
-    model.filters[o] = (old_o[0], new_port)
-    waits += 1
-    stim.append("S 50")
-    faults[FAULT_ECC_CORRECTED] += 1
-    stim.append("E 1 0")
-    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, v, pkt_id))
+    old_o = write_in_lookup(5, 2 * o + 1, new_port | 1 << 31, v, 1, v)
     stim.append("Q %d %d" % (FAULT_ECC_CORRECTED, faults[FAULT_ECC_CORRECTED]))
     send_to(model.filters[v])
     send_to(model.filters[o])
     send_to(old_o, accepted=False)
-    stim.append("S 20")
-    stim.append("E 0 0")
-    stim.append("R %04x %08x 0" % (0x200 + 8 * v, model.filters[v][0]))
-    stim.append("R %04x %08x 0" % (0x204 + 8 * o, new_port | 1 << 31))
-    stim.append("E 0 0")
+    read_words(2 * v, 2 * o + 1)
 
     # FILTER_ADDR[v] and the VALID bit of FILTER_PORT[w] are correctable. The
     # lower word is written back in the lookup cycle, and a host write of a new
@@ -457,24 +471,11 @@ def main():
     flip_on_write(2 * v, 7)
     flip_on_write(2 * w + 1, 16)
     new_addr = fresh(32, {a for a, _ in model.filters.values()})
-    stim.append("H 6 %04x %08x" % (0x200 + 8 * o, new_addr))
-    pkt_id = send_to(model.filters[w], gap_choice=0)
-    old_o = model.filters[o]
-    model.filters[o] = (new_addr, old_o[1])
-    waits += 1
-    stim.append("S 50")
-    faults[FAULT_ECC_CORRECTED] += 1
-    stim.append("E 2 0")
-    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, v, pkt_id))
+    old_o = write_in_lookup(6, 2 * o, new_addr, w, 2, v, gap_choice=0)
     for entry in (v, w, o):
         send_to(model.filters[entry])
     send_to(old_o, accepted=False)
-    stim.append("S 20")
-    stim.append("E 0 0")
-    stim.append("R %04x %08x 0" % (0x200 + 8 * v, model.filters[v][0]))
-    stim.append("R %04x %08x 0" % (0x204 + 8 * w, model.filters[w][1] | 1 << 31))
-    stim.append("R %04x %08x 0" % (0x200 + 8 * o, new_addr))
-    stim.append("E 0 0")
+    read_words(2 * v, 2 * w + 1, 2 * o)
 
     # FILTER_ADDR[w] and FILTER_PORT[o] are correctable, and the host rewrites
     # FILTER_PORT[o] in the lookup cycle. The lower word waits one cycle, and the
@@ -482,24 +483,12 @@ def main():
     flip_on_write(2 * w, 30)
     flip_on_write(2 * o + 1, 35)
     new_port = fresh(16, {p for _, p in model.filters.values()})
-    stim.append("H 5 %04x %08x" % (0x204 + 8 * o, new_port | 1 << 31))
-    pkt_id = send_to(model.filters[v])
-    old_o = model.filters[o]
-    model.filters[o] = (old_o[0], new_port)
-    waits += 1
-    stim.append("S 50")
-    faults[FAULT_ECC_CORRECTED] += 1
-    stim.append("E 2 0")
-    stim.append("L %d %d %d" % (FAULT_ECC_CORRECTED, w, pkt_id))
+    old_o = write_in_lookup(5, 2 * o + 1, new_port | 1 << 31, v, 2, w)
     stim.append("Q %d %d" % (FAULT_ECC_CORRECTED, faults[FAULT_ECC_CORRECTED]))
     for entry in (w, o):
         send_to(model.filters[entry])
     send_to(old_o, accepted=False)
-    stim.append("S 20")
-    stim.append("E 0 0")
-    stim.append("R %04x %08x 0" % (0x200 + 8 * w, model.filters[w][0]))
-    stim.append("R %04x %08x 0" % (0x204 + 8 * o, new_port | 1 << 31))
-    stim.append("E 0 0")
+    read_words(2 * w, 2 * o + 1)
 
     # An injection armed across a reset applies to the first initialization write
     stim.append("I %d %d 0 0" % (ARR_FILTER, 34))
