@@ -493,6 +493,17 @@ module tb_feature;
     end
   end
 
+  // Table word rewritten with a flip
+  task automatic flip_word(input logic [REG_ADDR_W-1:0] addr, input array_e array,
+                           input logic [7:0] bit_a, input logic [7:0] bit_b,
+                           input logic double_bit, output logic [REG_DATA_W-1:0] value);
+    logic [REG_DATA_W-1:0] rdata;
+    logic                  error;
+    reg_access(1'b0, addr, '0, value, error);
+    arm_injection(array, bit_a, bit_b, double_bit);
+    reg_access(1'b1, addr, value, rdata, error);
+  endtask
+
   // A corrected word found by a message carries its packet, one found by the
   // scrubber none, and both are written back
   task automatic test_single_bit();
@@ -504,9 +515,7 @@ module tb_feature;
     ctx_rsp_t              response;
 
     scrub_cfg.enable = 1'b0;
-    reg_access(1'b0, 16'h1800 + 16'(4 * 37), '0, original, error);
-    arm_injection(ARR_FEATURE, 8'd2, 8'd0, 1'b0);
-    reg_access(1'b1, 16'h1800 + 16'(4 * 37), original, rdata, error);
+    flip_word(16'h1800 + 16'(4 * 37), ARR_FEATURE, 8'd2, 8'd0, 1'b0, original);
     repeat (3) @(negedge clk);
     check(!ecc_inject.arm, "injection applied to the feature write");
 
@@ -526,9 +535,7 @@ module tb_feature;
     reg_access(1'b0, 16'h1800 + 16'(4 * 37), '0, rdata, error);
     check(rdata == original, "feature word corrected");
 
-    reg_access(1'b0, 16'h1000 + 16'(128 * 12 + 8 * 7 + 4), '0, coefficient, error);
-    arm_injection(ARR_UPDATE, 8'd36, 8'd0, 1'b0);
-    reg_access(1'b1, 16'h1000 + 16'(128 * 12 + 8 * 7 + 4), coefficient, rdata, error);
+    flip_word(16'h1000 + 16'(128 * 12 + 8 * 7 + 4), ARR_UPDATE, 8'd36, 8'd0, 1'b0, coefficient);
     scrub_cfg.enable = 1'b1;
     wait_fault(FAULT_ECC_CORRECTED, ARR_UPDATE, 16'(12 * 16 + 7), '0, "coefficient by scrub");
     reg_access(1'b0, 16'h1000 + 16'(128 * 12 + 8 * 7 + 4), '0, rdata, error);
@@ -571,9 +578,7 @@ module tb_feature;
     logic [REG_ADDR_W-1:0] addr;
 
     addr = 16'h1000 + 16'(128 * 9 + 8 * 3 + 4);
-    reg_access(1'b0, addr, '0, original, error);
-    arm_injection(ARR_UPDATE, 8'd5, 8'd30, 1'b1);
-    reg_access(1'b1, addr, original, rdata, error);
+    flip_word(addr, ARR_UPDATE, 8'd5, 8'd30, 1'b1, original);
     wait_fault(FAULT_TABLE_CORRUPT, ARR_UPDATE, 16'(9 * 16 + 3), '0, "double-bit coefficient");
 
     token_item                  = '0;
@@ -632,11 +637,7 @@ module tb_feature;
   task automatic write_flipped(input logic [REG_ADDR_W-1:0] addr, input array_e array,
                                input logic [7:0] bit_a, input logic double_bit);
     logic [REG_DATA_W-1:0] value;
-    logic [REG_DATA_W-1:0] rdata;
-    logic                  error;
-    reg_access(1'b0, addr, '0, value, error);
-    arm_injection(array, bit_a, bit_a + 8'd3, double_bit);
-    reg_access(1'b1, addr, value, rdata, error);
+    flip_word(addr, array, bit_a, bit_a + 8'd3, double_bit, value);
     repeat (3) @(negedge clk);
     check(!ecc_inject.arm, "injection applied to the table write");
   endtask

@@ -253,13 +253,11 @@ module tb_framer;
     directed_mode = 1'b1;
   endtask
 
-  task automatic check_partition(input int part, input logic [63:0] expected, input int synced,
-                                 input logic [31:0] epoch, input int unsigned gaps);
+  task automatic read_sequence(input int part, input logic [63:0] expected, input int synced,
+                               input logic [31:0] epoch);
     logic [31:0] rdata;
     logic        error;
 
-    epoch += declared_part[part];
-    gaps  += declared_total;
     reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part), '0, rdata, error);
     if (error || rdata != expected[31:0]) begin
       $fatal(1, "EXPECTED_LO[%0d] %h, expected %h", part, rdata, expected[31:0]);
@@ -276,6 +274,13 @@ module tb_framer;
     if (error || rdata != 32'(synced)) begin
       $fatal(1, "SYNCED[%0d] %h, expected %0d", part, rdata, synced);
     end
+  endtask
+
+  task automatic check_partition(input int part, input logic [63:0] expected, input int synced,
+                                 input logic [31:0] epoch, input int unsigned gaps);
+    epoch += declared_part[part];
+    gaps  += declared_total;
+    read_sequence(part, expected, synced, epoch);
     if (counters[CNT_GAPS] != gaps || gap_events != gaps || gap_faults != gaps) begin
       $fatal(1, "GAPS %0d, gap events %0d, GAP faults %0d, expected %0d", counters[CNT_GAPS],
              gap_events, gap_faults, gaps);
@@ -528,14 +533,7 @@ module tb_framer;
       end else begin
         code = $fscanf(fd, "%d %h %d %h", part, expected, synced, epoch);
         epoch += declared_part[part];
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part), '0, rdata, error);
-        if (error || rdata != expected[31:0]) $fatal(1, "EXPECTED_LO[%0d] %h", part, rdata);
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 4), '0, rdata, error);
-        if (error || rdata != expected[63:32]) $fatal(1, "EXPECTED_HI[%0d] %h", part, rdata);
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 8), '0, rdata, error);
-        if (error || rdata != epoch) $fatal(1, "EPOCH[%0d] %h", part, rdata);
-        reg_access(1'b0, REG_BASE_SEQUENCE + 16'(16 * part + 12), '0, rdata, error);
-        if (error || rdata != 32'(synced)) $fatal(1, "SYNCED[%0d] %h", part, rdata);
+        read_sequence(part, expected, synced, epoch);
       end
     end
     $fclose(fd);
