@@ -110,6 +110,14 @@ def raw_message(msg_type, length, item, values, rng, symbol_offset=4):
     return msg
 
 
+def raw_fields(count):
+    """Field layout of raw_message: the symbol and count FP32 values."""
+    fields = {0: (1, 4, 4, KIND_SYMBOL, 0, 0)}
+    for f in range(1, count + 1):
+        fields[f] = (1, 8 + 4 * (f - 1), 4, KIND_FP32, 0, 0)
+    return fields
+
+
 # -----------------------------------------------------------------------------
 # Total-order compare of raw FP32 features at every tree level
 # -----------------------------------------------------------------------------
@@ -128,9 +136,7 @@ def test_edge_tree_compare_values(sc):
     items = same_partition(sc, 2)
     a, b = items
     feed = pf.Feed()
-    fields = {0: (1, 4, 4, KIND_SYMBOL, 0, 0)}
-    for f in range(1, RAW_FIELDS + 1):
-        fields[f] = (1, 8 + 4 * (f - 1), 4, KIND_FP32, 0, 0)
+    fields = raw_fields(RAW_FIELDS)
 
     def tables(scenario):
         message_type(scenario, T_RAW, fields, {}, marker=RAW_FIELDS)
@@ -234,9 +240,7 @@ def test_edge_update_values(sc):
     items = same_partition(sc, 2)
     a, b = items
     feed = pf.Feed()
-    fields = {0: (1, 4, 4, KIND_SYMBOL, 0, 0)}
-    for f in range(1, 7):
-        fields[f] = (1, 8 + 4 * (f - 1), 4, KIND_FP32, 0, 0)
+    fields = raw_fields(6)
 
     def tables(scenario):
         message_type(scenario, T_FP, fields, FP_UPDATES, marker=6)
@@ -789,9 +793,7 @@ def test_edge_reduction_order(sc):
     items = same_partition(sc, 2)
     a, b = items
     feed = pf.Feed()
-    fields = {0: (1, 4, 4, KIND_SYMBOL, 0, 0)}
-    for f in range(1, RAW_FIELDS + 1):
-        fields[f] = (1, 8 + 4 * (f - 1), 4, KIND_FP32, 0, 0)
+    fields = raw_fields(RAW_FIELDS)
 
     def tables(scenario):
         message_type(scenario, T_RAW, fields, {}, marker=RAW_FIELDS)
@@ -909,9 +911,7 @@ def test_edge_full_limits(sc):
     crowd = [pf.Instrument(100 + 7 * k, (k * 181 + 3) % sc.instruments, 15) for k in range(91)]
     crowd = [item for item in crowd if item.slot not in (0, last, last // 2)]
     feed = pf.Feed()
-    fields = {0: (1, 4, 4, KIND_SYMBOL, 0, 0)}
-    for f in range(1, RAW_FIELDS + 1):
-        fields[f] = (1, 8 + 4 * (f - 1), 4, KIND_FP32, 0, 0)
+    fields = raw_fields(RAW_FIELDS)
     updates = {w: (pf.U["store"], 1 + w % RAW_FIELDS, 0, 0) for w in range(16)}
 
     def tables(scenario):
