@@ -41,6 +41,36 @@ def read_faults(sc, label):
     sc.set_enable(True)
 
 
+def arm_flip(sc, double, bit_a, bit_b):
+    """The SCB flip is armed while the block is stopped."""
+    sc.set_enable(False)
+    inject(sc, regs.ARR_SCB, double=double, bit_a=bit_a, bit_b=bit_b)
+    sc.set_enable(True)
+
+
+def check_flip_taken(sc, label):
+    sc.set_enable(False)
+    sc.idle(1000)
+    check_disarmed(sc, label)
+    check_ecc(sc, label)
+    check_irq(sc, label)
+    drain_faults(sc, label)
+    sc.set_enable(True)
+
+
+def close_all(sc, items, partitions=(0,), faults=False):
+    sc.wait_records()
+    sc.set_enable(False)
+    sc.check_counters()
+    sc.check_sequence(partitions)
+    if faults:
+        check_irq(sc, "end")
+        drain_faults(sc, "end")
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
+
+
 # -----------------------------------------------------------------------------
 # FORMAT entries of errors found early and late in the packet
 # -----------------------------------------------------------------------------
@@ -165,15 +195,7 @@ def test_format_fault_index(sc):
     sc.comment("good packets with 16- and 64-byte messages and a heartbeat, no fault")
     sc.send([feed.frame(X_PARTITION, [pf.status(x, rng), pf.wide(x, rng), pf.quote(x, rng)]),
              feed.frame(Y_PARTITION, []), lead(z)])
-    sc.wait_records()
-    sc.set_enable(False)
-    sc.check_counters()
-    sc.check_sequence(partitions)
-    check_irq(sc, "end")
-    drain_faults(sc, "end")
-    for item in items:
-        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
-    sc.finish()
+    close_all(sc, items, partitions, faults=True)
 
 
 # -----------------------------------------------------------------------------
@@ -256,9 +278,7 @@ def test_last_context_packet_end(sc):
         """The flip is armed while the block is idle, and the packet after the one that
         takes it waits for the commit drain."""
         sc.comment(label)
-        sc.set_enable(False)
-        inject(sc, regs.ARR_SCB, double=double, bit_a=2, bit_b=9)
-        sc.set_enable(True)
+        arm_flip(sc, double, 2, 9)
         if before:
             sc.send(list(before))
             sc.wait_records()
@@ -266,13 +286,7 @@ def test_last_context_packet_end(sc):
         aborts = tuser or count is not None
         sc.send([feed.frame(0, first, advance=not aborts, tuser=tuser, count=count)])
         sc.wait_records()
-        sc.set_enable(False)
-        sc.idle(1000)
-        check_disarmed(sc, label)
-        check_ecc(sc, label)
-        check_irq(sc, label)
-        drain_faults(sc, label)
-        sc.set_enable(True)
+        check_flip_taken(sc, label)
         sc.send([feed.frame(0, [pf.quote(a, rng)])])
         sc.check_state(a.symbol, f"a after {label}")
 
@@ -356,15 +370,7 @@ def test_format_with_length_error(sc):
     sc.comment("good packets after the failing ones, no fault")
     sc.send([feed.frame(X_PARTITION, [pf.status(x, rng), pf.quote(x, rng)]),
              feed.frame(Y_PARTITION, [pf.quote(y, rng)])])
-    sc.wait_records()
-    sc.set_enable(False)
-    sc.check_counters()
-    sc.check_sequence((X_PARTITION, Y_PARTITION))
-    check_irq(sc, "end")
-    drain_faults(sc, "end")
-    for item in items:
-        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
-    sc.finish()
+    close_all(sc, items, (X_PARTITION, Y_PARTITION), faults=True)
 
 
 # -----------------------------------------------------------------------------
@@ -396,18 +402,10 @@ def test_version_in_flight(sc):
 
     def flipped(label, double, messages, mode=0, tuser=False):
         sc.comment(label)
-        sc.set_enable(False)
-        inject(sc, regs.ARR_SCB, double=double, bit_a=5, bit_b=17)
-        sc.set_enable(True)
+        arm_flip(sc, double, 5, 17)
         sc.send([feed.frame(0, messages, advance=not tuser, tuser=tuser, mode=mode)])
         sc.wait_records()
-        sc.set_enable(False)
-        sc.idle(1000)
-        check_disarmed(sc, label)
-        check_ecc(sc, label)
-        check_irq(sc, label)
-        drain_faults(sc, label)
-        sc.set_enable(True)
+        check_flip_taken(sc, label)
         sc.check_state(a.symbol, f"a after {label}")
 
     def refresh():
@@ -659,16 +657,6 @@ def test_token_burst_backlog(sc):
     sc.check_counters(reported=("EVAL_DROPPED", "SIGNALS"))
     sc.report(regs.counter_addr("EVAL_DROPPED"), "EVAL_DROPPED", check=2)
     sc.report(regs.counter_addr("PKT_OVERRUN"), "PKT_OVERRUN")
-    sc.check_sequence((0,))
-    for item in items:
-        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
-    sc.finish()
-
-
-def close_all(sc, items):
-    sc.wait_records()
-    sc.set_enable(False)
-    sc.check_counters()
     sc.check_sequence((0,))
     for item in items:
         sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
