@@ -251,15 +251,24 @@ class Model:
     def rate(self, on):
         self.stim.append(f"P {1 if on else 0}")
 
-    def host_clear(self, symbol, delay=SPACING):
-        self.stim.append(f"C {symbol:x} {self.tokens:x} {delay:x}")
+    def host_lookup(self, command, symbol, delay):
+        """Returns the slot and effective epoch of a host command, or None for a
+        symbol that is not mapped."""
+        self.stim.append(f"{command} {symbol:x} {self.tokens:x} {delay:x}")
         found = self.resolve(symbol)
         if found is None:
             self.rsp(skip=1)
-            return
+            return None
         inst, partition = found
         eff = self.epoch[partition]
         self.map_read(inst)
+        return inst, eff
+
+    def host_clear(self, symbol, delay=SPACING):
+        found = self.host_lookup("C", symbol, delay)
+        if found is None:
+            return
+        inst, eff = found
         base = self.state(inst).seen(eff)
         self.rsp(stale=1 if base.epoch != eff else 0, inst=inst, eff=eff, ctx=base)
         self.committed[inst] = Version(0, None, eff)
@@ -267,14 +276,10 @@ class Model:
         self.map_write(inst)
 
     def host_read(self, symbol, delay=SPACING):
-        self.stim.append(f"R {symbol:x} {self.tokens:x} {delay:x}")
-        found = self.resolve(symbol)
+        found = self.host_lookup("R", symbol, delay)
         if found is None:
-            self.rsp(skip=1)
             return
-        inst, partition = found
-        eff = self.epoch[partition]
-        self.map_read(inst)
+        inst, eff = found
         result = 1
         if inst in self.state_ue:
             # uncorrectable row: no result, rewritten poisoned
