@@ -570,7 +570,7 @@ package sgb_pkg;
   // Model banks: model store <-> tree array and leaf banks
   // ===========================================================================
 
-  // One node of a node pair word, the even node in the low half
+  // One node of a node pair word, the left sibling in the low half
   typedef struct packed {
     logic                 default_right;
     logic [FEATURE_W-1:0] feature;

@@ -84,6 +84,7 @@ module sgb_top
   count_inc_t                                         count_all;
 
   fault_t         [FAULT_SOURCES-1:0]                 fault;
+  ecc_counts_t    [FAULT_SOURCES-1:0]                 ecc_count;
 
   scrub_cfg_t                                         scrub_cfg;
   ecc_inject_t                                        ecc_inject;
@@ -175,10 +176,9 @@ module sgb_top
   logic                                               ctx_wb_valid;
 
   ctx_token_t                                         ctx_token;
-  ecc_counts_t    [FAULT_SOURCES-1:0]                 ecc_count;
-  gap_declare_t                                       gap_declare;
   logic                                               ctx_token_valid;
   logic                                               ctx_token_ready;
+  gap_declare_t                                       gap_declare;
 
   eval_item_t                                         eval_item;
   logic                                               eval_valid;

@@ -651,6 +651,7 @@ module sgb_decision
   `SGB_ASSERT(no_prefetch_before_init, prefetch_i.valid |-> init_done_q)
   `SGB_ASSERT(prefetch_in_range, prefetch_i.valid |-> 32'(prefetch_i.instrument) < INSTRUMENTS)
   `SGB_ASSERT(response_one_cycle, rsp_q.ready |=> !rsp_q.ready)
+  `SGB_ASSERT(ready_only_for_request, rsp_q.ready |-> reg_req_i.valid)
   `SGB_ASSERT(confirm_always_fits, close |-> 32'(occupancy) < OUT_FIFO_RECORDS)
   `SGB_ASSERT_KNOWN(score_valid_known, score_i.valid)
   `SGB_ASSERT_KNOWN(prefetch_valid_known, prefetch_i.valid)

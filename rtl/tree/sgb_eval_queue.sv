@@ -169,6 +169,8 @@ module sgb_eval_queue
   logic       [PTR_W-1:0] head_entry_q;
   logic       [PTR_W-1:0] read_entry_q;
 
+  // The model slot of every entry is also kept outside the codeword, so that an
+  // uncorrectable entry still releases the in-flight count of its slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q    <= '0;

@@ -15,7 +15,7 @@ module sgb_tree_faults
   input logic clk_i,
   input logic rst_ni,
 
-  // Evaluation queue
+  // Evaluation queue and issue
   input logic                                   drop_i,
   input instr_t                                 drop_instrument_i,
   input pkt_id_t                                drop_pkt_id_i,
