@@ -943,7 +943,7 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | packet order except where a corrupt table's gap can       |
 |                                      | follow a later packet's entries (Interface Specification, |
 |                                      | section 6.2). The declarations reach declare_waits of     |
-|                                      | sgb_msg_framer but never declare_queued.                  |
+|                                      | sgb_msg_tracker but never declare_queued.                 |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
@@ -1433,7 +1433,7 @@ and polls, tb_check.svh the error count, watchdog and verdict, and tb_unit_pkg.s
 mask of a beat.
 
 The framer unit test ends with three directed cases in which gap declarations queue behind
-faults of the framer (cover property declare_queued of sgb_msg_framer). In each case the last
+faults of the framer (cover property declare_queued of sgb_msg_tracker). In each case the last
 beat of a packet is empty, so that its packet-end token is the only item of the beat, and the
 first beat of the next packet, with PARTITION 16 or more, is processed in the cycle after the
 token. The first case declares two gaps two cycles apart behind the gapped commit of one
@@ -1725,7 +1725,7 @@ after a rename, fails the target in the same way as one that no test hits.
 |                    |                  | because a host write of another word takes   |                  |
 |                    |                  | the write port in the same cycle             |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
-| sgb_msg_framer     | declare_queued   | a second gap declaration arrives while the   | framer unit test |
+| sgb_msg_tracker    | declare_queued   | a second gap declaration arrives while the   | framer unit test |
 |                    |                  | first still waits behind a framer fault      |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
 | sgb_tree_array     | token_waits_for_ | a packet-end token could leave the           | tree_lane unit   |
@@ -2438,7 +2438,7 @@ each fault from a fixed list of operators. Rows M31 to M39 were written for the 
 that the draw left without a row, as faults that a designer could write: a lost qualifier, a
 wrong index or bit position, and an off-by-one compare or bound. Rows M40 and M41 were written for
 the waiting write-back of sgb_ingress_filter and the queue of declared gaps in
-sgb_msg_framer, which no test reached before the directed cases of section 2.5. Every one of them names a unit test, and the following table
+sgb_msg_tracker, which no test reached before the directed cases of section 2.5. Every one of them names a unit test, and the following table
 gives the check of that test that fails.
 
 +-------+---------------------+----------------------------------------------------+------------------------+
@@ -2479,7 +2479,7 @@ gives the check of that test that fails.
 |       |                     | cancels that write-back instead of its own, so the | lookups after the host |
 |       |                     | corrected word is never written                    | write                  |
 +-------+---------------------+----------------------------------------------------+------------------------+
-| M41   | sgb_msg_framer      | the queue of declared gaps two entries deep, so a  | assertion              |
+| M41   | sgb_msg_tracker     | the queue of declared gaps two entries deep, so a  | assertion              |
 |       |                     | third declaration that arrives while two wait is   | declare_never_lost,    |
 |       |                     | refused                                            | then the GAP faults    |
 +-------+---------------------+----------------------------------------------------+------------------------+

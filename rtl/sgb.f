@@ -30,6 +30,8 @@ rtl/ingress/sgb_ingress_filter.sv
 rtl/ingress/sgb_ingress_parser.sv
 rtl/ingress/sgb_ingress_buffer.sv
 rtl/ingress/sgb_msg_sequence.sv
+rtl/ingress/sgb_msg_tracker.sv
+rtl/ingress/sgb_msg_stage.sv
 rtl/ingress/sgb_msg_framer.sv
 rtl/extract/sgb_field_tables.sv
 rtl/extract/sgb_field_lane.sv

@@ -61,6 +61,11 @@ package sgb_ingress_pkg;
     FRAMER_SEL_HOST
   } framer_sel_e;
 
+  // Message count and index within a packet, from the header COUNT field
+  localparam int unsigned MSG_COUNT_W = 16;
+
+  typedef logic [MSG_COUNT_W-1:0] msg_count_t;
+
   typedef struct packed {
     logic [PART_W-1:0] partition;
     pkt_id_t           pkt_id;

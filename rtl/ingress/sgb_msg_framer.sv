@@ -41,7 +41,6 @@ module sgb_msg_framer
   // byte at position f always sits in lane f mod 8 of beat f div 8.
   localparam int unsigned POS_W = 12;
   localparam int unsigned BEAT_W = POS_W - 3;
-  localparam int unsigned COUNT_W = 16;
   localparam int unsigned LEN_W = 7;
   localparam int unsigned WINDOW = 2 * KEEP_W;
   localparam int unsigned PARTITION_BYTE = 0;
@@ -51,7 +50,6 @@ module sgb_msg_framer
 
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [BEAT_W-1:0] beat_idx_t;
-  typedef logic [COUNT_W-1:0] count_t;
 
   function automatic pos_t beat_base(input beat_idx_t j);
     return {j, 3'b000};
@@ -68,22 +66,22 @@ module sgb_msg_framer
   endfunction
 
   // ===========================================================================
-  // Processing stage registers
+  // Processing stage
   // ===========================================================================
 
-  logic                                    stage_valid_q;
-  logic                                    stage_host_q;
-  logic           [       DATA_W-1:0]      stage_data_q;
-  logic                                    stage_eop_q;
-  logic                                    stage_empty_q;
-  logic                                    stage_body_q;
-  logic           [              3:0]      stage_fill_q;
-  pkt_status_t                             stage_status_q;
-  host_state_op_t                          stage_host_op_q;
-  beat_idx_t                               stage_beat_q;
-  logic           [              1:0]      step_q;
-  logic           [       DATA_W-1:0]      prev_data_q;
-  logic                                    in_pkt_q;
+  logic                                    stage_valid;
+  logic                                    stage_host;
+  logic           [       DATA_W-1:0]      stage_data;
+  logic                                    stage_eop;
+  logic                                    stage_empty;
+  logic                                    stage_body;
+  logic           [              3:0]      stage_fill;
+  pkt_status_t                             stage_status;
+  host_state_op_t                          stage_host_op;
+  beat_idx_t                               stage_beat;
+  logic           [              1:0]      step;
+  logic           [       DATA_W-1:0]      prev_data;
+  logic                                    in_pkt;
 
   // Packet
   logic           [              2:0]      sop_lane_q;
@@ -92,17 +90,14 @@ module sgb_msg_framer
   pkt_id_t                                 pkt_id_q;
   logic                                    slot_q;
   logic           [              7:0]      partition_q;
-  logic           [        SEQ_W-1:0]      expected_sel_q;
-  logic                                    synced_sel_q;
   logic           [PKT_HDR_BYTES-1:0][7:0] hdr_q;
 
   // Classification
   logic                                    classified_q;
   logic                                    dup_q;
   logic                                    gapped_q;
-  count_t                                  skip_q;
-  count_t                                  hdr_count_q;
-  logic           [        SEQ_W-1:0]      next_expected_q;
+  msg_count_t                              skip_q;
+  msg_count_t                              hdr_count_q;
 
   // Current message
   pos_t                                    msg_start_q;
@@ -110,7 +105,7 @@ module sgb_msg_framer
   logic           [        LEN_W-1:0]      msg_len_q;
   logic                                    msg_head_q;
   logic           [   MSG_BEAT_W-1:0]      msg_beat_q;
-  count_t                                  msg_count_q;
+  msg_count_t                              msg_count_q;
   pos_t                                    next_start_q;
   logic                                    next_done_q;
   logic                                    next_bad_q;
@@ -128,9 +123,9 @@ module sgb_msg_framer
   logic           [       KEEP_W-1:0][7:0] cur_lane;
   pos_t                                    cur_base;
 
-  assign window   = {stage_data_q, prev_data_q};
-  assign cur_lane = stage_data_q;
-  assign cur_base = beat_base(stage_beat_q);
+  assign window   = {stage_data, prev_data};
+  assign cur_lane = stage_data;
+  assign cur_base = beat_base(stage_beat);
 
   function automatic logic [7:0] window_byte(input pos_t pos, input pos_t base,
                                              input logic [WINDOW-1:0][7:0] win);
@@ -151,7 +146,7 @@ module sgb_msg_framer
     pos_t pos;
     for (int unsigned k = 0; k < PKT_HDR_BYTES; k++) begin
       pos        = pos_t'(sop_lane_q) + pos_t'(k);
-      hdr_now[k] = (beat_of(pos) == stage_beat_q) ? cur_lane[pos[2:0]] : hdr_q[k];
+      hdr_now[k] = (beat_of(pos) == stage_beat) ? cur_lane[pos[2:0]] : hdr_q[k];
     end
   end
 
@@ -167,53 +162,39 @@ module sgb_msg_framer
   logic fail_now;
   logic beat_ok;
 
-  assign is_beat  = stage_valid_q && !stage_host_q;
-  assign is_eop   = is_beat && stage_eop_q && !stage_body_q;
+  assign is_beat  = stage_valid && !stage_host;
+  assign is_eop   = is_beat && stage_eop && !stage_body;
   // An uncorrectable buffer word aborts the packet at its end, like tuser,
   // and the messages go on from the words as read.
-  assign fail_now = is_eop && (stage_status_q.overrun || stage_status_q.length_error);
+  assign fail_now = is_eop && (stage_status.overrun || stage_status.length_error);
   assign beat_ok  = is_beat && !fail_now && !failed_q;
 
   // ===========================================================================
   // Sequence classification
   // ===========================================================================
 
-  logic   [SEQ_W-1:0] sel_expected;
-  logic               sel_synced;
-  logic               partition_bad;
-  logic               hdr_arrived;
-  logic               classify_now;
-  logic   [SEQ_W-1:0] hdr_seq;
-  count_t             hdr_count;
-  logic               hdr_restart;
-  logic   [SEQ_W-1:0] seq_delta;
-  logic   [SEQ_W-1:0] seq_delta_end;
-  logic               class_dup;
-  logic               class_partial;
-  logic               class_gapped;
-  logic               class_format;
-  logic               class_done;
+  logic                   partition_bad;
+  logic                   hdr_arrived;
+  logic                   classify_now;
+  logic       [SEQ_W-1:0] hdr_seq;
+  msg_count_t             hdr_count;
+  logic                   hdr_restart;
+  logic                   class_dup;
+  logic                   class_partial;
+  logic                   class_gapped;
+  msg_count_t             class_skip;
+  logic                   class_format;
+  logic                   class_done;
 
-  assign partition_bad = beat_ok && (stage_beat_q == '0)
+  assign partition_bad = beat_ok && (stage_beat == '0)
                       && (hdr_now[PARTITION_BYTE] >= 8'(PARTITIONS));
-  assign hdr_arrived = arrived(hdr_end, stage_beat_q, stage_fill_q);
-  assign classify_now = beat_ok && !classified_q && !format_q && (stage_beat_q == hdr_beat)
+  assign hdr_arrived = arrived(hdr_end, stage_beat, stage_fill);
+  assign classify_now = beat_ok && !classified_q && !format_q && (stage_beat == hdr_beat)
                      && hdr_arrived;
 
   assign hdr_seq = hdr_now[SEQ_LO+:8];
   assign hdr_count = hdr_now[COUNT_LO+:2];
   assign hdr_restart = hdr_now[FLAG_BYTE][0];
-
-  assign seq_delta = hdr_seq - expected_sel_q;
-  assign seq_delta_end = seq_delta + SEQ_W'(hdr_count);
-
-  always_comb begin
-    logic ordinary;
-    ordinary = synced_sel_q && !hdr_restart;
-    class_gapped = hdr_restart || (ordinary && !seq_delta[SEQ_W-1] && (seq_delta != '0));
-    class_dup = ordinary && seq_delta[SEQ_W-1] && (seq_delta_end[SEQ_W-1] || (seq_delta_end == '0));
-    class_partial = ordinary && seq_delta[SEQ_W-1] && !class_dup;
-  end
 
   // First message start, from the payload length
   always_comb begin
@@ -265,7 +246,7 @@ module sgb_msg_framer
   assign msg_open = is_beat && !failed_q && classified_q && !dup_q && !format_q && !done_q;
   assign msg_en = msg_open && !fail_now;
   assign skipped = msg_count_q < skip_q;
-  assign len_ready = arrived(msg_start_q + 1'b1, stage_beat_q, stage_fill_q);
+  assign len_ready = arrived(msg_start_q + 1'b1, stage_beat, stage_fill);
   assign len_field = {
     window_byte(msg_start_q + 1'b1, cur_base, window), window_byte(msg_start_q, cur_base, window)
   };
@@ -273,7 +254,7 @@ module sgb_msg_framer
   assign len_bad    = len_new && (len_field < 16'(MSG_MIN_BYTES) || len_field > 16'(MSG_MAX_BYTES)
                    || (msg_start_q + pos_t'(len_field) > payload_end_q));
   assign len_ok = msg_len_valid_q || (len_new && !len_bad);
-  assign head_ready = arrived(msg_start_q + pos_t'(MSG_HDR_BYTES - 1), stage_beat_q, stage_fill_q);
+  assign head_ready = arrived(msg_start_q + pos_t'(MSG_HDR_BYTES - 1), stage_beat, stage_fill);
   assign head_new = msg_open && !msg_head_q && head_ready && len_ok;
   assign head_open = msg_open && head_ready && len_ok;
   assign msg_ok = msg_en && len_ok;
@@ -283,8 +264,8 @@ module sgb_msg_framer
   assign beat_start = msg_start_q + pos_t'({msg_beat_q, 3'b000});
   assign beat_last = msg_beat_q == last_beat;
   assign beat_end = beat_last ? msg_last : beat_start + pos_t'(KEEP_W - 1);
-  assign beat_due = msg_ok && arrived(beat_end, stage_beat_q, stage_fill_q);
-  assign last_arrived = arrived(msg_last, stage_beat_q, stage_fill_q);
+  assign beat_due = msg_ok && arrived(beat_end, stage_beat, stage_fill);
+  assign last_arrived = arrived(msg_last, stage_beat, stage_fill);
   assign tail_due = beat_due && !beat_last && (msg_beat_q + 1'b1 == last_beat) && last_arrived;
   assign msg_end = beat_due && (beat_last || tail_due);
   assign started = !skipped && (msg_beat_q != '0);
@@ -333,17 +314,17 @@ module sgb_msg_framer
   assign token_wait = classify_now && is_eop;
   assign emit_token = is_eop && !(classified_q && dup_q);
 
-  assign item_total = stage_host_q ? 2'd1
+  assign item_total = stage_host ? 2'd1
                     : 2'(emit_beat) + 2'(emit_tail) + 2'(emit_close) + 2'(emit_token);
 
   // Beat, then tail or closing beat, then token
   always_comb begin
     item_sel = FRAMER_SEL_NONE;
-    if (stage_valid_q) begin
-      if (stage_host_q) begin
+    if (stage_valid) begin
+      if (stage_host) begin
         item_sel = FRAMER_SEL_HOST;
       end else begin
-        unique case (step_q)
+        unique case (step)
           2'd0: begin
             if (emit_beat) begin
               item_sel = FRAMER_SEL_BEAT;
@@ -375,8 +356,8 @@ module sgb_msg_framer
   assign out_can_load = !item_valid_o || item_ready_i;
   assign item_load    = (item_sel != FRAMER_SEL_NONE) && out_can_load
                      && !(item_sel == FRAMER_SEL_TOKEN && token_wait);
-  assign beat_done    = stage_valid_q && ((item_total == '0)
-                     || (item_load && (step_q == item_total - 1'b1)));
+  assign beat_done    = stage_valid && ((item_total == '0)
+                     || (item_load && (step == item_total - 1'b1)));
 
   // ===========================================================================
   // Item contents
@@ -388,12 +369,12 @@ module sgb_msg_framer
   logic      [KEEP_W-1:0] beat_landed;
 
   assign commit = classified_q && !dup_q && !format_any && !failed_q && !fail_now
-               && !stage_status_q.tuser_error && !stage_status_q.ecc_error;
+               && !stage_status.tuser_error && !stage_status.ecc_error;
 
   // Bytes of the current message beat that arrived
   always_comb begin
     for (int unsigned i = 0; i < KEEP_W; i++) begin
-      beat_landed[i] = arrived(beat_start + pos_t'(i), stage_beat_q, stage_fill_q);
+      beat_landed[i] = arrived(beat_start + pos_t'(i), stage_beat, stage_fill);
     end
   end
 
@@ -452,8 +433,8 @@ module sgb_msg_framer
       FRAMER_SEL_HOST: begin
         item_d.kind       = ITEM_HOST;
         item_d.tag        = '0;
-        item_d.data[31:0] = stage_host_op_q.symbol;
-        item_d.host_op    = stage_host_op_q.op;
+        item_d.data[31:0] = stage_host_op.symbol;
+        item_d.host_op    = stage_host_op.op;
       end
       default: begin
         item_d.kind = ITEM_MSG;
@@ -486,101 +467,41 @@ module sgb_msg_framer
   assign item_valid_o = item_valid_q;
 
   // ===========================================================================
-  // Input acceptance
+  // Input stage
   // ===========================================================================
 
-  logic take_host;
-  logic take_beat;
-  logic stage_free;
-  logic cut_in;
-
-  // A last beat that fails with bytes in it is processed twice. The first pass
-  // takes its bytes as a beat inside the packet, and the second closes the
-  // message that the frame cut and sends the token, because one message can
-  // end and the next begin in that beat.
-  assign cut_in          = beat_i.eop && (beat_i.status.overrun || beat_i.status.length_error);
-  assign stage_free      = !stage_valid_q || (beat_done && !stage_body_q);
-  assign take_host       = host_op_valid_i && !in_pkt_q && stage_free;
-  assign beat_ready_o    = stage_free && !take_host;
-  assign host_op_ready_o = take_host;
-  assign take_beat       = beat_valid_i && beat_ready_o;
-
+  logic       packet_start;
   logic [2:0] sop_lane;
-  logic [3:0] fill;
 
-  always_comb begin
-    sop_lane = '0;
-    for (int i = KEEP_W - 1; i >= 0; i--) begin
-      if (beat_i.keep[i]) begin
-        sop_lane = 3'(i);
-      end
-    end
-  end
-
-  // Lanes up to the last byte of a cut beat, every lane of any other beat
-  always_comb begin
-    fill = 4'(KEEP_W);
-    if (cut_in) begin
-      fill = '0;
-      for (int i = 0; i < KEEP_W; i++) begin
-        if (beat_i.keep[i]) begin
-          fill = 4'(i + 1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_host_q  <= 1'b0;
-      stage_body_q  <= 1'b0;
-      stage_beat_q  <= '0;
-      in_pkt_q      <= 1'b0;
-      step_q        <= '0;
-    end else begin
-      if (take_beat) begin
-        stage_valid_q <= 1'b1;
-        stage_host_q  <= 1'b0;
-        stage_body_q  <= cut_in && (beat_i.keep != '0);
-        in_pkt_q      <= !beat_i.eop;
-        if (beat_i.sop) begin
-          stage_beat_q <= '0;
-        end else if (stage_beat_q != '1) begin
-          stage_beat_q <= stage_beat_q + 1'b1;
-        end
-      end else if (take_host) begin
-        stage_valid_q <= 1'b1;
-        stage_host_q  <= 1'b1;
-      end else if (beat_done && stage_body_q) begin
-        stage_body_q <= 1'b0;
-      end else if (beat_done) begin
-        stage_valid_q <= 1'b0;
-      end
-
-      if (beat_done) begin
-        step_q <= '0;
-      end else if (item_load) begin
-        step_q <= step_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take_beat) begin
-      stage_data_q   <= beat_i.data;
-      stage_eop_q    <= beat_i.eop;
-      stage_empty_q  <= beat_i.keep == '0;
-      stage_fill_q   <= fill;
-      stage_status_q <= beat_i.status;
-    end
-    if (take_host) begin
-      stage_host_op_q <= host_op_i;
-    end
-    if (beat_done && is_beat && !stage_body_q) begin
-      prev_data_q <= stage_data_q;
-    end
-  end
+  sgb_msg_stage #(
+    .BEAT_W(BEAT_W)
+  ) u_stage (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .beat_i         (beat_i),
+    .beat_valid_i   (beat_valid_i),
+    .beat_ready_o   (beat_ready_o),
+    .host_op_i      (host_op_i),
+    .host_op_valid_i(host_op_valid_i),
+    .host_op_ready_o(host_op_ready_o),
+    .beat_done_i    (beat_done),
+    .item_load_i    (item_load),
+    .start_o        (packet_start),
+    .sop_lane_o     (sop_lane),
+    .valid_o        (stage_valid),
+    .host_o         (stage_host),
+    .data_o         (stage_data),
+    .eop_o          (stage_eop),
+    .empty_o        (stage_empty),
+    .body_o         (stage_body),
+    .fill_o         (stage_fill),
+    .status_o       (stage_status),
+    .host_op_o      (stage_host_op),
+    .beat_o         (stage_beat),
+    .step_o         (step),
+    .prev_data_o    (prev_data),
+    .in_pkt_o       (in_pkt)
+  );
 
   // ===========================================================================
   // Packet and message state
@@ -594,14 +515,14 @@ module sgb_msg_framer
   assign seq_commit = item_load && (item_sel == FRAMER_SEL_TOKEN) && commit;
 
   // A frame cut short of its IPv4 total length also counts as a format error
-  assign length_cut = is_eop && stage_status_q.length_error && !(classified_q && dup_q);
+  assign length_cut = is_eop && stage_status.length_error && !(classified_q && dup_q);
   assign format_set = !format_q && ((classify_now && class_format && !class_dup)
                                  || (beat_done && (format_new || length_cut)));
 
   // partition_q loads only at the end of a good first beat, so a fault in the
   // first beat takes the PARTITION byte from the stage, or 0 from an empty beat.
-  assign fault_partition = (stage_beat_q != '0) ? partition_q
-                         : stage_empty_q ? 8'h00 : hdr_now[PARTITION_BYTE];
+  assign fault_partition = (stage_beat != '0) ? partition_q
+                         : stage_empty ? 8'h00 : hdr_now[PARTITION_BYTE];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -611,15 +532,12 @@ module sgb_msg_framer
       pkt_id_q        <= '0;
       slot_q          <= 1'b0;
       partition_q     <= '0;
-      expected_sel_q  <= '0;
-      synced_sel_q    <= 1'b0;
       hdr_q           <= '0;
       classified_q    <= 1'b0;
       dup_q           <= 1'b0;
       gapped_q        <= 1'b0;
       skip_q          <= '0;
       hdr_count_q     <= '0;
-      next_expected_q <= '0;
       msg_start_q     <= '0;
       msg_len_valid_q <= 1'b0;
       msg_len_q       <= '0;
@@ -632,7 +550,7 @@ module sgb_msg_framer
       format_q        <= 1'b0;
       failed_q        <= 1'b0;
       done_q          <= 1'b0;
-    end else if (take_beat && beat_i.sop) begin
+    end else if (packet_start) begin
       sop_lane_q      <= sop_lane;
       payload_end_q   <= pos_t'(sop_lane) + pos_t'(beat_i.length);
       payload_len_q   <= beat_i.length;
@@ -654,22 +572,19 @@ module sgb_msg_framer
     end else if (is_beat) begin
       hdr_q <= hdr_now;
 
-      if (beat_ok && stage_beat_q == '0) begin
-        partition_q    <= hdr_now[PARTITION_BYTE];
-        expected_sel_q <= sel_expected;
-        synced_sel_q   <= sel_synced;
+      if (beat_ok && stage_beat == '0) begin
+        partition_q <= hdr_now[PARTITION_BYTE];
       end
 
       // Classification loads in the beat's first cycle, because a token in
       // the same beat waits for it.
       if (classify_now) begin
-        classified_q    <= 1'b1;
-        dup_q           <= class_dup;
-        gapped_q        <= class_gapped;
-        skip_q          <= class_partial ? count_t'(-seq_delta) : '0;
-        hdr_count_q     <= hdr_count;
-        next_expected_q <= hdr_seq + SEQ_W'(hdr_count);
-        done_q          <= class_done;
+        classified_q <= 1'b1;
+        dup_q        <= class_dup;
+        gapped_q     <= class_gapped;
+        skip_q       <= class_skip;
+        hdr_count_q  <= hdr_count;
+        done_q       <= class_done;
         if (class_format) begin
           format_q <= 1'b1;
         end
@@ -716,58 +631,36 @@ module sgb_msg_framer
   end
 
   // ===========================================================================
-  // Gaps declared after the commit
+  // Sequence state and declared gaps
   // ===========================================================================
 
-  // A declared gap waits while the framer enters a fault of its own. A packet
-  // enters at most one, so a short queue never fills.
-  localparam int unsigned DECLARE_DEPTH = 4;
+  gap_declare_t gap;
+  logic         tracker_busy;
 
-  declared_gap_t                               declare_in;
-  declared_gap_t                               declare_head;
-  logic                                        declare_waiting;
-  logic                                        declare_room;
-  logic          [$clog2(DECLARE_DEPTH+1)-1:0] declare_count;
-  logic                                        own_fault;
-  logic                                        declare_go;
-
-  assign own_fault  = format_set || (seq_commit && gapped_q);
-  assign declare_go = declare_waiting && !own_fault;
-  assign declare_in = '{partition: gap_declare_i.partition, pkt_id: gap_declare_i.pkt_id};
-
-  sgb_fifo #(
-    .WIDTH($bits(declared_gap_t)),
-    .DEPTH(DECLARE_DEPTH)
-  ) u_declare_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_i       (declare_in),
-    .in_valid_i (gap_declare_i.valid),
-    .in_ready_o (declare_room),
-    .out_o      (declare_head),
-    .out_valid_o(declare_waiting),
-    .out_ready_i(!own_fault),
-    .count_o    (declare_count)
-  );
-
-  // ===========================================================================
-  // Sequence state
-  // ===========================================================================
-
-  sgb_msg_sequence u_sequence (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .sel_partition_i    (hdr_now[PARTITION_BYTE][PART_W-1:0]),
-    .sel_expected_o     (sel_expected),
-    .sel_synced_o       (sel_synced),
-    .commit_i           (seq_commit),
-    .commit_partition_i (partition_q[PART_W-1:0]),
-    .commit_expected_i  (next_expected_q),
-    .commit_gapped_i    (gapped_q),
-    .declare_i          (declare_go),
-    .declare_partition_i(declare_head.partition),
-    .reg_req_i          (reg_req_i),
-    .reg_rsp_o          (reg_rsp_o)
+  sgb_msg_tracker u_tracker (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .start_i           (packet_start),
+    .first_beat_i      (beat_ok && (stage_beat == '0)),
+    .partition_i       (hdr_now[PARTITION_BYTE][PART_W-1:0]),
+    .classify_i        (classify_now),
+    .seq_i             (hdr_seq),
+    .count_i           (hdr_count),
+    .restart_i         (hdr_restart),
+    .class_dup_o       (class_dup),
+    .class_partial_o   (class_partial),
+    .class_gapped_o    (class_gapped),
+    .class_skip_o      (class_skip),
+    .commit_i          (seq_commit),
+    .commit_partition_i(partition_q[PART_W-1:0]),
+    .commit_gapped_i   (gapped_q),
+    .commit_pkt_id_i   (pkt_id_q),
+    .format_fault_i    (format_set),
+    .gap_declare_i     (gap_declare_i),
+    .gap_o             (gap),
+    .busy_o            (tracker_busy),
+    .reg_req_i         (reg_req_i),
+    .reg_rsp_o         (reg_rsp_o)
   );
 
   // ===========================================================================
@@ -788,15 +681,15 @@ module sgb_msg_framer
       gap_q   <= 1'b0;
     end else begin
       count_q                            <= '0;
-      count_q[CNT_PKT_TUSER_ERROR]       <= token_out && stage_status_q.tuser_error;
+      count_q[CNT_PKT_TUSER_ERROR]       <= token_out && stage_status.tuser_error;
       count_q[CNT_PKT_FORMAT_ERROR]      <= format_set;
       count_q[CNT_PKT_DUPLICATE]         <= classify_now && class_dup;
       count_q[CNT_PKT_PARTIAL_DUPLICATE] <= classify_now && class_partial;
       count_q[CNT_MSG_DUPLICATE]         <= beat_done && head_new && skipped;
-      count_q[CNT_GAPS]                  <= (seq_commit && gapped_q) || declare_go;
+      count_q[CNT_GAPS]                  <= gap.valid;
       count_q[CNT_MESSAGES]              <= beat_done && head_new && !skipped;
 
-      gap_q                              <= (seq_commit && gapped_q) || declare_go;
+      gap_q                              <= gap.valid;
 
       fault_q                            <= '0;
       if (format_set) begin
@@ -804,16 +697,11 @@ module sgb_msg_framer
         fault_q.code   <= FAULT_FORMAT;
         fault_q.index  <= 16'(fault_partition);
         fault_q.pkt_id <= pkt_id_q;
-      end else if (seq_commit && gapped_q) begin
+      end else if (gap.valid) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= FAULT_GAP;
-        fault_q.index  <= 16'(partition_q[PART_W-1:0]);
-        fault_q.pkt_id <= pkt_id_q;
-      end else if (declare_go) begin
-        fault_q.valid  <= 1'b1;
-        fault_q.code   <= FAULT_GAP;
-        fault_q.index  <= 16'(declare_head.partition);
-        fault_q.pkt_id <= declare_head.pkt_id;
+        fault_q.index  <= 16'(gap.partition);
+        fault_q.pkt_id <= gap.pkt_id;
       end
     end
   end
@@ -821,16 +709,13 @@ module sgb_msg_framer
   assign count_inc_o = count_q;
   assign fault_o     = fault_q;
   assign gap_event_o = gap_q;
-  assign busy_o      = in_pkt_q || stage_valid_q || item_valid_q || declare_waiting;
+  assign busy_o      = in_pkt || stage_valid || item_valid_q || tracker_busy;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `SGB_ASSERT(item_held, item_valid_o && !item_ready_i |=> item_valid_o && $stable(item_o))
-  `SGB_ASSERT(beat_starts_packet, beat_valid_i && !in_pkt_q |-> beat_i.sop)
-  `SGB_ASSERT(no_sop_inside_packet, beat_valid_i && in_pkt_q |-> !beat_i.sop)
-  `SGB_ASSERT(host_between_packets, take_host |-> !in_pkt_q)
   `SGB_ASSERT(tail_follows_beat, emit_tail |-> emit_beat)
   `SGB_ASSERT(close_excludes_tail, emit_close |-> !emit_tail)
   `SGB_ASSERT(no_message_in_token_wait, token_wait |-> !beat_due)
@@ -839,24 +724,18 @@ module sgb_msg_framer
   `SGB_ASSERT(classified_before_message, beat_due |-> classified_q)
   `SGB_ASSERT(no_message_beat_at_cut, fail_now |-> !beat_due)
   `SGB_ASSERT(header_before_message_end, msg_end |-> msg_head_q || head_new)
-  `SGB_ASSERT(body_pass_then_close, stage_body_q |-> stage_valid_q && !stage_host_q && stage_eop_q)
   `SGB_COVER(two_beats_from_one, item_load && item_sel == FRAMER_SEL_TAIL)
   `SGB_COVER(closing_beat, item_load && item_sel == FRAMER_SEL_CLOSE)
   `SGB_COVER(closing_beat_with_bytes,
              item_load && item_sel == FRAMER_SEL_CLOSE && item_d.keep != '0)
   `SGB_COVER(header_in_cut_beat, fail_now && head_new)
-  `SGB_COVER(message_ends_in_cut_beat, stage_body_q && msg_end)
+  `SGB_COVER(message_ends_in_cut_beat, stage_body && msg_end)
   `SGB_COVER(token_waits_for_header, token_wait)
   `SGB_COVER(partial_duplicate, classify_now && class_partial)
   `SGB_COVER(duplicate, classify_now && class_dup)
   `SGB_COVER(host_item, item_load && item_sel == FRAMER_SEL_HOST)
-  `SGB_COVER(gap_commit, seq_commit && gapped_q)
-  `SGB_ASSERT(declare_never_lost, gap_declare_i.valid |-> declare_room)
-  `SGB_ASSERT(one_own_fault, !(format_set && seq_commit && gapped_q))
-  `SGB_COVER(declare_waits, declare_waiting && !declare_go)
-  `SGB_COVER(declare_queued, declare_count > 1)
-  `SGB_COVER(declare_applied, declare_go)
+  `SGB_ASSERT(commit_of_new_packet, seq_commit |-> classified_q && !dup_q)
+  `SGB_ASSERT(skip_only_partial, (skip_q != '0) |-> classified_q && !dup_q)
   `SGB_ASSERT_KNOWN(item_valid_known, item_valid_o)
-  `SGB_ASSERT_KNOWN(ready_known, beat_ready_o)
 
 endmodule

@@ -99,11 +99,11 @@ module tb_framer;
           end
         end
       end
-      if (dut.declare_waiting && !dut.declare_go) begin
+      if (dut.u_tracker.declare_waiting && !dut.u_tracker.declare_go) begin
         declare_waits++;
       end
-      queued_q <= dut.declare_count > 1;
-      if (dut.declare_count > 1 && !queued_q) begin
+      queued_q <= dut.u_tracker.declare_count > 1;
+      if (dut.u_tracker.declare_count > 1 && !queued_q) begin
         queued_episodes++;
       end
     end

@@ -11,6 +11,8 @@ rtl/ingress/sgb_ingress_parser.sv
 rtl/ingress/sgb_ingress_buffer.sv
 rtl/common/sgb_fifo.sv
 rtl/ingress/sgb_msg_sequence.sv
+rtl/ingress/sgb_msg_tracker.sv
+rtl/ingress/sgb_msg_stage.sv
 rtl/ingress/sgb_msg_framer.sv
 dv/unit/tb_unit_pkg.sv
 +incdir+dv/unit
