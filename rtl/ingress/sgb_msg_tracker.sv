@@ -55,10 +55,12 @@ module sgb_msg_tracker
 
   always_comb begin
     logic ordinary;
-    ordinary = synced_q && !restart_i;
-    class_gapped_o = restart_i || (ordinary && !seq_delta[SEQ_W-1] && (seq_delta != '0));
-    class_dup_o     = ordinary && seq_delta[SEQ_W-1] && (seq_delta_end[SEQ_W-1] || (seq_delta_end == '0));
-    class_partial_o = ordinary && seq_delta[SEQ_W-1] && !class_dup_o;
+    logic behind;
+    ordinary        = synced_q && !restart_i;
+    behind          = seq_delta[SEQ_W-1];
+    class_gapped_o  = restart_i || (ordinary && !behind && (seq_delta != '0));
+    class_dup_o     = ordinary && behind && (seq_delta_end[SEQ_W-1] || (seq_delta_end == '0));
+    class_partial_o = ordinary && behind && !class_dup_o;
   end
 
   assign class_skip_o = class_partial_o ? msg_count_t'(-seq_delta) : '0;
