@@ -432,10 +432,12 @@ package sgb_pkg;
 
   // FLD_TOKEN: commit, or lost for a packet that aborts on a corrupt table
   // after its sequence advanced. FLD_MSG: suppress when a TYPE or FIELD word
-  // is corrupt, which prevents the evaluation.
+  // is corrupt, which prevents the evaluation. msg_type is only checked
+  // against the context response.
   typedef struct packed {
     fld_kind_e                   kind;
     msg_tag_t                    tag;
+    logic [TYPE_W-1:0]           msg_type;
     logic                        evaluate;
     logic                        snapshot;
     host_op_e                    host_op;

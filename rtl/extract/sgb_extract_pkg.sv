@@ -61,6 +61,7 @@ package sgb_extract_pkg;
   typedef struct packed {
     fld_kind_e         kind;
     msg_tag_t          tag;
+    logic [TYPE_W-1:0] msg_type;
     logic              evaluate;
     logic              snapshot;
     host_op_e          host_op;

@@ -397,6 +397,7 @@ module sgb_field_extractor
       meta_next.host_op = in_item_q.host_op;
     end else begin
       meta_next.kind     = FLD_MSG;
+      meta_next.msg_type = plan.msg_type;
       meta_next.evaluate = plan.evaluate && !cut_now;
       meta_next.suppress = table_bad;
       meta_next.snapshot = plan.snapshot && !cut_now;
@@ -427,6 +428,7 @@ module sgb_field_extractor
     fld_next          = '0;
     fld_next.kind     = meta_d2_q.kind;
     fld_next.tag      = meta_d2_q.tag;
+    fld_next.msg_type = meta_d2_q.msg_type;
     fld_next.evaluate = meta_d2_q.evaluate;
     fld_next.snapshot = meta_d2_q.snapshot;
     fld_next.host_op  = meta_d2_q.host_op;

@@ -442,6 +442,8 @@ module sgb_feature_unit
   // ===========================================================================
 
   `SGB_ASSERT(response_with_item, rsp_ready_o |-> fld_ready_o && rsp_valid_i)
+  `SGB_ASSERT(response_of_message,
+              take_item && (fld_i.kind == FLD_MSG) |-> rsp_i.msg_type == fld_i.msg_type)
   `SGB_ASSERT(items_spaced, $onehot0(stage_q[4:1]))
   `SGB_ASSERT(products_aligned, product_valid == {STATE_WORDS{stage_q[STAGE_FMA]}})
   `SGB_ASSERT(evaluation_never_waits, eval_valid_o && !eval_o.is_token |-> eval_ready_i)
@@ -459,6 +461,6 @@ module sgb_feature_unit
   `SGB_ASSERT_KNOWN(wb_valid_known, wb_valid_o)
 
   logic unused_flags;
-  assign unused_flags = ^product_flags;
+  assign unused_flags = ^{product_flags, fld_i.msg_type};
 
 endmodule

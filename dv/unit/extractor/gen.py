@@ -56,12 +56,12 @@ def sym_req(host, host_op, symbol, token_seq, tag, msg_type, snapshot):
                  (4, tag["partition"]), (1, tag["gapped"]), (4, msg_type), (1, snapshot)])
 
 
-def fld_item(kind, tag, evaluate=0, snapshot=0, host_op=0, commit=0, lost=0, suppress=0,
-             present=0, values=None):
+def fld_item(kind, tag, msg_type=0, evaluate=0, snapshot=0, host_op=0, commit=0, lost=0,
+             suppress=0, present=0, values=None):
     values = values or [0] * FIELDS
-    fields = [(2, kind)] + tag_fields(tag) + [(1, evaluate), (1, snapshot), (2, host_op),
-                                              (1, commit), (1, lost), (1, suppress),
-                                              (16, present)]
+    fields = [(2, kind)] + tag_fields(tag) + [(4, msg_type), (1, evaluate), (1, snapshot),
+                                              (2, host_op), (1, commit), (1, lost),
+                                              (1, suppress), (16, present)]
     fields += [(32, values[f]) for f in reversed(range(FIELDS))]
     return pack(fields)
 
@@ -200,7 +200,7 @@ def extract(types, fields, msg, tag, table_bad, token_seq):
         else:
             values[f] = fixed_to_f32(value, field.kind == KIND_SIGNED, field.size8, field.frac)
     sym = sym_req(0, 0, symbol, token_seq, tag, msg_type, entry.snapshot)
-    fld = fld_item(FLD_MSG, tag, entry.evaluate, entry.snapshot,
+    fld = fld_item(FLD_MSG, tag, msg_type, entry.evaluate, entry.snapshot,
                    suppress=int(table_bad), present=present, values=values)
     return None, sym, fld, handover
 
@@ -324,7 +324,7 @@ def send_message(out, rng, types, fields, msg, length, tag, table_bad, cut=None)
             launch_beat = (handover - 1) // 8
         elif fields[msg[2]][entry.symbol].end <= received:
             out.expect_sym(sym)
-            out.expect_fld(fld_item(FLD_MSG, tag, suppress=int(table_bad)))
+            out.expect_fld(fld_item(FLD_MSG, tag, msg[2], suppress=int(table_bad)))
             launch_beat = beats - 1
     for beat in range(beats):
         chunk = msg[8 * beat:8 * beat + 8]
