@@ -1,0 +1,53 @@
+# =============================================================================
+# token_fifo.sby : unbounded proof of the leaf unit token FIFO room
+# =============================================================================
+
+# Paths are relative to the repository root, where make formal runs sby.
+
+# LANES is 4, the smallest that the issue slot index allows. The token FIFO, its tags, the
+# evaluation and score counters and the credit register are kept as built.
+# The valid of the score that leaves the adder tree is cut, so scores leave in
+# any cycle, and the leaf banks and adders, which then drive only the outputs,
+# are removed. The leaf banks read free data.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_leaf_reduce -G LANES=4 rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1rw_free.sv rtl/fp/sgb_fp_lzc.sv rtl/fp/sgb_fp_round.sv rtl/fp/sgb_fp_add.sv rtl/score/sgb_reduce_add.sv rtl/score/sgb_leaf_banks.sv rtl/score/sgb_leaf_reduce.sv dv/formal/sgb_token_fifo_props.sv
+prep -top sgb_leaf_reduce
+cutpoint w:score_valid
+
+# No property reads the outputs but token_free_o, which the property module
+# keeps
+delete -output o:*
+opt_clean
+
+[files]
+rtl/sgb_assert.svh                   rtl/sgb_assert.svh
+rtl/sgb_pkg.sv                       rtl/sgb_pkg.sv
+rtl/common/sgb_ram_pkg.sv            rtl/common/sgb_ram_pkg.sv
+rtl/common/sgb_fifo.sv               rtl/common/sgb_fifo.sv
+rtl/common/sgb_secded_enc.sv         rtl/common/sgb_secded_enc.sv
+rtl/common/sgb_secded_dec.sv         rtl/common/sgb_secded_dec.sv
+rtl/common/sgb_ecc_inject.sv         rtl/common/sgb_ecc_inject.sv
+rtl/common/sgb_scrub_walker.sv       rtl/common/sgb_scrub_walker.sv
+rtl/fp/sgb_fp_lzc.sv                 rtl/fp/sgb_fp_lzc.sv
+rtl/fp/sgb_fp_round.sv               rtl/fp/sgb_fp_round.sv
+rtl/fp/sgb_fp_add.sv                 rtl/fp/sgb_fp_add.sv
+rtl/score/sgb_reduce_add.sv          rtl/score/sgb_reduce_add.sv
+rtl/score/sgb_leaf_banks.sv          rtl/score/sgb_leaf_banks.sv
+rtl/score/sgb_leaf_reduce.sv         rtl/score/sgb_leaf_reduce.sv
+dv/formal/sgb_formal.svh             dv/formal/sgb_formal.svh
+dv/formal/sgb_ram_1rw_free.sv        dv/formal/sgb_ram_1rw_free.sv
+dv/formal/sgb_token_fifo_props.sv    dv/formal/sgb_token_fifo_props.sv
