@@ -72,14 +72,6 @@ module sgb_token_credit_props
              (CREDIT_W + 1)'(tokens_out_q) == (CREDIT_W + 1)'(in_pipe) + (CREDIT_W + 1)'(held_q))
   `SGB_PROVE(token_sent_with_credit, !token_valid_o || (held_q < CREDITS))
 
-  // ===========================================================================
-  // Reach
-  // ===========================================================================
-
-  `SGB_REACH(reach_last_credit, launch_token && (tokens_out_q == CREDITS - 1'b1))
-  `SGB_REACH(reach_free_when_spent, token_free_i && (tokens_out_q == CREDITS))
-  `SGB_REACH(reach_all_held, held_q == CREDITS)
-
 endmodule
 
 bind sgb_tree_array sgb_token_credit_props u_token_props (.*);

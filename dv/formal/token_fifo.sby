@@ -4,11 +4,11 @@
 
 # Paths are relative to the repository root, where make formal runs sby.
 
-# LANES is 4, the smallest that the issue slot index allows. The token FIFO, its tags, the
-# evaluation and score counters and the credit register are kept as built.
-# The valid of the score that leaves the adder tree is cut, so scores leave in
-# any cycle, and the leaf banks and adders, which then drive only the outputs,
-# are removed. The leaf banks read free data.
+# LANES is 4, the smallest that the issue slot index allows. The unit is kept
+# as built, with leaf banks that read free data, and the logic that drives
+# only the outputs is removed. The leaf slots and tokens are free, and only
+# the tree array's credit rule is assumed. The cover task shows that a run
+# from reset fills the FIFO within its depth.
 
 [tasks]
 prove
@@ -26,10 +26,8 @@ smtbmc yices
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_leaf_reduce -G LANES=4 rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1rw_free.sv rtl/fp/sgb_fp_lzc.sv rtl/fp/sgb_fp_round.sv rtl/fp/sgb_fp_add.sv rtl/score/sgb_reduce_add.sv rtl/score/sgb_leaf_banks.sv rtl/score/sgb_leaf_reduce.sv dv/formal/sgb_token_fifo_props.sv
 prep -top sgb_leaf_reduce
-cutpoint w:score_valid
 
-# No property reads the outputs but token_free_o, which the property module
-# keeps
+# The property module keeps token_free_o, the one output that it reads
 delete -output o:*
 opt_clean
 
