@@ -63,13 +63,13 @@ declare -A sources=(
          rtl/context/sgb_context_map.sv rtl/context/sgb_context_ring.sv
          rtl/context/sgb_context_lookup.sv rtl/context/sgb_context_mgr.sv
          dv/formal/sgb_context_map_props.sv"
-  [token_fifo]="rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv
+  [leaf_token]="rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv
                 rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv
                 rtl/common/sgb_scrub_walker.sv rtl/common/sgb_ram_read_hold.sv
                 rtl/common/sgb_ram_1rw.sv rtl/common/sgb_ram_1rw_macro.sv rtl/common/sgb_ram_1rw_tile.sv
                 rtl/fp/sgb_fp_lzc.sv rtl/fp/sgb_fp_round.sv rtl/fp/sgb_fp_add.sv
                 rtl/score/sgb_reduce_add.sv rtl/score/sgb_leaf_banks.sv rtl/score/sgb_leaf_reduce.sv"
-  [token_credit]="rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/tree/sgb_tree_pkg.sv
+  [tree_token]="rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/tree/sgb_tree_pkg.sv
                   rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_fifo.sv
                   rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv
                   rtl/common/sgb_ram_read_hold.sv rtl/common/sgb_ram_1rw.sv
@@ -89,8 +89,8 @@ declare -A props=(
   [ring]=sgb_context_ring_props
   [map]=sgb_context_map_props
   [ctx]=sgb_context_props
-  [token_fifo]=sgb_token_fifo_props
-  [token_credit]=sgb_token_credit_props
+  [leaf_token]=sgb_leaf_token_props
+  [tree_token]=sgb_tree_token_props
 )
 declare -A seeds=(
   [fifo]=1301
@@ -102,8 +102,8 @@ declare -A seeds=(
   [ring]=1307
   [map]=1308
   [ctx]=1309
-  [token_fifo]=1310
-  [token_credit]=1311
+  [leaf_token]=1310
+  [tree_token]=1311
 )
 
 chosen() {
@@ -249,15 +249,15 @@ declare -a order=(
   "ctx ctx_both"
   "axil prove axil"
   "decision prove decision"
-  "token_credit prove token_credit"
+  "tree_token prove tree_token"
   "fault_queue reach fault_queue"
   "ctx simulate ctx"
   "fault_queue simulate fault_queue"
-  "token_credit simulate token_credit"
+  "tree_token simulate tree_token"
   "map prove map prove"
   "map reach map"
   "decision simulate decision"
-  "token_fifo simulate token_fifo"
+  "leaf_token simulate leaf_token"
   "ring simulate ring"
   "fifo simulate fifo"
   "scrub simulate scrub"
@@ -266,8 +266,8 @@ declare -a order=(
   "axil simulate axil"
   "scrub prove scrub"
   "fifo prove fifo"
-  "token_fifo reach token_fifo"
-  "token_fifo prove token_fifo prove"
+  "leaf_token reach leaf_token"
+  "leaf_token prove leaf_token prove"
 )
 
 start=$SECONDS

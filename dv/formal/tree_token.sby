@@ -1,5 +1,5 @@
 # =============================================================================
-# token_credit.sby : unbounded proof of the tree array token credit
+# tree_token.sby : unbounded proof of the tree array token credit
 # =============================================================================
 
 # Paths are relative to the repository root, where make formal runs sby.
@@ -19,7 +19,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_tree_array -G LANES=16 rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/tree/sgb_tree_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_fifo.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1rw_free.sv dv/formal/sgb_ram_1r1w_small.sv rtl/fp/sgb_fp_lt_total.sv rtl/tree/sgb_eval_queue.sv rtl/tree/sgb_tree_level.sv rtl/tree/sgb_tree_lane.sv rtl/tree/sgb_tree_maint.sv rtl/tree/sgb_tree_faults.sv rtl/tree/sgb_tree_array.sv dv/formal/sgb_token_credit_props.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_tree_array -G LANES=16 rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/tree/sgb_tree_pkg.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_fifo.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1rw_free.sv dv/formal/sgb_ram_1r1w_small.sv rtl/fp/sgb_fp_lt_total.sv rtl/tree/sgb_eval_queue.sv rtl/tree/sgb_tree_level.sv rtl/tree/sgb_tree_lane.sv rtl/tree/sgb_tree_maint.sv rtl/tree/sgb_tree_faults.sv rtl/tree/sgb_tree_array.sv dv/formal/sgb_tree_token_props.sv
 prep -top sgb_tree_array
 
 # No property reads the outputs, so the logic that only drives them goes
@@ -46,4 +46,4 @@ rtl/tree/sgb_tree_array.sv             rtl/tree/sgb_tree_array.sv
 dv/formal/sgb_formal.svh               dv/formal/sgb_formal.svh
 dv/formal/sgb_ram_1rw_free.sv          dv/formal/sgb_ram_1rw_free.sv
 dv/formal/sgb_ram_1r1w_small.sv        dv/formal/sgb_ram_1r1w_small.sv
-dv/formal/sgb_token_credit_props.sv    dv/formal/sgb_token_credit_props.sv
+dv/formal/sgb_tree_token_props.sv      dv/formal/sgb_tree_token_props.sv

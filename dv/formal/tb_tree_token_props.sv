@@ -1,8 +1,8 @@
 // =============================================================================
-// tb_token_credit_props.sv : random stimulus for the token credit properties
+// tb_tree_token_props.sv : random stimulus for the token credit properties
 // =============================================================================
 
-module tb_token_credit_props;
+module tb_tree_token_props;
 
   import sgb_pkg::*;
 

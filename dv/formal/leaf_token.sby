@@ -1,5 +1,5 @@
 # =============================================================================
-# token_fifo.sby : unbounded proof of the leaf unit token FIFO room
+# leaf_token.sby : unbounded proof of the leaf unit token FIFO room
 # =============================================================================
 
 # Paths are relative to the repository root, where make formal runs sby.
@@ -24,7 +24,7 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_leaf_reduce -G LANES=4 rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1rw_free.sv rtl/fp/sgb_fp_lzc.sv rtl/fp/sgb_fp_round.sv rtl/fp/sgb_fp_add.sv rtl/score/sgb_reduce_add.sv rtl/score/sgb_leaf_banks.sv rtl/score/sgb_leaf_reduce.sv dv/formal/sgb_token_fifo_props.sv
+read_slang -D SYNTHESIS -D FORMAL -I rtl -I dv/formal --top sgb_leaf_reduce -G LANES=4 rtl/sgb_pkg.sv rtl/common/sgb_ram_pkg.sv rtl/common/sgb_fifo.sv rtl/common/sgb_secded_enc.sv rtl/common/sgb_secded_dec.sv rtl/common/sgb_ecc_inject.sv rtl/common/sgb_scrub_walker.sv dv/formal/sgb_ram_1rw_free.sv rtl/fp/sgb_fp_lzc.sv rtl/fp/sgb_fp_round.sv rtl/fp/sgb_fp_add.sv rtl/score/sgb_reduce_add.sv rtl/score/sgb_leaf_banks.sv rtl/score/sgb_leaf_reduce.sv dv/formal/sgb_leaf_token_props.sv
 prep -top sgb_leaf_reduce
 
 # The property module keeps token_free_o, the one output that it reads
@@ -48,4 +48,4 @@ rtl/score/sgb_leaf_banks.sv          rtl/score/sgb_leaf_banks.sv
 rtl/score/sgb_leaf_reduce.sv         rtl/score/sgb_leaf_reduce.sv
 dv/formal/sgb_formal.svh             dv/formal/sgb_formal.svh
 dv/formal/sgb_ram_1rw_free.sv        dv/formal/sgb_ram_1rw_free.sv
-dv/formal/sgb_token_fifo_props.sv    dv/formal/sgb_token_fifo_props.sv
+dv/formal/sgb_leaf_token_props.sv    dv/formal/sgb_leaf_token_props.sv

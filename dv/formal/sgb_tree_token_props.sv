@@ -1,8 +1,8 @@
 // =============================================================================
-// sgb_token_credit_props.sv : packet-end token credit of the tree array
+// sgb_tree_token_props.sv : packet-end token credit of the tree array
 // =============================================================================
 
-module sgb_token_credit_props
+module sgb_tree_token_props
   import sgb_pkg::*;
   import sgb_tree_pkg::*;
 #(
@@ -55,7 +55,7 @@ module sgb_token_credit_props
   // ===========================================================================
 
   // The leaf unit returns a credit only for a token it holds, which the
-  // token_fifo harness proves
+  // leaf_token harness proves
   `SGB_ENV(env_free_for_held_token, !token_free_i || (held_q != '0))
 
   // ===========================================================================
@@ -74,4 +74,4 @@ module sgb_token_credit_props
 
 endmodule
 
-bind sgb_tree_array sgb_token_credit_props u_token_props (.*);
+bind sgb_tree_array sgb_tree_token_props u_token_props (.*);

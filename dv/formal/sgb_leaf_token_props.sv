@@ -1,8 +1,8 @@
 // =============================================================================
-// sgb_token_fifo_props.sv : token FIFO room in the leaf and reduction unit
+// sgb_leaf_token_props.sv : token FIFO room in the leaf and reduction unit
 // =============================================================================
 
-module sgb_token_fifo_props
+module sgb_leaf_token_props
   import sgb_pkg::*;
 #(
   localparam int unsigned COUNT_W = $clog2(LEAF_TOKEN_DEPTH + 1)
@@ -44,7 +44,7 @@ module sgb_token_fifo_props
   // Environment
   // ===========================================================================
 
-  // The tree array's credit rule, which the token_credit harness proves
+  // The tree array's credit rule, which the tree_token harness proves
   `SGB_ENV(env_credit_rule, !token_valid_i || (owed_q < FULL))
 
   // ===========================================================================
@@ -72,4 +72,4 @@ module sgb_token_fifo_props
 
 endmodule
 
-bind sgb_leaf_reduce sgb_token_fifo_props u_token_props (.*);
+bind sgb_leaf_reduce sgb_leaf_token_props u_token_props (.*);

@@ -1,8 +1,8 @@
 // =============================================================================
-// tb_token_fifo_props.sv : random stimulus for the token FIFO properties
+// tb_leaf_token_props.sv : random stimulus for the token FIFO properties
 // =============================================================================
 
-module tb_token_fifo_props;
+module tb_leaf_token_props;
 
   import sgb_pkg::*;
 
