@@ -577,14 +577,14 @@ The design departs from the plan in the ways listed in the following table.
 |     | reduction unit holds  |          | FIFO holds 16 tokens, which | leave, the rest wait, none lost,         |
 |     | them in a FIFO of 8   |          | covers a token stream       | passes), assertions token_credit_bound,  |
 |     | without a ready until |          | without a score to wait     | token_free_owed and                      |
-|     | the last score ahead  |          | for. A token without credit | tokens_in_pipe_counted                   |
-|     | has left, 16 cycles   |          | waits in the evaluation     |                                          |
-|     | after its last issue  |          | queue and the evaluations   |                                          |
-|     | slot arrived. In the  |          | behind it wait too          |                                          |
-|     | reduced               |          | (specification, sections    |                                          |
-|     | configuration, four   |          | 10.3 and 18).               |                                          |
-|     | quote packets and 40  |          |                             |                                          |
-|     | heartbeats at one     |          |                             |                                          |
+|     | the last score ahead  |          | for. A token without credit | tokens_in_pipe_counted, proofs           |
+|     | has left, 16 cycles   |          | waits in the evaluation     | leaf_token and tree_token of make formal |
+|     | after its last issue  |          | queue and the evaluations   | (the leaf unit's token FIFO is never     |
+|     | slot arrived. In the  |          | behind it wait too          | written when full or read when empty,    |
+|     | reduced               |          | (specification, sections    | and the tree array's credit count        |
+|     | configuration, four   |          | 10.3 and 18).               | neither exceeds 16 nor underflows, each  |
+|     | quote packets and 40  |          |                             | unit proved against the other's credit   |
+|     | heartbeats at one     |          |                             | rule, unbounded, pass)                   |
 |     | beat per cycle, or 40 |          |                             |                                          |
 |     | packets of one        |          |                             |                                          |
 |     | 16-byte evaluating    |          |                             |                                          |

@@ -1905,7 +1905,7 @@ is checked instead.
 5.1 Harnesses
 -------------
 
-make formal runs SymbiYosys on the nine harnesses in dv/formal and runs the same property
+make formal runs SymbiYosys on the eleven harnesses in dv/formal and runs the same property
 modules in Verilator. A harness is one property module, bound into the
 module that it checks, and one .sby file. The property module watches the ports, builds its
 own reference state from them in auxiliary registers and writes every property as a single
@@ -1916,8 +1916,8 @@ small random testbench per harness (tb_<harness>_props.sv) drives on a fixed see
 random initial state and with resets in mid-traffic. A proof starts in reset and lets rst_ni
 change freely after the first cycle.
 
-The fault queue, map and ctx harnesses also carry cover properties (section 5.2), and make
-formal runs the cover task of each. A cover task starts in reset and searches for a trace to
+The fault queue, map, ctx and leaf_token harnesses also carry cover properties (section 5.2),
+and make formal runs the cover task of each. A cover task starts in reset and searches for a trace to
 every cover property within its depth, and SymbiYosys fails the task when one is not reached.
 It proves nothing, so make formal reports it as REACHED with the number of covers and the
 depth. Harness names given after the build folder restrict the run to those harnesses (for
@@ -1974,6 +1974,18 @@ dv/tb/files.f, at the shipped sizes. There the environment rules that model the 
 and the proof-only invariants that name the map RAM words are left out, and the watched
 instrument is redrawn from the allocations into an empty ring.
 
+The leaf_token and tree_token harnesses prove the packet-end token credit between the tree
+array and the leaf and reduction unit (specification, sections 10.3 and 18), one unit in each.
+Each unit is proved as built at its smallest size, with RAMs that return free data and with the
+logic that drives only the outputs removed, so the evaluation queue, the issue control, the
+adder valid chain and both token FIFOs stay in the proofs. Both property modules count the
+tokens that have crossed token_valid and have not yet come back as a credit on token_free.
+Each assumes one rule of the other unit on that count, and the other harness proves that rule
+as a property: the tree array sends a token only while fewer than 16 are owed a credit
+(token_sent_with_credit), and the leaf unit returns a credit only while one is owed
+(free_for_held_token). Each rule limits only an input of its own cycle by a count of earlier
+cycles, so the two proofs together cover the two units joined.
+
 The harnesses are listed in the following table with their run times. The times of the fault
 queue, ring, map and ctx harnesses come from one run of make formal (bash dv/formal/run.sh) on
 a shared 8-core machine with a load average of about 14, which took 1,823 s. In it the fault
@@ -1987,6 +1999,9 @@ of a corrected entry was added as source 10, the fault queue harness has been ru
 dv/formal/run.sh with the harness named) at a load average of about 9. Its proof passed by
 k-induction in 268 s and its cover task reached all five covers in 49 s, and the table keeps
 the times of the whole run.
+The times of the leaf_token and tree_token harnesses come from a run of the two alone (bash
+dv/formal/run.sh build/formal leaf_token tree_token, two jobs at a time) at a load average of
+about 5.
 
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | Harness     | Module           | Size                             | Engine          | Kind                   | Run time |
@@ -2020,6 +2035,13 @@ the times of the whole run.
 |             |                  | RING_ENTRIES 4, map RAM as       |                 | at depth 3, and cover  | cover    |
 |             |                  | built, other RAMs and row        |                 | to depth 30 (REACHED)  | 115 s    |
 |             |                  | decoders free                    |                 |                        |          |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| leaf_token  | sgb_leaf_reduce  | LANES 4, leaf banks return free  | smtbmc yices    | unbounded, k-induction | 2 s,     |
+|             |                  | data                             |                 | at depth 2, and cover  | cover    |
+|             |                  |                                  |                 | to depth 20 (REACHED)  | 5 s      |
++-------------+------------------+----------------------------------+-----------------+------------------------+----------+
+| tree_token  | sgb_tree_array   | LANES 16, evaluation queue RAM   | smtbmc yices    | unbounded, k-induction | 45 s     |
+|             |                  | and node banks return free data  |                 | at depth 2             |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 
 5.2 Properties
@@ -2284,6 +2306,31 @@ ctx properties are also checked in every top-level test.
 |             | idle_before_init and       | ahead of one of its host requests                                    |
 |             | others)                    |                                                                      |
 +-------------+----------------------------+----------------------------------------------------------------------+
+| leaf_token  | token_write_not_full,      | a token arrives on token_valid_i only while the token FIFO holds     |
+|             | token_write_ready          | fewer than 16 tokens, so it is never written when full               |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | token_read_not_empty       | the token FIFO is read only while it holds a token                   |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | token_count_bound          | the token FIFO never counts more than 16 tokens                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | owed_exact                 | the tokens owed a credit are those in the token FIFO plus the credit |
+|             |                            | on token_free_o                                                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | free_for_held_token        | token_free_o is 1 only while a token is owed a credit, the rule that |
+|             |                            | the tree_token harness assumes                                       |
++-------------+----------------------------+----------------------------------------------------------------------+
+| tree_token  | credit_bound               | tokens_out_q never exceeds LEAF_TOKEN_DEPTH (16)                     |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | credit_no_underflow        | token_free_i is never 1 while tokens_out_q is 0                      |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | launch_with_credit         | a token is launched only while tokens_out_q is below 16              |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | credit_exact               | tokens_out_q equals the tokens in the 9-stage token pipe plus the    |
+|             |                            | tokens delivered and not yet returned                                |
+|             +----------------------------+----------------------------------------------------------------------+
+|             | token_sent_with_credit     | token_valid_o is 1 only while fewer than 16 delivered tokens are     |
+|             |                            | owed a credit, the rule that the leaf_token harness assumes          |
++-------------+----------------------------+----------------------------------------------------------------------+
 
 The fault queue harness also carries five cover properties, which its cover task reaches
 within 12 cycles of reset: the fault of a corrected entry (step 7), the write pointer wrap
@@ -2298,6 +2345,11 @@ The ctx harness carries eight cover properties, which its cover task reached fro
 (step 13) of a packet with entries, a drain write (step 15), the drain of a whole commit of two
 entries or more (step 19) and an allocation past the ring wrap (step 20). make formal runs this
 task after the induction and fails if a cover is not reached.
+
+The leaf_token property module carries three cover properties, which its cover task reaches
+within 20 cycles of reset: a token written into the last free entry of the token FIFO (step
+18), a read of a full FIFO (step 19) and a token written in the cycle of a read while 15 tokens
+are owed a credit (step 19).
 
 The map property module carries two cover properties, a write-back of the watched word that
 carries its latest allocation (reach_fix_watched, step 8) and a good read of the watched word
@@ -2360,6 +2412,15 @@ The assumptions of each harness are given in the following table.
 |             | lost token aborts, and a write-back goes to a speculative entry of its own instrument. |
 |             | These are the rules that the lookup keeps, and here they are assumed, not proved       |
 +-------------+----------------------------------------------------------------------------------------+
+| leaf_token  | a token arrives only while fewer than 16 tokens are owed a credit, counted from        |
+|             | token_valid_i and token_free_o, which the tree_token harness proves. Leaf slots, leaf  |
+|             | indices, token fields, host requests, the scrub setting and ECC injections are free    |
++-------------+----------------------------------------------------------------------------------------+
+| tree_token  | token_free_i is 1 only while a delivered token is owed a credit, counted from          |
+|             | token_valid_o and token_free_i, which the leaf_token harness proves. Evaluation items, |
+|             | slot_usable_i, host requests, leaf_wait_i, the scrub setting and ECC injections are    |
+|             | free                                                                                   |
++-------------+----------------------------------------------------------------------------------------+
 
 5.4 Left out
 ------------
@@ -2416,6 +2477,14 @@ from INIT_DONE, because accesses that reach an array wait for initialization. Be
 INIT_DONE it bounds only the accesses listed with write_once_bound. The refusals of
 SYMBOL_ENTRY, THR_INSTR and table writes while STATUS.IDLE is 0 are left to the regfile unit
 test, because the harness instance has 1,024 instruments and no view of IDLE.
+
+The leaf_token and tree_token harnesses count tokens, and check neither their order nor their
+packet IDs, which the reduction and tree unit tests and the top-level tests
+test_token_burst_flood and test_token_burst_backlog compare. Because the leaf slots of the
+leaf_token proof are free, it also covers slot streams that the tree array never sends. The
+tree_token harness has no cover task, because the node banks take 128 cycles to initialize at
+16 lanes before the first token can leave. Its Verilator run counts the cycles in which all 16
+credits are spent and those in which a token waits for credit, and fails below 1,000 and 500.
 
 The RTL's own assertions use implication, so the proofs define SYNTHESIS and leave them out.
 They run in every Verilator simulation.
