@@ -1917,12 +1917,12 @@ random initial state and with resets in mid-traffic. A proof starts in reset and
 change freely after the first cycle.
 
 The fault queue, map, ctx and leaf_token harnesses also carry cover properties (section 5.2),
-and make formal runs the cover task of each. A cover task starts in reset and searches for a trace to
-every cover property within its depth, and SymbiYosys fails the task when one is not reached.
-It proves nothing, so make formal reports it as REACHED with the number of covers and the
-depth. Harness names given after the build folder restrict the run to those harnesses (for
-example ``bash dv/formal/run.sh build/formal map``). Every proof, cover task and simulation is a
-job of its own, and three of them run at a time (FORMAL_JOBS), the longest first.
+and make formal runs the cover task of each. A cover task starts in reset and searches for a
+trace to every cover property within its depth, and SymbiYosys fails the task when one is not
+reached. It proves nothing, so make formal reports it as REACHED with the number of covers and
+the depth. Harness names given after the build folder restrict the run to those harnesses (for
+example ``bash dv/formal/run.sh build/formal map``). Every proof, cover task and simulation is
+a job of its own, and three of them run at a time (FORMAL_JOBS), the longest first.
 
 Order, loss and duplication are checked with a watched entry. A free input of the property
 module, left open in the proof, picks any one accepted entry in any cycle. The module counts
