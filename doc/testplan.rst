@@ -1999,9 +1999,9 @@ of a corrected entry was added as source 10, the fault queue harness has been ru
 dv/formal/run.sh with the harness named) at a load average of about 9. Its proof passed by
 k-induction in 268 s and its cover task reached all five covers in 49 s, and the table keeps
 the times of the whole run.
-The times of the leaf_token and tree_token harnesses come from a run of the two alone (bash
-dv/formal/run.sh build/formal leaf_token tree_token, two jobs at a time) at a load average of
-about 5.
+The times of the leaf_token and tree_token harnesses come from a later run of make formal with
+all eleven harnesses, two jobs at a time (FORMAL_JOBS=2), at a load average of about 6, which
+passed in 245 s.
 
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | Harness     | Module           | Size                             | Engine          | Kind                   | Run time |
@@ -2038,9 +2038,9 @@ about 5.
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 | leaf_token  | sgb_leaf_reduce  | LANES 4, leaf banks return free  | smtbmc yices    | unbounded, k-induction | 2 s,     |
 |             |                  | data                             |                 | at depth 2, and cover  | cover    |
-|             |                  |                                  |                 | to depth 20 (REACHED)  | 5 s      |
+|             |                  |                                  |                 | to depth 20 (REACHED)  | 6 s      |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
-| tree_token  | sgb_tree_array   | LANES 16, evaluation queue RAM   | smtbmc yices    | unbounded, k-induction | 45 s     |
+| tree_token  | sgb_tree_array   | LANES 16, evaluation queue RAM   | smtbmc yices    | unbounded, k-induction | 49 s     |
 |             |                  | and node banks return free data  |                 | at depth 2             |          |
 +-------------+------------------+----------------------------------+-----------------+------------------------+----------+
 
