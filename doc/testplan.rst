@@ -1728,7 +1728,7 @@ after a rename, fails the target in the same way as one that no test hits.
 | sgb_msg_tracker    | declare_queued   | a second gap declaration arrives while the   | framer unit test |
 |                    |                  | first still waits behind a framer fault      |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
-| sgb_tree_array     | token_waits_for_ | a packet-end token could leave the           | tree_lane unit   |
+| sgb_tree_array     | token_waits_for\_| a packet-end token could leave the           | tree_lane unit   |
 |                    | credit           | evaluation queue but waits, because 16       | test             |
 |                    |                  | tokens are out in the leaf unit              |                  |
 +--------------------+------------------+----------------------------------------------+------------------+
