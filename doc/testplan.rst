@@ -909,7 +909,8 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | clean, and frames to the old and the new destination of   |
 |                                      | the written entry must be dropped and accepted. The ECC   |
 |                                      | counters and every ECC_CORRECTED entry are compared after |
-|                                      | each sweep, the PACKET_ID of a frame's entry excepted.    |
+|                                      | each sweep, and an entry found by a frame must carry the  |
+|                                      | PACKET_ID of that frame's packet.                         |
 |                                      | Each frame sweep reached write_back_waits of              |
 |                                      | sgb_ingress_filter at one of its 32 delays, and the host  |
 |                                      | read sweeps never did.                                    |

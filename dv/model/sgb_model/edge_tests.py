@@ -1781,8 +1781,7 @@ def test_edge_filter_writes_meet(sc):
     words must read back as written, the corrected word without a second ECC event, and
     frames to the old and the new destination of the written entry must be dropped and
     accepted. The ECC counters and the ECC_CORRECTED entries are compared exactly after
-    each sweep, except the PACKET_ID of an entry found by a frame, which
-    test_edge_filter_fault_packet_id compares."""
+    each sweep. An entry found by a frame carries the ID of that frame's packet."""
     rng = random.Random(524)
     items = same_partition(sc, 2)
     a = items[0]
@@ -1842,7 +1841,7 @@ def test_edge_filter_writes_meet(sc):
             sc.idle(40)
             check_words(corrected, written, attempt)
             check_destinations(written[0], before, attempt)
-        close_sweep(label, {regs.F_ECC_CORRECTED: (FULL, 0)})
+        close_sweep(label)
 
     def read_sweep(corrected, written, label):
         sc.comment(f"{label}, found by a host read")
@@ -1860,11 +1859,11 @@ def test_edge_filter_writes_meet(sc):
             check_destinations(written[0], before, attempt)
         close_sweep(label)
 
-    def close_sweep(label, masks=None):
+    def close_sweep(label):
         sc.idle(100)
         check_ecc(sc, label)
         check_irq(sc, label)
-        drain_faults(sc, label, masks)
+        drain_faults(sc, label)
 
     frame_sweep((PROBE_ENTRY, 0), (3, 0), "address of entry 6 corrected, address of entry 3 "
                 "written")
