@@ -220,18 +220,20 @@ built in the three configurations of the following table.
 |            |       |             | test_err_update_corrected,                                   |
 |            |       |             | test_err_fault_queue_corrected, test_err_map_first_lookup,   |
 |            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
-|            |       |             | the random tests of seeds 4 and 7 to 10, every test_cross    |
-|            |       |             | test, every test_edge test but test_edge_full_limits,        |
+|            |       |             | test_err_drain_row_programs, the random tests of seeds 4 and |
+|            |       |             | 7 to 10, every test_cross test, every test_edge test but     |
+|            |       |             | test_edge_full_limits,                                       |
 |            |       |             | test_format_fault_index, test_last_context_packet_end,       |
 |            |       |             | test_format_with_length_error, test_version_in_flight,       |
 |            |       |             | test_message_cut_by_frame_end, test_register_fields,         |
 |            |       |             | test_state_word_invalid, test_lookup_meets_drain,            |
-|            |       |             | test_token_burst_flood and test_token_burst_backlog          |
+|            |       |             | test_token_burst_flood, test_token_burst_backlog and         |
+|            |       |             | test_token_credit_limit                                      |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 136 runs of 127 tests. full_lanes has the tree array, and with it the node and
+The list holds 138 runs of 129 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -895,6 +897,25 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | PKT_OVERRUN are reported, and every other counter and     |
 |                                      | record must match the model.                              |
 +--------------------------------------+-----------------------------------------------------------+
+| test_token_credit_limit              | Reduced configuration, every frame at one beat per cycle. |
+|                                      | A packet of 91 status messages holds the state path, four |
+|                                      | quote packets hold the tree array, or both, while 40      |
+|                                      | short packets collect in the ingress buffer. A short      |
+|                                      | packet is a heartbeat cut after six payload bytes, so it  |
+|                                      | takes one buffer beat and aborts with a length error.     |
+|                                      | Their tokens then leave the evaluation queue one per      |
+|                                      | cycle behind the last evaluation, faster than the leaf    |
+|                                      | unit releases them. Quote packets, some failing, sit      |
+|                                      | ahead of each burst, inside one and behind it, and each   |
+|                                      | must get its signal and exactly one confirm or retract in |
+|                                      | order. A last round sends committing heartbeats in place  |
+|                                      | of the short packets. Records, counters and FORMAT        |
+|                                      | entries must match the model. The test reaches the limit  |
+|                                      | of 16 tokens: in a coverage build token_waits_for_credit  |
+|                                      | of sgb_tree_array was hit 3 times, once in each short     |
+|                                      | packet round, and not in the heartbeat round.             |
+|                                      | test_token_burst_flood hits it 0 times.                   |
++--------------------------------------+-----------------------------------------------------------+
 | test_edge_filter_writes_meet         | Reduced configuration, scrub stopped. A filter word of    |
 |                                      | entry 6 is stored with one flipped bit, and the host      |
 |                                      | writes another filter word while the corrected word is    |
@@ -1150,6 +1171,19 @@ The tests are listed in the following table.
 |                                | first message of a packet finds its MAP word lost, since the      |
 |                                | previous packet allocated it with a double flip, and finds a      |
 |                                | correctable FEATURE word.                                         |
++--------------------------------+-------------------------------------------------------------------+
+| test_err_drain_row_programs    | Reduced configuration, scrub stopped. ECC_INJECT is armed during  |
+|                                | line-rate traffic, so the commit drain of a quote writes a double |
+|                                | flip into the state row of its instrument. Six packets of other   |
+|                                | instruments follow before the instrument's next message, which    |
+|                                | finds the row uncorrectable and still reads its programs. A       |
+|                                | correctable UPDATE_OP word that only trades read is corrected by  |
+|                                | it. Then an uncorrectable FEATURE word and an uncorrectable       |
+|                                | UPDATE_OP word are each found first by a message of another       |
+|                                | instrument, so the poisoned instrument's message only adds one to |
+|                                | ECC_UNCORRECTABLE of the program array. Counters, STATE_READS and |
+|                                | STATE_WRITES included, ECC counters and fault entries are         |
+|                                | compared after each case.                                         |
 +--------------------------------+-------------------------------------------------------------------+
 | test_err_eval_queue            | An uncorrectable evaluation queue entry suppresses its            |
 |                                | evaluation (EVAL_SUPPRESSED_MODEL) and keeps the packet's         |
@@ -1719,20 +1753,22 @@ as ``rtl MODULE PROPERTY``. Their hits are summed over every instance of the mod
 unit and top-level test. A listed property that the merged data does not hold, for example
 after a rename, fails the target in the same way as one that no test hits.
 
-+--------------------+------------------+----------------------------------------------+------------------+
-| Module             | Cover property   | Event                                        | Test             |
-+====================+==================+==============================================+==================+
-| sgb_ingress_filter | write_back_waits | the write-back of a corrected word waits,    | parser unit test |
-|                    |                  | because a host write of another word takes   |                  |
-|                    |                  | the write port in the same cycle             |                  |
-+--------------------+------------------+----------------------------------------------+------------------+
-| sgb_msg_tracker    | declare_queued   | a second gap declaration arrives while the   | framer unit test |
-|                    |                  | first still waits behind a framer fault      |                  |
-+--------------------+------------------+----------------------------------------------+------------------+
-| sgb_tree_array     | token_waits_for\_| a packet-end token could leave the           | tree_lane unit   |
-|                    | credit           | evaluation queue but waits, because 16       | test             |
-|                    |                  | tokens are out in the leaf unit              |                  |
-+--------------------+------------------+----------------------------------------------+------------------+
++--------------------+------------------------+------------------------------------------+-------------------------+
+| Module             | Cover property         | Event                                    | Test                    |
++====================+========================+==========================================+=========================+
+| sgb_ingress_filter | write_back_waits       | the write-back of a corrected word       | parser unit test        |
+|                    |                        | waits, because a host write of another   |                         |
+|                    |                        | word takes the write port in the same    |                         |
+|                    |                        | cycle                                    |                         |
++--------------------+------------------------+------------------------------------------+-------------------------+
+| sgb_msg_tracker    | declare_queued         | a second gap declaration arrives while   | framer unit test        |
+|                    |                        | the first still waits behind a framer    |                         |
+|                    |                        | fault                                    |                         |
++--------------------+------------------------+------------------------------------------+-------------------------+
+| sgb_tree_array     | token_waits_for_credit | a packet-end token could leave the       | tree_lane unit test,    |
+|                    |                        | evaluation queue but waits, because 16   | test_token_credit_limit |
+|                    |                        | tokens are out in the leaf unit          |                         |
++--------------------+------------------------+------------------------------------------+-------------------------+
 
 The filter reads all 32 words in the cycle of a frame's lookup, which takes beat 5 of the
 frame (bytes 40 to 47), and writes back one corrected word per cycle, the lowest first. The

@@ -1139,6 +1139,97 @@ def test_err_lost_version_programs(sc):
     finish(sc, items)
 
 
+@test
+def test_err_drain_row_programs(sc):
+    """The commit drain takes a double flip into the state row of a during line-rate
+    traffic, and a's first message some packets later finds the row uncorrectable. That
+    message still reads the UPDATE words of its type and the FEATURE words. First a
+    correctable UPDATE word that only trades read is found and corrected by it. Then an
+    uncorrectable FEATURE word and an uncorrectable UPDATE word, each found first by a
+    message of another instrument, so that the message of a adds to ECC_UNCORRECTABLE of
+    the program array and enters no fault of its own there."""
+    rng = random.Random(339)
+    items = same_partition(sc, 3)
+    a, b, c = items
+    feed = pf.Feed()
+    program = pf.feature_program()
+    start(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.send([feed.frame(0, [pf.quote(a, rng), pf.quote(b, rng), pf.trade(c, rng)])])
+    sc.wait_records()
+
+    def table_word(label, array, double, addr, value):
+        sc.set_enable(False)
+        sc.comment(label)
+        inject(sc, array, double=double, bit_a=0, bit_b=2)
+        sc.write(addr, value)
+        check_disarmed(sc, f"the write of array {array}")
+        sc.set_enable(True)
+
+    def rewrite(name, addr, value):
+        sc.set_enable(False)
+        sc.comment(f"the host rewrites {name}")
+        sc.write(addr, value)
+        sc.set_enable(True)
+
+    def poison_by_drain(label):
+        """a's quote modifies it, so the commit drain writes its row with the flip. Six
+        packets of b and c follow before the next message of a. The idle cycles let the
+        drain of the packet before end, so that it cannot take the flip."""
+        sc.idle(500)
+        sc.comment(f"{label}: double-bit error armed for the drain of a's quote")
+        inject(sc, regs.ARR_STATE)
+        frames = [feed.frame(0, [pf.quote(a, rng)])]
+        for k in range(6):
+            frames.append(feed.frame(0, [pf.quote(b, rng) if k % 2 else pf.tick(c, rng)]))
+        return frames
+
+    update_trade = regs.update_addr(pf.T_TRADE, 5)
+    update_value = regs.encode_update0(pf.U["store"], 1)
+
+    # correctable UPDATE word, found first by the message of a
+    table_word("single-bit error in UPDATE_OP[trade][5], which only trades read",
+               regs.ARR_UPDATE, False, update_trade, update_value)
+    frames = poison_by_drain("correctable UPDATE word")
+    frames.append(feed.frame(0, [pf.quote(b, rng), pf.trade(a, rng), pf.quote(a, rng),
+                                 pf.snapshot(a, rng), pf.quote(a, rng)]))
+    sc.send(frames)
+    check_disarmed(sc, "the drain")
+    sc.wait_records()
+    sc.idle(1000)
+    sc.check_sequence([0])
+    check_errors(sc, "correctable UPDATE word")
+    sc.check_state(a.symbol, "a refreshed by the snapshot")
+
+    # uncorrectable program words, found first by messages of b and c
+    cases = [
+        ("FEATURE[1]", regs.ARR_FEATURE, regs.feature_addr(1),
+         regs.encode_feature(*program[1]),
+         [pf.quote(b, rng), pf.tick(c, rng), pf.trade(a, rng), pf.quote(b, rng)]),
+        ("UPDATE_OP[trade][5]", regs.ARR_UPDATE, update_trade, update_value,
+         [pf.trade(c, rng), pf.quote(b, rng), pf.trade(a, rng), pf.quote(a, rng)]),
+    ]
+    for name, array, addr, value, messages in cases:
+        label = f"uncorrectable {name}"
+        sc.send(poison_by_drain(label))
+        check_disarmed(sc, "the drain")
+        sc.wait_records()
+        table_word(f"double-bit error in {name}", array, True, addr, value)
+        sc.comment("every packet aborts and declares a gap, and the message of a counts "
+                   "its read of the corrupt word")
+        sc.send([feed.frame(0, messages), feed.frame(0, [pf.quote(b, rng)])])
+        sc.wait_records()
+        sc.idle(1000)
+        sc.check_sequence([0])
+        check_errors(sc, label)
+        sc.check_state(a.symbol, f"poisoned row of a, {label}")
+        rewrite(name, addr, value)
+        sc.send([feed.frame(0, [pf.snapshot(a, rng), pf.quote(a, rng), pf.trade(b, rng)])])
+        sc.wait_records()
+    finish(sc, items)
+
+
 # -----------------------------------------------------------------------------
 # Output FIFO and fault queue
 # -----------------------------------------------------------------------------

@@ -661,3 +661,78 @@ def test_token_burst_backlog(sc):
     for item in items:
         sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
     sc.finish()
+
+
+def short_packet(feed):
+    """A heartbeat cut after six payload bytes, sent at one beat per cycle. It is a
+    packet of six beats at the input and one in the ingress buffer, and it aborts for
+    its length error (FORMAT)."""
+    return cut(feed.frame(0, [], mode=MODE_FLOOD), 6)
+
+
+@test
+def test_token_credit_limit(sc):
+    """Packet ends pile up behind an evaluation and then leave the evaluation queue
+    faster than the leaf unit may release them, so that the tree array runs out of token
+    credit. A full packet of 91 status messages holds the state path, or four quote
+    packets hold the tree array, or both, while short packets of one buffer beat each
+    collect in the ingress buffer. Every frame is sent at one beat per cycle. Signaling
+    packets sit ahead of the burst, inside it and behind it, some of them failing, and
+    every one must get its signals and exactly one confirm or retract in order. The last
+    round sends heartbeats, which commit, in place of the short packets."""
+    rng = random.Random(609)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items)
+    thresholds(sc, a, ALWAYS_HIGH)
+    thresholds(sc, b, ALWAYS_HIGH)
+    sc.spacing = False
+
+    def quotes(count, failing_last=False):
+        frames = []
+        for k in range(count):
+            failing = failing_last and k == count - 1
+            frames.append(feed.frame(0, [pf.quote(items[k % 2], rng)], mode=MODE_FLOOD,
+                                     advance=not failing, tuser=failing))
+        return frames
+
+    def status_packet():
+        return feed.frame(0, [pf.status(a, rng) for _ in range(91)], mode=MODE_FLOOD)
+
+    sc.comment("status packet, 4 quote packets, 40 short packets, then quote packets of "
+               "which the second fails")
+    frames = [status_packet()] + quotes(4)
+    frames += [short_packet(feed) for _ in range(40)]
+    frames += [feed.frame(0, [pf.quote(a, rng)], mode=MODE_FLOOD),
+               feed.frame(0, [pf.quote(b, rng)], mode=MODE_FLOOD, advance=False, tuser=True),
+               feed.frame(0, [pf.quote(a, rng)], mode=MODE_FLOOD)]
+    sc.send(frames)
+    read_faults(sc, "status packet and 40 short packets")
+
+    sc.comment("4 quote packets, the last failing, and 40 short packets with a quote packet "
+               "after the 20th")
+    frames = quotes(4, failing_last=True)
+    frames += [short_packet(feed) for _ in range(20)]
+    frames += quotes(1)
+    frames += [short_packet(feed) for _ in range(20)]
+    frames += quotes(2)
+    sc.send(frames)
+    read_faults(sc, "quote packets and 40 short packets")
+
+    sc.comment("status packet, 1 quote packet and 40 short packets, then a quote packet")
+    frames = [status_packet()] + quotes(1)
+    frames += [short_packet(feed) for _ in range(40)]
+    frames += quotes(1)
+    sc.send(frames)
+    read_faults(sc, "status packet, 1 quote packet and 40 short packets")
+
+    sc.comment("status packet, 4 quote packets and 40 heartbeats, then a quote packet")
+    frames = [status_packet()] + quotes(4)
+    frames += [feed.frame(0, [], mode=MODE_FLOOD) for _ in range(40)]
+    frames += quotes(1)
+    sc.send(frames)
+    sc.wait_records()
+    sc.send([feed.frame(0, [pf.quote(a, rng)], idle=500)])
+    close_all(sc, items)
