@@ -1409,7 +1409,9 @@ the PACKET_ID of the packet that wrote it, or 0 for a host clear. A lookup that 
 room in the SCB or for the
 drain reads its MAP word and STATE row again, and these repeated reads are not checked. A
 message reads every UPDATE word of its type (OP and COEF words, 32 codewords) and all 64
-FEATURE words, and a host read reads one. UPDATE and FEATURE words enter TABLE_CORRUPT once,
+FEATURE words, and a host read reads one. This holds also for a message whose state version
+cannot be read (an uncorrectable STATE row or SCB entry, or a lost MAP word), and the ECC
+events of these reads are counted and reported as for any message. UPDATE and FEATURE words enter TABLE_CORRUPT once,
 like the words below, and their other reads are counted only. The feature unit's entry names a
 newly uncorrectable word before a correctable one, the UPDATE array before the FEATURE array,
 and then the lowest word, OP before COEF.
