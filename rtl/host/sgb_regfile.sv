@@ -244,6 +244,7 @@ module sgb_regfile
   logic     [  IRQ_BITS-1:0]       irq_sticky_q;
   logic     [  IRQ_BITS-1:0]       irq_enable_q;
   logic     [REG_DATA_W-1:0]       command_arg_q;
+  logic     [REG_DATA_W-1:0]       command_symbol_q;
   logic                            command_busy_q;
   logic                            host_op_valid_q;
   host_op_e                        host_op_kind_q;
@@ -274,7 +275,7 @@ module sgb_regfile
   assign enable_o         = ctrl_enable_q;
   assign host_op_valid_o  = host_op_valid_q;
   assign host_op_o.op     = host_op_kind_q;
-  assign host_op_o.symbol = command_arg_q;
+  assign host_op_o.symbol = command_symbol_q;
   assign irq_o            = irq_q;
 
   // ===========================================================================
@@ -560,6 +561,7 @@ module sgb_regfile
       irq_sticky_q     <= '0;
       irq_enable_q     <= '0;
       command_arg_q    <= '0;
+      command_symbol_q <= '0;
       command_busy_q   <= 1'b0;
       host_op_valid_q  <= 1'b0;
       host_op_kind_q   <= HOST_OP_NONE;
@@ -589,10 +591,14 @@ module sgb_regfile
       if (host_op_done_i) begin
         command_busy_q <= 1'b0;
       end
+
+      // The symbol is copied at the command, because COMMAND_ARG may change
+      // while the operation waits behind a packet
       if (command_start) begin
-        command_busy_q  <= 1'b1;
-        host_op_valid_q <= 1'b1;
-        host_op_kind_q  <= (w_data_q[7:0] == CMD_HOST_CLEAR) ? HOST_OP_CLEAR : HOST_OP_READ;
+        command_busy_q   <= 1'b1;
+        host_op_valid_q  <= 1'b1;
+        host_op_kind_q   <= (w_data_q[7:0] == CMD_HOST_CLEAR) ? HOST_OP_CLEAR : HOST_OP_READ;
+        command_symbol_q <= command_arg_q;
       end
     end
   end

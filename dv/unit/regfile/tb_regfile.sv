@@ -289,13 +289,14 @@ module tb_regfile;
   // The host operation is taken after a few cycles and completes later
   int unsigned host_ops_seen = 0;
   host_state_op_t last_host_op;
+  int unsigned host_take_delay = 3;
   int unsigned host_done_delay = 20;
 
   initial begin
     forever begin
       @(negedge clk);
       if (rst_n && host_op_valid) begin
-        repeat (3) @(negedge clk);
+        repeat (host_take_delay) @(negedge clk);
         last_host_op  = host_op;
         host_op_ready = 1'b1;
         @(negedge clk);
@@ -844,6 +845,20 @@ module tb_regfile;
     check(last_host_op.symbol == 32'h42, "host read carries the argument");
     repeat (host_done_delay + 4) @(negedge clk);
     read_expect(16'h0020, 32'h0, OKAY, "BUSY falls after the read");
+
+    // An operation that waits to be taken, as behind a packet, keeps the
+    // argument of its command write
+    host_take_delay = 40;
+    write_expect(16'h001C, 32'h0000_0077, OKAY, "ARG for a waiting HOST_READ");
+    write_expect(16'h0018, 32'h3, OKAY, "waiting HOST_READ");
+    write_expect(16'h001C, 32'h0000_0099, OKAY, "ARG changed while the read waits");
+    read_expect(16'h001C, 32'h0000_0099, OKAY, "ARG after the change");
+    check(host_ops_seen == seen + 2, "read still waits after the ARG change");
+    while (host_ops_seen == seen + 2) @(negedge clk);
+    check(last_host_op.symbol == 32'h77, "waiting host read carries the argument of its write");
+    host_take_delay = 3;
+    repeat (host_done_delay + 4) @(negedge clk);
+    read_expect(16'h0020, 32'h0, OKAY, "BUSY falls after the waiting read");
   endtask
 
   task automatic test_concurrent();
