@@ -221,7 +221,7 @@ module sgb_context_lookup
   assign probe_o = map_entry_i;
   assign probe_slot_o = look_slot_q;
 
-  // Youngest version: newest entry if live, else the committed entry it superseded
+  // The youngest version is the newest entry if live, else the committed entry it superseded
   always_comb begin
     resolved_source = SRC_RAM;
     resolved_entry  = map_entry_i.newest;
@@ -261,7 +261,7 @@ module sgb_context_lookup
           look_phase_q <= LOOK_RESOLVE;
         end
         LOOK_RESOLVE: begin
-          // No room: read again, because a drain may pass the row meanwhile
+          // Without room the row is read again, because a drain may pass it meanwhile
           look_phase_q <= resolve_ok ? LOOK_DATA : LOOK_READ;
         end
         LOOK_DATA: begin

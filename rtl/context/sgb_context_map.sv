@@ -12,7 +12,7 @@ module sgb_context_map
   input logic clk_i,
   input logic rst_ni,
 
-  // Lookup read, always granted; the word arrives in the next cycle. Only the
+  // Lookup read, always granted, with the word in the next cycle. Only the
   // first read of a lookup is checked, so a retry reports nothing again.
   input  logic                        read_i,
   input  logic                        read_check_i,

@@ -36,7 +36,7 @@ module sgb_context_ring
   input ctx_wb_t wb_i,
   input logic    wb_valid_i,
 
-  // Lookup read of one entry; the version arrives in the next cycle
+  // Lookup read of one entry, with the version in the next cycle
   input  logic                       read_i,
   input  logic     [  SCB_IDX_W-1:0] read_entry_i,
   output context_t                   read_ctx_o,

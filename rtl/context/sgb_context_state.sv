@@ -12,8 +12,9 @@ module sgb_context_state
   input logic clk_i,
   input logic rst_ni,
 
-  // Lookup read, always granted once initialized; the row arrives next cycle.
-  // Only the first read of a lookup is checked, so a retry reports nothing again.
+  // Lookup read, always granted once initialized, with the row in the next
+  // cycle. Only the first read of a lookup is checked, so a retry reports
+  // nothing again.
   input  logic                      read_i,
   input  logic                      read_check_i,
   input  logic     [ROW_ADDR_W-1:0] read_index_i,
