@@ -909,6 +909,48 @@ module tb_feature;
           "no update event under traffic");
   endtask
 
+  // A message whose state version is unreadable updates nothing and makes no
+  // request, but it still reads every program word, so a flip is found
+  task automatic test_unreadable_version();
+    fld_item_t   message;
+    ctx_rsp_t    response;
+    int unsigned feature_ce;
+    int unsigned suppressed_before;
+
+    scrub_cfg.enable = 1'b0;
+    repeat (10) @(negedge clk);
+    faults.delete();
+    write_flipped(16'h1800 + 16'(4 * 23), ARR_FEATURE, 8'd4, 1'b0);
+    check(faults.size() == 0, "no fault from the flipped write");
+    feature_ce        = ecc_corrected[ARR_FEATURE];
+    suppressed_before = suppressed;
+
+    message                = '0;
+    message.kind           = FLD_MSG;
+    message.msg_type       = 4'd5;
+    message.evaluate       = 1'b1;
+    message.tag.pkt_id     = 32'h0BAD_5747;
+    response               = '0;
+    response.stale         = 1'b1;
+    response.suppress_eval = 1'b1;
+    response.ctx_id        = 7'd21;
+    response.instrument    = 10'd9;
+    response.epoch_eff     = 32'd5;
+    response.ctx.epoch     = ~32'd5;
+    response.msg_type      = message.msg_type;
+    wb_expect.push_back('{ctx_id: 7'd21, instrument: 10'd9, modified: 1'b0, ctx: response.ctx});
+    send_item(message, response);
+    wait_fault(FAULT_ECC_CORRECTED, ARR_FEATURE, 16'd23, 32'h0BAD_5747,
+               "feature word read for an unreadable version");
+    repeat (20) @(negedge clk);
+    check(faults.size() == 0, "one fault for the unreadable version");
+    check(ecc_corrected[ARR_FEATURE] == feature_ce + 1,
+          "feature word counted once for an unreadable version");
+    check(suppressed == suppressed_before + 1, "evaluation of an unreadable version suppressed");
+    check(eval_seen == eval_expect.size(), "no request for an unreadable version");
+    check(wb_seen == wb_expect.size(), "unchanged write-back of an unreadable version");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -949,6 +991,7 @@ module tb_feature;
     test_host_meets_write_back();
     test_same_type_back_to_back();
     test_port_under_traffic();
+    test_unreadable_version();
 
     $display("%0d items, %0d write-backs, %0d evaluations, %0d cycles", items.size(), wb_seen,
              eval_seen, cycle);
