@@ -1493,6 +1493,13 @@ second evaluation and one more token, while its model of the leaf unit frees no 
 again all 20 tokens and both evaluations must leave in order, with no more than 16 tokens held
 by the model at any time.
 
+The register file unit test lets a HOST_READ wait 40 cycles before its client takes it, as a
+packet in the framer makes it wait, and writes COMMAND_ARG in that time. The operation must
+carry the argument of its command write. The feature unit test sends a message whose state
+version is unreadable, with a single flip in one FEATURE word. The message must read the word,
+enter its ECC_CORRECTED fault with its PACKET_ID and count it once, while it makes no request,
+counts EVAL_SUPPRESSED and writes its version back unchanged.
+
 2.6 Mutants
 -----------
 
