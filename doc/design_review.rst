@@ -571,23 +571,23 @@ The design departs from the plan in the ways listed in the following table.
 | D22 | Packet-end tokens     | lost     | The tree array counts the   | test_token_burst_flood and               |
 |     | leave the tree array  | record   | tokens that it has launched | test_token_burst_backlog (fail on the    |
 |     | one per cycle once    |          | and the leaf unit has not   | previous RTL at the assertion            |
-|     | the evaluations ahead |          | yet released, and launches  | token_room, pass), tree unit test (a     |
-|     | of them have issued,  |          | a token only while fewer    | burst of 20 tokens and an evaluation     |
-|     | and the leaf and      |          | than 16 are counted. The    | while the leaf unit releases none: 16    |
-|     | reduction unit holds  |          | FIFO holds 16 tokens, which | leave, the rest wait, none lost,         |
-|     | them in a FIFO of 8   |          | covers a token stream       | passes), assertions token_credit_bound,  |
-|     | without a ready until |          | without a score to wait     | token_free_owed and                      |
-|     | the last score ahead  |          | for. A token without credit | tokens_in_pipe_counted, proofs           |
-|     | has left, 16 cycles   |          | waits in the evaluation     | leaf_token and tree_token of make formal |
-|     | after its last issue  |          | queue and the evaluations   | (the leaf unit's token FIFO is never     |
-|     | slot arrived. In the  |          | behind it wait too          | written when full or read when empty,    |
-|     | reduced               |          | (specification, sections    | and the tree array's credit count        |
-|     | configuration, four   |          | 10.3 and 18).               | neither exceeds 16 nor underflows, each  |
-|     | quote packets and 40  |          |                             | unit proved against the other's credit   |
-|     | heartbeats at one     |          |                             | rule, unbounded, pass)                   |
-|     | beat per cycle, or 40 |          |                             |                                          |
-|     | packets of one        |          |                             |                                          |
-|     | 16-byte evaluating    |          |                             |                                          |
+|     | the evaluations ahead |          | yet released, and launches  | token_room, pass),                       |
+|     | of them have issued,  |          | a token only while fewer    | test_token_credit_limit (three bursts of |
+|     | and the leaf and      |          | than 16 are counted. The    | short packets behind held evaluations    |
+|     | reduction unit holds  |          | FIFO holds 16 tokens, which | reach the limit of 16, pass), tree_lane  |
+|     | them in a FIFO of 8   |          | covers a token stream       | unit test (a burst of 20 tokens and an   |
+|     | without a ready until |          | without a score to wait     | evaluation while the leaf unit releases  |
+|     | the last score ahead  |          | for. A token without credit | none: 16 leave, the rest wait, none      |
+|     | has left, 16 cycles   |          | waits in the evaluation     | lost, passes), assertions                |
+|     | after its last issue  |          | queue and the evaluations   | token_credit_bound, token_free_owed and  |
+|     | slot arrived. In the  |          | behind it wait too          | tokens_in_pipe_counted, proofs           |
+|     | reduced               |          | (specification, sections    | leaf_token and tree_token of make formal |
+|     | configuration, four   |          | 10.3 and 18).               | (the leaf unit's token FIFO is never     |
+|     | quote packets and 40  |          |                             | written when full or read when empty,    |
+|     | heartbeats at one     |          |                             | and the tree array's credit count        |
+|     | beat per cycle, or 40 |          |                             | neither exceeds 16 nor underflows, each  |
+|     | packets of one        |          |                             | unit proved against the other's credit   |
+|     | 16-byte evaluating    |          |                             | rule, unbounded, pass)                   |
 |     | message and 40        |          |                             |                                          |
 |     | heartbeats at line    |          |                             |                                          |
 |     | rate, whose           |          |                             |                                          |
