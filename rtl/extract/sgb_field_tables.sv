@@ -725,6 +725,22 @@ module sgb_field_tables
   `SGB_ASSERT(a_type_write_takes_flip, type_takes && !flip_taken_q |=> inject_done_type)
   `SGB_ASSERT(a_field_write_takes_flip, field_takes && !flip_taken_q |=> inject_done_field)
   `SGB_ASSERT(a_flip_taken_once, inject_done_o |-> $past(flip_fresh))
+
+  // A scrub read and a host write of one word never share a cycle. The TYPE
+  // scrub waits for the host write and then reads the new word, and a FIELD
+  // host write that reads its row during the scrub write-back merges its word
+  // into the forwarded corrected row.
+  logic type_host_replaces_error;
+  logic field_scrub_fixes_host_word;
+
+  assign type_host_replaces_error = host_write_type && side_type_ce
+                                    && (host_type_idx == scrub_type_addr);
+  assign field_scrub_fixes_host_word = row_side_q && (|field_ce)
+                                       && (host_field_idx == {row_type_q, row_field_q});
+
+  `SGB_COVER(c_type_write_before_scrub, scrub_type_req && $past(type_host_replaces_error))
+  `SGB_COVER(c_field_write_meets_write_back,
+             host_field_start && reg_req_i.write && field_scrub_fixes_host_word)
 `endif
 
 endmodule

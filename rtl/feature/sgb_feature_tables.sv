@@ -648,4 +648,15 @@ module sgb_feature_tables
   `SGB_ASSERT_KNOWN(use_known, use_i)
   `SGB_ASSERT_KNOWN(request_known, reg_req_i.valid)
 
+`ifndef SYNTHESIS
+  // The scrub waits for a host write and then reads the new word, so a host
+  // write never meets a scrub write-back
+  logic host_replaces_error;
+
+  assign host_replaces_error = feat_host_write && feat_port_ce
+                               && (feat_port_addr == feat_scrub_addr);
+
+  `SGB_COVER(feature_write_before_scrub, feat_scrub_req && $past(host_replaces_error))
+`endif
+
 endmodule

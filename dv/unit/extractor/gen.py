@@ -605,6 +605,25 @@ def directed_writers(out, rng, types, fields, pkt_id):
     return pkt_id
 
 
+def directed_scrub_meets(out, rng, types, fields):
+    """A host write of a flipped word swept from three cycles before to three cycles after
+    the scrub read that corrects it, for two TYPE and two FIELD words. The host inverts the
+    bits of change in the word, and the word is put back after each trial. The testbench
+    finds the scrub read inside the tables and checks the host value, the corrected count
+    and the fault of each trial."""
+    out.line("P 100 100 100 1")
+    out.line("S 0 0")
+    out.line("D")
+    out.line("K")
+    words = [(ARR_TYPE, 5, 0x6A5, 16), (ARR_TYPE, 12, 0x952, 16),
+             (ARR_FIELD, 3 * 16 + 7, 0x15A5A, 23), (ARR_FIELD, 14 * 16, 0x0A5A5, 23)]
+    for array, index, change, width in words:
+        for k, offset in enumerate(range(-3, 4)):
+            out.line(f"M {array:x} {index:x} {(3 * k + index) % width:x} {change:x} {offset:d}")
+    out.line("N")
+    out.write_tables(rng, types, fields)
+
+
 def main():
     out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -691,6 +710,9 @@ def main():
 
     # Flips taken by initialization and write-backs
     pkt_id = directed_writers(out, rng, types, fields, pkt_id)
+
+    # Host writes around the scrub read of a flipped word
+    directed_scrub_meets(out, rng, types, fields)
 
     # Reset in mid-traffic: outputs of the cut traffic are not checked, the
     # tables come back empty and a register access right after reset works

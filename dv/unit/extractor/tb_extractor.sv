@@ -109,6 +109,22 @@ module tb_extractor;
   int unsigned field_uncorrected;
   int unsigned lookup_forwards;
   int unsigned side_forwards;
+  bit          hold_faults;
+  fault_t      held_faults   [$];
+
+  // The cycle of a scrub read is not visible at the ports, so the cycles in
+  // which the tables take a scrub read and a host write of each word are
+  // taken from inside the extractor. A FIELD word is timed by the row read of
+  // the scrub and of the host write.
+  localparam int unsigned FIELD_WORDS = TYPES * FIELDS;
+
+  int unsigned type_scrub_cycle [TYPES];
+  int unsigned type_write_cycle [TYPES];
+  int unsigned field_scrub_cycle[FIELD_WORDS];
+  int unsigned field_write_cycle[FIELD_WORDS];
+  int unsigned meet_scrub_first [ARRAYS];
+  int unsigned meet_write_first [ARRAYS];
+  int unsigned meet_next_cycle  [ARRAYS];
 
   // Traffic profile, in percent
   int unsigned sym_ready_pct;
@@ -222,7 +238,9 @@ module tb_extractor;
 
       // Faults
       if (fault.valid) begin
-        if (fault_exp.size() == 0) begin
+        if (hold_faults) begin
+          held_faults.push_back(fault);
+        end else if (fault_exp.size() == 0) begin
           report($sformatf("unexpected fault %h", fault));
         end else begin
           fault_exp_t expected;
@@ -256,6 +274,20 @@ module tb_extractor;
       // Coverage of the row forwarding inside the tables
       lookup_forwards += int'(u_dut.u_tables.forward_q && u_dut.u_tables.row_lookup_q);
       side_forwards += int'(u_dut.u_tables.forward_q && !u_dut.u_tables.row_lookup_q);
+
+      // Scrub reads and host writes of table words, for the meeting cases
+      if (u_dut.u_tables.scrub_type_req) begin
+        type_scrub_cycle[u_dut.u_tables.scrub_type_addr] = cycle;
+      end
+      if (u_dut.u_tables.host_write_type) begin
+        type_write_cycle[u_dut.u_tables.host_type_idx] = cycle;
+      end
+      if (u_dut.u_tables.scrub_field_req) begin
+        field_scrub_cycle[u_dut.u_tables.scrub_field_addr] = cycle;
+      end
+      if (u_dut.u_tables.host_field_start && reg_req.write) begin
+        field_write_cycle[u_dut.u_tables.host_field_idx] = cycle;
+      end
 
       unknown_count += int'(count_inc[CNT_MSG_UNKNOWN_TYPE]);
       format_count += int'(count_inc[CNT_MSG_FORMAT]);
@@ -398,6 +430,145 @@ module tb_extractor;
   endtask
 
   // ===========================================================================
+  // Scrub read against a host write of the same word
+  // ===========================================================================
+
+  localparam int unsigned MEET_INTERVAL = 8;
+  localparam int unsigned MEET_LIMIT = 4 * TYPES * FIELDS * MEET_INTERVAL;
+
+  function automatic int unsigned scrub_cycle(input bit is_type, input int unsigned index);
+    return is_type ? type_scrub_cycle[index] : field_scrub_cycle[index];
+  endfunction
+
+  task automatic wait_scrub(input bit is_type, input int unsigned index, input int unsigned after,
+                            input string what);
+    int unsigned waited;
+    waited = 0;
+    while (scrub_cycle(is_type, index) <= after && waited < MEET_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (scrub_cycle(is_type, index) <= after) begin
+      report($sformatf("%s: no scrub read of word %0d", what, index));
+    end
+  endtask
+
+  // A TYPE word or a FIELD word (index TYPE * 16 + FIELD) holds a single flip,
+  // and the host writes the word with the bits of change inverted, offset
+  // cycles from the cycle in which the scrub is due to read it. The host value
+  // must stand, and the flip counts once, with its fault, if the scrub read
+  // came first.
+  task automatic scrub_meets_write(input array_e array, input int unsigned index,
+                                   input logic [7:0] flip_bit, input logic [31:0] change,
+                                   input int offset);
+    bit                    is_type;
+    int unsigned           depth;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [          31:0] mask;
+    logic [          31:0] original;
+    logic [          31:0] value;
+    logic [          31:0] rdata;
+    logic                  error;
+    int unsigned           previous;
+    int unsigned           start;
+    int unsigned           due;
+    int unsigned           read_cycle;
+    int unsigned           write_cycle;
+    int unsigned           corrected;
+    int unsigned           other_events;
+    bit                    scrub_first;
+    string                 what;
+
+    is_type  = (array == ARR_TYPE);
+    depth    = is_type ? TYPES : FIELD_WORDS;
+    addr     = (is_type ? REG_BASE_TYPE : REG_BASE_FIELD) + REG_ADDR_W'(4 * index);
+    mask     = is_type ? 32'h0000_0FF7 : 32'h0001_FFFF;
+    previous = (index + depth - 1) % depth;
+    what     = $sformatf("%s word %0d, host write at %0d", is_type ? "TYPE" : "FIELD", index,
+                         offset);
+
+    // Scrub just past the word, then one bit of the word flipped
+    start = cycle;
+    scrub_cfg <= '{enable: 1'b1, interval: 16'(MEET_INTERVAL)};
+    wait_scrub(is_type, index, start, what);
+    reg_access(1'b0, addr, '0, original, error);
+    injections = 0;
+    ecc_inject <= '{arm: 1'b1, array: array, bit_a: flip_bit, bit_b: 8'd0, double_bit: 1'b0};
+    reg_access(1'b1, addr, original, rdata, error);
+    wait_injection(4);
+    value = original ^ change;
+    clear_ecc();
+    held_faults.delete();
+    hold_faults = 1'b1;
+
+    // The scrub reads the word MEET_INTERVAL cycles after the word before it.
+    // A request presented in cycle n is taken in cycle n + 1.
+    start = cycle;
+    wait_scrub(is_type, previous, start, what);
+    due = scrub_cycle(is_type, previous) + MEET_INTERVAL;
+    while (int'(cycle) + 1 < int'(due) + offset) begin
+      @(negedge clk);
+    end
+    reg_access(1'b1, addr, value, rdata, error);
+    if (error) begin
+      report($sformatf("%s: write refused", what));
+    end
+    wait_scrub(is_type, index, start, what);
+    scrub_cfg <= '0;
+
+    read_cycle  = scrub_cycle(is_type, index);
+    write_cycle = is_type ? type_write_cycle[index] : field_write_cycle[index];
+    if (write_cycle <= start || read_cycle == write_cycle) begin
+      report($sformatf("%s: scrub read in cycle %0d, host write in cycle %0d", what, read_cycle,
+                       write_cycle));
+    end
+    scrub_first = read_cycle < write_cycle;
+    meet_scrub_first[array] += 32'(scrub_first);
+    meet_write_first[array] += 32'(!scrub_first);
+    meet_next_cycle[array]  += 32'(read_cycle == write_cycle + 1 || write_cycle == read_cycle + 1);
+    $display("%s: due %0d, scrub read %0d, host write %0d", what, due, read_cycle, write_cycle);
+
+    reg_access(1'b0, addr, '0, rdata, error);
+    if (error || (rdata & mask) !== (value & mask)) begin
+      report($sformatf("%s: read %h, host wrote %h", what, rdata, value & mask));
+    end
+    repeat (4) @(negedge clk);
+    corrected    = is_type ? type_corrected : field_corrected;
+    other_events = type_corrected + type_uncorrected + field_corrected + field_uncorrected
+                 - corrected;
+    if (corrected != 32'(scrub_first) || other_events != 0) begin
+      report($sformatf("%s: %0d corrected and %0d other events, scrub read first %0d", what,
+                       corrected, other_events, scrub_first));
+    end
+    if (scrub_first) begin
+      if (held_faults.size() != 1 || held_faults[0].code !== FAULT_ECC_CORRECTED
+          || held_faults[0].array !== 8'(array) || held_faults[0].index !== 16'(index)
+          || held_faults[0].pkt_id !== '0) begin
+        report($sformatf("%s: %0d faults, first %h", what, held_faults.size(), held_faults[0]));
+      end
+    end else if (held_faults.size() != 0) begin
+      report($sformatf("%s: fault %h without a scrub correction", what, held_faults[0]));
+    end
+    hold_faults = 1'b0;
+    reg_access(1'b1, addr, original, rdata, error);
+    clear_ecc();
+  endtask
+
+  // Both orders and a meeting in adjacent cycles must have been seen
+  task automatic check_meetings(input array_e array);
+    string name;
+    name = (array == ARR_TYPE) ? "TYPE" : "FIELD";
+    if (meet_scrub_first[array] == 0 || meet_write_first[array] == 0
+        || meet_next_cycle[array] == 0) begin
+      report($sformatf("%s sweep: scrub read first %0d, host write first %0d, adjacent %0d",
+                       name, meet_scrub_first[array], meet_write_first[array],
+                       meet_next_cycle[array]));
+    end
+    $display("%s host writes: %0d after the scrub read, %0d before, %0d in an adjacent cycle",
+             name, meet_scrub_first[array], meet_write_first[array], meet_next_cycle[array]);
+  endtask
+
+  // ===========================================================================
   // Script
   // ===========================================================================
 
@@ -484,6 +655,14 @@ module tb_extractor;
           void'($fscanf(fd, "%h %h %h", a, b, c));
           fault_exp.push_back('{code: 8'(a), array: 8'(b), index: 16'(c), pkt_id: '0,
                                any_pkt: 1'b1});
+        end
+        "M": begin
+          void'($fscanf(fd, "%h %h %h %h %d", a, b, c, d, e));
+          scrub_meets_write(array_e'(a), b, 8'(c), 32'(d), int'(e));
+        end
+        "N": begin
+          check_meetings(ARR_TYPE);
+          check_meetings(ARR_FIELD);
         end
         "V": begin
           if (lookup_forwards == 0 || side_forwards == 0) begin
@@ -577,6 +756,14 @@ module tb_extractor;
     fld_ready_pct = 100;
     valid_pct     = 100;
     check_latency = 1'b0;
+    hold_faults   = 1'b0;
+    type_scrub_cycle  = '{default: 0};
+    type_write_cycle  = '{default: 0};
+    field_scrub_cycle = '{default: 0};
+    field_write_cycle = '{default: 0};
+    meet_scrub_first  = '{default: 0};
+    meet_write_first  = '{default: 0};
+    meet_next_cycle   = '{default: 0};
     void'($urandom(SEED_TB));
     load_expected();
     repeat (4) @(negedge clk);

@@ -952,6 +952,155 @@ module tb_feature;
   endtask
 
   // ===========================================================================
+  // Scrub read against a host write of the same FEATURE word
+  // ===========================================================================
+
+  localparam int unsigned MEET_INTERVAL = 8;
+  localparam int unsigned MEET_LIMIT = 4 * FEATURES * MEET_INTERVAL;
+
+  // The cycle of a scrub read is not visible at the ports, so the cycles in
+  // which the tables take a scrub read and a host write of each word are
+  // taken from inside the unit
+  int unsigned feature_scrub_cycle[FEATURES] = '{default: 0};
+  int unsigned feature_write_cycle[FEATURES] = '{default: 0};
+  int unsigned meet_scrub_first = 0;
+  int unsigned meet_write_first = 0;
+  int unsigned meet_next_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_tables.feat_scrub_req) begin
+        feature_scrub_cycle[u_dut.u_tables.feat_scrub_addr] = cycle;
+      end
+      if (u_dut.u_tables.feat_host_write) begin
+        feature_write_cycle[u_dut.u_tables.feat_port_addr] = cycle;
+      end
+    end
+  end
+
+  task automatic wait_feature_scrub(input int unsigned word, input int unsigned after,
+                                    input string what);
+    int unsigned waited = 0;
+    while (feature_scrub_cycle[word] <= after && waited < MEET_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(feature_scrub_cycle[word] > after, $sformatf("%s: no scrub read of word %0d", what,
+                                                       word));
+  endtask
+
+  // Word j holds a single flip, and the host writes a new value offset cycles
+  // from the cycle in which the scrub is due to read the word. The host value
+  // must stand, and the flip counts once if the scrub read came first.
+  //
+  // The UPDATE scrub runs on the same interval, and its check holds a host
+  // FEATURE access in the cycle after an UPDATE scrub read. With shift set, a
+  // host read at the next scrub read moves the FEATURE scrub two cycles behind
+  // the UPDATE scrub, so that the other half of the offsets can be taken.
+  task automatic scrub_meets_write(input int unsigned j, input logic [7:0] flip_bit,
+                                   input int offset, input bit shift);
+    logic        [REG_ADDR_W-1:0] addr;
+    logic        [REG_DATA_W-1:0] original;
+    logic        [REG_DATA_W-1:0] value;
+    logic        [REG_DATA_W-1:0] rdata;
+    logic                         error;
+    int unsigned                  previous;
+    int unsigned                  start;
+    int unsigned                  due;
+    int unsigned                  read_cycle;
+    int unsigned                  write_cycle;
+    int unsigned                  feature_ce;
+    int unsigned                  feature_ue;
+    int unsigned                  update_events;
+    bit                           scrub_first;
+    string                        what;
+
+    what     = $sformatf("FEATURE word %0d, host write at %0d, shift %0d", j, offset, shift);
+    addr     = REG_BASE_FEATURE + REG_ADDR_W'(4 * j);
+    previous = (j + FEATURES - 1) % FEATURES;
+
+    // Scrub just past the word, then one bit of the word flipped
+    start = cycle;
+    scrub_cfg = '{enable: 1'b1, interval: 16'(MEET_INTERVAL)};
+    wait_feature_scrub(j, start, what);
+    due = feature_scrub_cycle[j] + MEET_INTERVAL;
+    flip_word(addr, ARR_FEATURE, flip_bit, 8'd0, 1'b0, original);
+    check(ecc_inject.arm == 1'b0, $sformatf("%s: flip applied", what));
+    value         = original ^ 32'h0000_2A55;
+    feature_ce    = ecc_corrected[ARR_FEATURE];
+    feature_ue    = ecc_uncorrected[ARR_FEATURE];
+    update_events = ecc_corrected[ARR_UPDATE] + ecc_uncorrected[ARR_UPDATE];
+    faults.delete();
+    if (shift) begin
+      while (cycle < due) begin
+        @(negedge clk);
+      end
+      reg_access(1'b0, REG_BASE_FEATURE + REG_ADDR_W'(4 * ((j + 32) % FEATURES)), '0, rdata,
+                 error);
+    end
+
+    // The scrub reads the word MEET_INTERVAL cycles after the word before it
+    start = cycle;
+    wait_feature_scrub(previous, start, what);
+    due = feature_scrub_cycle[previous] + MEET_INTERVAL;
+    while (int'(cycle) < int'(due) + offset) begin
+      @(negedge clk);
+    end
+    reg_access(1'b1, addr, value, rdata, error);
+    check(!error, $sformatf("%s: write accepted", what));
+    wait_feature_scrub(j, start, what);
+    scrub_cfg.enable = 1'b0;
+
+    read_cycle  = feature_scrub_cycle[j];
+    write_cycle = feature_write_cycle[j];
+    check(write_cycle > start && read_cycle != write_cycle, $sformatf(
+          "%s: scrub read in cycle %0d, host write in cycle %0d", what, read_cycle, write_cycle));
+    scrub_first = read_cycle < write_cycle;
+    meet_scrub_first += 32'(scrub_first);
+    meet_write_first += 32'(!scrub_first);
+    meet_next_cycle  += 32'(read_cycle == write_cycle + 1);
+    $display("%s: due %0d, scrub read %0d, host write %0d", what, due, read_cycle, write_cycle);
+
+    reg_access(1'b0, addr, '0, rdata, error);
+    check(rdata == (value & 32'h0000_3FFF), $sformatf("%s: read %h, host wrote %h", what, rdata,
+                                                     value & 32'h0000_3FFF));
+    repeat (4) @(negedge clk);
+    check(ecc_corrected[ARR_FEATURE] - feature_ce == 32'(scrub_first)
+          && ecc_uncorrected[ARR_FEATURE] == feature_ue, $sformatf(
+          "%s: FEATURE events %0d/%0d, scrub read first %0d", what,
+          ecc_corrected[ARR_FEATURE] - feature_ce, ecc_uncorrected[ARR_FEATURE] - feature_ue,
+          scrub_first));
+    check(ecc_corrected[ARR_UPDATE] + ecc_uncorrected[ARR_UPDATE] == update_events,
+          $sformatf("%s: no UPDATE event", what));
+    if (scrub_first) begin
+      wait_fault(FAULT_ECC_CORRECTED, ARR_FEATURE, 16'(j), '0, what);
+    end
+    check(faults.size() == 0, $sformatf("%s: %0d faults left", what, faults.size()));
+
+    reg_access(1'b1, addr, original, rdata, error);
+  endtask
+
+  // Host writes swept across the scrub read of two words, in both phases of
+  // the two scrubs
+  task automatic test_scrub_meets_write();
+    int unsigned words[2] = '{19, 50};
+
+    scrub_cfg.enable = 1'b0;
+    repeat (10) @(negedge clk);
+    foreach (words[w]) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        scrub_meets_write(words[w], 8'((5 * w + 3 * (offset + 3)) % 20), offset, w == 1);
+      end
+    end
+    check(meet_scrub_first != 0 && meet_write_first != 0 && meet_next_cycle != 0, $sformatf(
+          "sweep: scrub read first %0d, host write first %0d, scrub read next cycle %0d",
+          meet_scrub_first, meet_write_first, meet_next_cycle));
+    $display("FEATURE host writes: %0d after the scrub read, %0d before, %0d in the cycle before",
+             meet_scrub_first, meet_write_first, meet_next_cycle);
+    scrub_cfg = '{enable: 1'b1, interval: 16'd16};
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -992,6 +1141,7 @@ module tb_feature;
     test_same_type_back_to_back();
     test_port_under_traffic();
     test_unreadable_version();
+    test_scrub_meets_write();
 
     $display("%0d items, %0d write-backs, %0d evaluations, %0d cycles", items.size(), wb_seen,
              eval_seen, cycle);
