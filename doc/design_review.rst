@@ -158,8 +158,23 @@ The findings on limits, errors and mode changes are listed in the following tabl
 |     |                              |            |                        | (row_rewrite_current) and the map proof  |
 |     |                              |            |                        | (map_fix_never_older) of make formal.    |
 |     |                              |            |                        | The cycle of a scrub read is not visible |
-|     |                              |            |                        | at the ports, so no run shows that a     |
-|     |                              |            |                        | scrub write-back met a host write.       |
+|     |                              |            |                        | at the ports, so the extractor and       |
+|     |                              |            |                        | feature unit tests take it from inside   |
+|     |                              |            |                        | the tables and sweep a host write of a   |
+|     |                              |            |                        | flipped TYPE, FIELD or FEATURE word from |
+|     |                              |            |                        | three cycles before to three cycles      |
+|     |                              |            |                        | after the scrub read (passes, cover      |
+|     |                              |            |                        | properties c_type_write_before_scrub,    |
+|     |                              |            |                        | c_field_write_meets_write_back and       |
+|     |                              |            |                        | feature_write_before_scrub). These       |
+|     |                              |            |                        | tables write a scrub correction back in  |
+|     |                              |            |                        | its read cycle (FIELD words in the next  |
+|     |                              |            |                        | cycle, with the written row forwarded to |
+|     |                              |            |                        | a host write that reads it), and the     |
+|     |                              |            |                        | scrub waits while a host access is under |
+|     |                              |            |                        | way. No host write can fall between a    |
+|     |                              |            |                        | scrub read and its write-back, and the   |
+|     |                              |            |                        | host value stood in every trial.         |
 +-----+------------------------------+------------+------------------------+------------------------------------------+
 
 4. Budgets

@@ -1500,6 +1500,28 @@ version is unreadable, with a single flip in one FEATURE word. The message must 
 enter its ECC_CORRECTED fault with its PACKET_ID and count it once, while it makes no request,
 counts EVAL_SUPPRESSED and writes its version back unchanged.
 
+The extractor and feature unit tests end with host writes swept across a scrub read. In each
+trial one bit of a TYPE, FIELD or FEATURE word is flipped, the scrub runs with SCRUB_INTERVAL
+at 8, and the host writes a new value to the word from three cycles before to three cycles
+after the cycle in which the scrub is due to read it. The cycle of a scrub read is not visible
+at the ports, so the testbench takes the cycles of the scrub read and of the host write from
+inside the tables (for a FIELD word, the row reads of both). The word must read back with the
+host value, and the corrected count and an ECC_CORRECTED fault without a packet must show the
+flip exactly when the scrub read came first. TYPE words 5 and 12, FIELD words 55 and 224 (field
+7 of type 3 and field 0 of type 14) and FEATURE words 19 and 50 are swept, and every array must
+show trials on both sides of the scrub read and one in an adjacent cycle. In the feature unit
+the UPDATE scrub runs on the same interval, and its check holds a host access in the cycle
+after an UPDATE scrub read. The trials of word 50 therefore start with a host read that puts
+the FEATURE scrub two cycles behind the UPDATE scrub, so that a host write can also be taken in
+the cycle after the scrub read.
+
+These trials were run against three faults planted by hand in a copy of the RTL, each of which
+lets a scrub correction land over a host write of the word. A TYPE write-back moved to the
+cycle after its read failed the trials at +1, a FIELD scrub that reads a row during the host
+write of the row without taking the written row failed them at -1 and 0, and a FEATURE
+write-back moved to the cycle after its read failed the trial of word 50 at +1. Each of these
+faults changes more than one line, so none is a row of the mutant table.
+
 2.6 Mutants
 -----------
 
@@ -1760,22 +1782,35 @@ as ``rtl MODULE PROPERTY``. Their hits are summed over every instance of the mod
 unit and top-level test. A listed property that the merged data does not hold, for example
 after a rename, fails the target in the same way as one that no test hits.
 
-+--------------------+------------------------+------------------------------------------+-------------------------+
-| Module             | Cover property         | Event                                    | Test                    |
-+====================+========================+==========================================+=========================+
-| sgb_ingress_filter | write_back_waits       | the write-back of a corrected word       | parser unit test        |
-|                    |                        | waits, because a host write of another   |                         |
-|                    |                        | word takes the write port in the same    |                         |
-|                    |                        | cycle                                    |                         |
-+--------------------+------------------------+------------------------------------------+-------------------------+
-| sgb_msg_tracker    | declare_queued         | a second gap declaration arrives while   | framer unit test        |
-|                    |                        | the first still waits behind a framer    |                         |
-|                    |                        | fault                                    |                         |
-+--------------------+------------------------+------------------------------------------+-------------------------+
-| sgb_tree_array     | token_waits_for_credit | a packet-end token could leave the       | tree_lane unit test,    |
-|                    |                        | evaluation queue but waits, because 16   | test_token_credit_limit |
-|                    |                        | tokens are out in the leaf unit          |                         |
-+--------------------+------------------------+------------------------------------------+-------------------------+
++--------------------+--------------------------------+----------------------------------------+-------------------------+
+| Module             | Cover property                 | Event                                  | Test                    |
++====================+================================+========================================+=========================+
+| sgb_ingress_filter | write_back_waits               | the write-back of a corrected word     | parser unit test        |
+|                    |                                | waits, because a host write of another |                         |
+|                    |                                | word takes the write port in the same  |                         |
+|                    |                                | cycle                                  |                         |
++--------------------+--------------------------------+----------------------------------------+-------------------------+
+| sgb_msg_tracker    | declare_queued                 | a second gap declaration arrives while | framer unit test        |
+|                    |                                | the first still waits behind a framer  |                         |
+|                    |                                | fault                                  |                         |
++--------------------+--------------------------------+----------------------------------------+-------------------------+
+| sgb_tree_array     | token_waits_for_credit         | a packet-end token could leave the     | tree_lane unit test,    |
+|                    |                                | evaluation queue but waits, because 16 | test_token_credit_limit |
+|                    |                                | tokens are out in the leaf unit        |                         |
++--------------------+--------------------------------+----------------------------------------+-------------------------+
+| sgb_field_tables   | c_type_write_before_scrub      | the TYPE scrub reads a word in the     | extractor unit test     |
+|                    |                                | cycle after a host write replaced its  |                         |
+|                    |                                | correctable content                    |                         |
++--------------------+--------------------------------+----------------------------------------+-------------------------+
+| sgb_field_tables   | c_field_write_meets_write_back | a host write of a FIELD word reads its | extractor unit test     |
+|                    |                                | row in the cycle in which the scrub    |                         |
+|                    |                                | writes the corrected word back, and    |                         |
+|                    |                                | merges into the forwarded row          |                         |
++--------------------+--------------------------------+----------------------------------------+-------------------------+
+| sgb_feature_tables | feature_write_before_scrub     | the FEATURE scrub reads a word in the  | feature unit test       |
+|                    |                                | cycle after a host write replaced its  |                         |
+|                    |                                | correctable content                    |                         |
++--------------------+--------------------------------+----------------------------------------+-------------------------+
 
 The filter reads all 32 words in the cycle of a frame's lookup, which takes beat 5 of the
 frame (bytes 40 to 47), and writes back one corrected word per cycle, the lowest first. The
@@ -1862,6 +1897,10 @@ which the two optional ones were not hit. Of the RTL goals, write_back_waits was
 (the parser unit test and test_edge_filter_writes_meet), declare_queued 5 times (the framer
 unit test) and token_waits_for_credit 205 times (the tree_lane unit test). The run took 30
 minutes on an 8-core machine with four jobs, beside two layouts.
+
+The goals c_type_write_before_scrub, c_field_write_meets_write_back and
+feature_write_before_scrub were added after that run, and make coverage has not been run with
+them. Coverage builds of the extractor and feature unit tests alone hit them 4, 2 and 3 times.
 
 4. Limits
 =========
@@ -2616,3 +2655,6 @@ Row M41 was written for the framer's queue of declared gaps. It
 passed the framer unit test before its directed cases were added. It was then run with the
 framer rows M05 to M07 and M35, and M05, M07, M35 and M41 were killed and M06 proved
 equivalent.
+
+No row was added for the scrub trials of section 2.5, because the faults planted for them
+change more than one line.
