@@ -996,7 +996,8 @@ module tb_feature;
   // The UPDATE scrub runs on the same interval, and its check holds a host
   // FEATURE access in the cycle after an UPDATE scrub read. With shift set, a
   // host read at the next scrub read moves the FEATURE scrub two cycles behind
-  // the UPDATE scrub, so that the other half of the offsets can be taken.
+  // the UPDATE scrub, so that a host write can also be taken in the cycle
+  // after the FEATURE scrub read.
   task automatic scrub_meets_write(input int unsigned j, input logic [7:0] flip_bit,
                                    input int offset, input bit shift);
     logic        [REG_ADDR_W-1:0] addr;
