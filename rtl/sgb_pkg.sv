@@ -34,6 +34,7 @@ package sgb_pkg;
   localparam int unsigned TREES = 128;
   localparam int unsigned TREE_W = 7;
   localparam int unsigned DEPTH = 6;
+  localparam int unsigned LEVEL_W = $clog2(DEPTH);
   localparam int unsigned NODES_PER_TREE = 63;
   localparam int unsigned LEAVES_PER_TREE = 64;
   localparam int unsigned LEAF_IDX_W = 6;
@@ -582,7 +583,7 @@ package sgb_pkg;
     logic                   write;
     logic                   slot;
     logic [3:0]             lane;
-    logic [2:0]             level;  // 0..5 node levels
+    logic [LEVEL_W-1:0]     level;  // 0..5 node levels
     logic [BANK_ADDR_W-1:0] addr;   // pair word in the bank
     logic [NODE_PAIR_W-1:0] wdata;
   } node_bank_req_t;

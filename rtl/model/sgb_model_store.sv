@@ -79,23 +79,23 @@ module sgb_model_store
 
   // Level k >= 1 holds 2^(k-1) pairs per tree, so pair q of level k of the
   // tree in issue slot s sits at s * 2^(k-1) + q. The root has a word alone.
-  function automatic logic [BANK_ADDR_W-1:0] node_addr(logic [SLOT_W-1:0] slot, logic [2:0] level,
-                                                       logic [DEPTH-2:0] pair);
+  function automatic logic [BANK_ADDR_W-1:0] node_addr(
+    logic [SLOT_W-1:0] slot, logic [LEVEL_W-1:0] level, logic [DEPTH-2:0] pair);
     logic [BANK_ADDR_W-1:0] addr;
     addr = BANK_ADDR_W'(slot);
     if (level != '0) begin
-      addr = (BANK_ADDR_W'(slot) << (level - 3'd1)) + BANK_ADDR_W'(pair);
+      addr = (BANK_ADDR_W'(slot) << (level - LEVEL_W'(1))) + BANK_ADDR_W'(pair);
     end
     return addr;
   endfunction
 
   // Position of the highest set bit of a nonzero value
-  function automatic logic [2:0] top_bit(logic [LEAF_IDX_W-1:0] value);
-    logic [2:0] position;
+  function automatic logic [LEVEL_W-1:0] top_bit(logic [LEAF_IDX_W-1:0] value);
+    logic [LEVEL_W-1:0] position;
     position = '0;
     for (int unsigned b = 0; b < LEAF_IDX_W; b++) begin
       if (value[b]) begin
-        position = 3'(b);
+        position = LEVEL_W'(b);
       end
     end
     return position;
@@ -194,7 +194,7 @@ module sgb_model_store
 
   logic                    eng_leaf_q;
   logic                    eng_slot_q;
-  logic  [            2:0] eng_level_q;
+  logic  [    LEVEL_W-1:0] eng_level_q;
   logic  [     LANE_W-1:0] eng_lane_q;
   logic  [BANK_ADDR_W-1:0] eng_addr_q;
   logic                    eng_half_q;
@@ -241,11 +241,11 @@ module sgb_model_store
   // leaf pairs, then the next tree.
   logic [    TREE_W-1:0] walk_tree;
   logic [LEAF_IDX_W-1:0] walk_index;
-  logic [           2:0] walk_level;
+  logic [   LEVEL_W-1:0] walk_level;
 
   assign walk_tree  = walk_step_q[STEP_W-1-:TREE_W];
   assign walk_index = walk_step_q[LEAF_IDX_W-1:0];
-  assign walk_level = (walk_index == '0) ? 3'd0 : top_bit(walk_index) + 3'd1;
+  assign walk_level = (walk_index == '0) ? '0 : top_bit(walk_index) + LEVEL_W'(1);
 
   // CRC input: one node as {CTRL, THRESHOLD}, or a leaf pair as stored
   logic  [63:0] crc_data;
@@ -451,7 +451,7 @@ module sgb_model_store
                 eng_half_q <= target_index[0];
               end else begin
                 automatic logic [LEAF_IDX_W-1:0] number = target_index + 1'b1;
-                automatic logic [           2:0] level = top_bit(number);
+                automatic logic [   LEVEL_W-1:0] level = top_bit(number);
                 automatic logic [LEAF_IDX_W-1:0] place = number & ~(LEAF_IDX_W'(1) << level);
                 eng_level_q <= level;
                 eng_addr_q <= node_addr(
@@ -506,7 +506,7 @@ module sgb_model_store
         eng_slot_q  <= walk_slot_q;
         eng_lane_q  <= walk_tree[LANE_W-1:0];
         eng_leaf_q  <= walk_index[LEAF_IDX_W-1];
-        eng_level_q <= walk_index[LEAF_IDX_W-1] ? 3'd0 : walk_level;
+        eng_level_q <= walk_index[LEAF_IDX_W-1] ? '0 : walk_level;
         eng_half_q  <= 1'b0;
         if (walk_index[LEAF_IDX_W-1]) begin
           eng_addr_q <= BANK_ADDR_W'({walk_tree[TREE_W-1:LANE_W], walk_index[LEAF_IDX_W-2:0]});
@@ -514,7 +514,7 @@ module sgb_model_store
           eng_addr_q <= node_addr(
             walk_tree[TREE_W-1:LANE_W],
             walk_level,
-            (DEPTH - 1)'(walk_index & ~(LEAF_IDX_W'(1) << (walk_level - 3'd1)))
+            (DEPTH - 1)'(walk_index & ~(LEAF_IDX_W'(1) << (walk_level - LEVEL_W'(1))))
           );
         end
       end

@@ -299,7 +299,7 @@ module sgb_tree_array
   logic                                                maint_init;
   logic                                                maint_writeback;
   logic                                                maint_slot;
-  logic    [        2:0]                               maint_level;
+  logic    [LEVEL_W-1:0]                               maint_level;
   logic    [MAINT_W-1:0]                               maint_addr;
   logic    [ CODE_W-1:0]                               maint_wdata;
   logic    [  LANES-1:0][     CODE_W-1:0]              maint_flip;
@@ -309,7 +309,7 @@ module sgb_tree_array
   logic                                                eval_fault_ue;
   logic                                                eval_fault_ce;
   logic                                                eval_fault_slot;
-  logic    [        2:0]                               eval_fault_level;
+  logic    [LEVEL_W-1:0]                               eval_fault_level;
   logic    [ LANE_W-1:0]                               eval_fault_lane;
   logic    [MAINT_W-1:0]                               eval_fault_addr;
 
@@ -371,7 +371,7 @@ module sgb_tree_array
   // ===========================================================================
 
   logic               result_slot;
-  logic [        2:0] result_level;
+  logic [LEVEL_W-1:0] result_level;
   logic [MAINT_W-1:0] result_addr;
   logic               node_write;
   logic               node_inject_done;

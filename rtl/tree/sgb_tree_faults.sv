@@ -34,7 +34,7 @@ module sgb_tree_faults
   input logic                             eval_fault_ue_i,
   input logic                             eval_fault_ce_i,
   input logic                             eval_fault_slot_i,
-  input logic    [        2:0]            eval_fault_level_i,
+  input logic    [LEVEL_W-1:0]            eval_fault_level_i,
   input logic    [ LANE_W-1:0]            eval_fault_lane_i,
   input logic    [MAINT_W-1:0]            eval_fault_addr_i,
 
@@ -42,7 +42,7 @@ module sgb_tree_faults
   input logic [  LANES-1:0] maint_ce_i,
   input logic [  LANES-1:0] maint_ue_i,
   input logic               result_slot_i,
-  input logic [        2:0] result_level_i,
+  input logic [LEVEL_W-1:0] result_level_i,
   input logic [MAINT_W-1:0] result_addr_i,
   input logic               node_write_i,
 
@@ -62,11 +62,11 @@ module sgb_tree_faults
   // Fault index in MODEL_ADDR layout, naming the first node of the word. Pair
   // q of level k of the tree in issue slot s sits at s * 2^(k-1) + q and
   // starts at node 2^k - 1 + 2q, and the root has a word alone.
-  function automatic logic [15:0] node_index(logic slot, logic [2:0] level, logic [LANE_W-1:0] lane,
-                                             logic [MAINT_W-1:0] addr);
+  function automatic logic [15:0] node_index(logic slot, logic [LEVEL_W-1:0] level,
+                                             logic [LANE_W-1:0] lane, logic [MAINT_W-1:0] addr);
     logic [SLOT_W-1:0] issue;
     logic [       5:0] node;
-    logic [       6:0] tree;
+    logic [TREE_W-1:0] tree;
     issue = SLOT_W'(addr);
     node  = '0;
     for (int k = 1; k < LEVELS; k++) begin
@@ -75,7 +75,7 @@ module sgb_tree_faults
         node  = 6'((1 << k) - 1) + 6'((32'(addr) & ((1 << (k - 1)) - 1)) << 1);
       end
     end
-    tree = 7'((32'(issue) << LANE_W) | 32'(lane));
+    tree = TREE_W'((32'(issue) << LANE_W) | 32'(lane));
     return {1'b0, slot, 1'b0, tree, node};
   endfunction
 
@@ -118,7 +118,7 @@ module sgb_tree_faults
     logic                   eval_ue;
     logic                   eval_ce;
     logic                   eval_slot;
-    logic [2:0]             eval_level;
+    logic [LEVEL_W-1:0]     eval_level;
     logic [LANE_W-1:0]      eval_lane;
     logic [MAINT_W-1:0]     eval_addr;
     pkt_id_t                eval_pkt_id;
@@ -126,7 +126,7 @@ module sgb_tree_faults
     logic                   maint_ce;
     logic [LANE_W-1:0]      maint_lane;
     logic                   maint_slot;
-    logic [2:0]             maint_level;
+    logic [LEVEL_W-1:0]     maint_level;
     logic [MAINT_W-1:0]     maint_addr;
     logic                   node_write;
   } candidates_t;
@@ -281,14 +281,14 @@ module sgb_tree_faults
   // ===========================================================================
 
   // Every read path reports, slot 0 first when both slots report
-  logic    [1:0]      ue_new;
-  logic    [1:0]      ue_all;
-  logic    [1:0]      ue_pending_q;
-  logic    [1:0]      ue_eval;
-  logic    [1:0][2:0] ue_level;
-  pkt_id_t [1:0]      ue_pkt_new;
-  pkt_id_t [1:0]      ue_pkt_all;
-  pkt_id_t [1:0]      ue_pkt_pending_q;
+  logic    [1:0]              ue_new;
+  logic    [1:0]              ue_all;
+  logic    [1:0]              ue_pending_q;
+  logic    [1:0]              ue_eval;
+  logic    [1:0][LEVEL_W-1:0] ue_level;
+  pkt_id_t [1:0]              ue_pkt_new;
+  pkt_id_t [1:0]              ue_pkt_all;
+  pkt_id_t [1:0]              ue_pkt_pending_q;
 
   always_comb begin
     ue_new = '0;
@@ -314,7 +314,7 @@ module sgb_tree_faults
         for (int k = LEVELS - 1; k >= 0; k--) begin
           if (eval_ue_i[l][k] && (check_slot_i[k] == 1'(m))) begin
             ue_eval[m]  = 1'b1;
-            ue_level[m] = 3'(k);
+            ue_level[m] = LEVEL_W'(k);
           end
         end
       end
@@ -423,7 +423,7 @@ module sgb_tree_faults
   `SGB_ASSERT(ue_before_ce,
               fault_d.valid && (fault_d.code == FAULT_ECC_CORRECTED) |-> !candidate_ue)
   `SGB_ASSERT(eval_level_in_range,
-              eval_fault_ue_i || eval_fault_ce_i |-> eval_fault_level_i < 3'(LEVELS))
+              eval_fault_ue_i || eval_fault_ce_i |-> eval_fault_level_i < LEVEL_W'(LEVELS))
   `SGB_ASSERT_KNOWN(fault_valid_known, fault_o.valid)
 
 endmodule

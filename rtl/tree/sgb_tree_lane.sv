@@ -29,13 +29,13 @@ module sgb_tree_lane
   input  logic                   maint_init_i,
   input  logic                   maint_writeback_i,
   input  logic                   maint_slot_i,
-  input  logic [            2:0] maint_level_i,
+  input  logic [    LEVEL_W-1:0] maint_level_i,
   input  logic [    MAINT_W-1:0] maint_addr_i,
   input  logic [     CODE_W-1:0] maint_wdata_i,
   input  logic [     CODE_W-1:0] maint_flip_i,
   input  logic                   writeback_load_i,
   input  logic                   writeback_eval_i,
-  input  logic [            2:0] writeback_level_i,
+  input  logic [    LEVEL_W-1:0] writeback_level_i,
   output logic [NODE_PAIR_W-1:0] maint_rdata_o,
   output logic                   maint_ce_o,
   output logic                   maint_ue_o,
@@ -134,7 +134,7 @@ module sgb_tree_lane
 
   logic                   maint_read_q;
   logic                   maint_slot_q;
-  logic [            2:0] maint_level_q;
+  logic [    LEVEL_W-1:0] maint_level_q;
   logic [NODE_PAIR_W-1:0] maint_corrected;
   logic                   maint_ce;
   logic                   maint_ue;
@@ -186,9 +186,10 @@ module sgb_tree_lane
   // Assertions
   // ===========================================================================
 
-  `SGB_ASSERT(maint_level_in_range, maint_req_i && !maint_init_i |-> maint_level_i < 3'(LEVELS))
+  `SGB_ASSERT(maint_level_in_range,
+              maint_req_i && !maint_init_i |-> maint_level_i < LEVEL_W'(LEVELS))
   `SGB_ASSERT(one_writeback_source, !(writeback_load_i && writeback_eval_i))
-  `SGB_ASSERT(writeback_level_in_range, writeback_eval_i |-> writeback_level_i < 3'(LEVELS))
+  `SGB_ASSERT(writeback_level_in_range, writeback_eval_i |-> writeback_level_i < LEVEL_W'(LEVELS))
   `SGB_ASSERT_KNOWN(read_valid_known, read_valid_i)
   `SGB_ASSERT_KNOWN(maint_req_known, maint_req_i)
 

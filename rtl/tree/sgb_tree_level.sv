@@ -32,7 +32,7 @@ module sgb_tree_level
   input  logic                           maint_init_i,
   input  logic                           maint_writeback_i,
   input  logic                           maint_slot_i,
-  input  logic [        2:0]             maint_level_i,
+  input  logic [LEVEL_W-1:0]             maint_level_i,
   input  logic [MAINT_W-1:0]             maint_addr_i,
   input  logic [ CODE_W-1:0]             maint_wdata_i,
   input  logic [ CODE_W-1:0]             maint_flip_i,

@@ -30,7 +30,7 @@ module sgb_tree_maint
   output logic                                maint_init_o,
   output logic                                maint_writeback_o,
   output logic                                maint_slot_o,
-  output logic [        2:0]                  maint_level_o,
+  output logic [LEVEL_W-1:0]                  maint_level_o,
   output logic [MAINT_W-1:0]                  maint_addr_o,
   output logic [ CODE_W-1:0]                  maint_wdata_o,
   output logic [  LANES-1:0][     CODE_W-1:0] maint_flip_o,
@@ -50,11 +50,11 @@ module sgb_tree_maint
   output logic               eval_fault_ue_o,
   output logic               eval_fault_ce_o,
   output logic               eval_fault_slot_o,
-  output logic [        2:0] eval_fault_level_o,
+  output logic [LEVEL_W-1:0] eval_fault_level_o,
   output logic [ LANE_W-1:0] eval_fault_lane_o,
   output logic [MAINT_W-1:0] eval_fault_addr_o,
   output logic               result_slot_o,
-  output logic [        2:0] result_level_o,
+  output logic [LEVEL_W-1:0] result_level_o,
   output logic [MAINT_W-1:0] result_addr_o,
   output logic               node_write_o,
 
@@ -90,7 +90,7 @@ module sgb_tree_maint
 
   // A bank is free when no tree reads its level of the same slot in this cycle
   function automatic logic bank_busy(logic [LEVELS-1:0] valid, logic [LEVELS-1:0] slots, logic slot,
-                                     logic [2:0] level);
+                                     logic [LEVEL_W-1:0] level);
     logic busy;
     busy = 1'b0;
     for (int k = 0; k < LEVELS; k++) begin
@@ -114,7 +114,7 @@ module sgb_tree_maint
   logic                          writeback_pending_q;
   logic [             LANES-1:0] writeback_mask_q;
   logic                          writeback_slot_q;
-  logic [                   2:0] writeback_level_q;
+  logic [           LEVEL_W-1:0] writeback_level_q;
   logic [           MAINT_W-1:0] writeback_addr_q;
 
   logic                          host_grant;
@@ -130,17 +130,17 @@ module sgb_tree_maint
   logic                          step_busy;
   logic                          scrub_read;
   logic                          scrub_slot;
-  logic [                   2:0] scrub_level;
+  logic [           LEVEL_W-1:0] scrub_level;
   logic [           MAINT_W-1:0] scrub_addr;
   logic [                   1:0] scrub_read_q;
   logic                          scrub_slot_q         [2];
-  logic [                   2:0] scrub_level_q        [2];
+  logic [           LEVEL_W-1:0] scrub_level_q        [2];
   logic [           MAINT_W-1:0] scrub_addr_q         [2];
   logic [             LANES-1:0] scrub_cancel_q;
   logic [                   1:0] host_read_q;
   logic [            LANE_W-1:0] host_lane_q          [2];
   logic                          host_slot_q          [2];
-  logic [                   2:0] host_level_q         [2];
+  logic [           LEVEL_W-1:0] host_level_q         [2];
   logic [           MAINT_W-1:0] host_addr_q          [2];
 
   logic [            CODE_W-1:0] host_code;
@@ -152,7 +152,7 @@ module sgb_tree_maint
 
   logic                          eval_fault_ue;
   logic                          eval_fault_ce;
-  logic [                   2:0] eval_fault_level;
+  logic [           LEVEL_W-1:0] eval_fault_level;
   logic [            LANE_W-1:0] eval_fault_lane;
   logic [           MAINT_W-1:0] eval_fault_addr;
   logic                          eval_fault_slot;
@@ -177,14 +177,14 @@ module sgb_tree_maint
     if (scrub_req) begin
       scrub_slot  = scrub_index[SCRUB_W-1];
       scrub_addr  = scrub_index[SCRUB_W-2:0];
-      scrub_level = 3'd0;
+      scrub_level = '0;
     end else begin
       scrub_slot  = step_slot_q;
       scrub_addr  = step_word_q;
-      scrub_level = 3'd0;
+      scrub_level = '0;
       for (int k = 1; k < LEVELS; k++) begin
         if (step_run_q[k]) begin
-          scrub_level = 3'(k);
+          scrub_level = LEVEL_W'(k);
         end
       end
     end
@@ -201,7 +201,7 @@ module sgb_tree_maint
   assign scrub_idle = !init_active_q && !writeback_pending_q && !node_req_i.valid
                       && (step_run_q == '0) && (scrub_read_q == '0) && (host_read_q == '0)
                       && !bank_busy(
-    read_valid_i, read_slot_i, scrub_index[SCRUB_W-1], 3'd0
+    read_valid_i, read_slot_i, scrub_index[SCRUB_W-1], LEVEL_W'(0)
   );
 
   sgb_scrub_walker #(
@@ -237,7 +237,7 @@ module sgb_tree_maint
     maint_init_o      = 1'b0;
     maint_writeback_o = 1'b0;
     maint_slot_o      = 1'b0;
-    maint_level_o     = 3'd0;
+    maint_level_o     = '0;
     maint_addr_o      = '0;
     if (init_active_q) begin
       maint_req_o  = '1;
@@ -322,7 +322,7 @@ module sgb_tree_maint
       for (int k = LEVELS - 1; k >= 0; k--) begin
         if (eval_ce_i[l][k]) begin
           eval_fault_ce    = 1'b1;
-          eval_fault_level = 3'(k);
+          eval_fault_level = LEVEL_W'(k);
           eval_fault_lane  = LANE_W'(l);
           eval_fault_addr  = eval_addr_i[l][k];
           eval_fault_slot  = check_slot_i[k];
@@ -333,7 +333,7 @@ module sgb_tree_maint
       for (int k = LEVELS - 1; k >= 0; k--) begin
         if (eval_ue_i[l][k]) begin
           eval_fault_ue    = 1'b1;
-          eval_fault_level = 3'(k);
+          eval_fault_level = LEVEL_W'(k);
           eval_fault_lane  = LANE_W'(l);
           eval_fault_addr  = eval_addr_i[l][k];
           eval_fault_slot  = check_slot_i[k];
