@@ -27,6 +27,9 @@ package sgb_extract_pkg;
     logic        valid;
   } field_entry_t;
 
+  localparam int unsigned TYPE_DATA_W = $bits(type_entry_t);
+  localparam int unsigned FIELD_DATA_W = $bits(field_entry_t);
+
   // ===========================================================================
   // Message plan
   // ===========================================================================

@@ -37,8 +37,6 @@ module sgb_field_extractor
 
   `include "sgb_assert.svh"
 
-  localparam int unsigned TYPE_DATA_W = 11;
-  localparam int unsigned FIELD_DATA_W = 17;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned END_W = 7;

@@ -5,10 +5,7 @@
 module sgb_field_tables
   import sgb_pkg::*;
   import sgb_extract_pkg::*;
-#(
-  localparam int unsigned TYPE_DATA_W  = 11,
-  localparam int unsigned FIELD_DATA_W = 17
-) (
+(
   input logic clk_i,
   input logic rst_ni,
 
