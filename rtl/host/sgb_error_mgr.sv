@@ -424,20 +424,20 @@ module sgb_error_mgr
   // Register window
   // ===========================================================================
 
-  reg_rsp_t               rsp_q;
-  logic                   access;
-  logic                   access_wait;
-  logic     [        7:0] offset;
-  logic                   counter_offset;
-  logic                   passes_offset;
-  logic     [ARRAY_W-1:0] counter_array;
-  logic     [ARRAY_W-1:0] passes_array;
-  logic     [       31:0] read_data;
-  logic                   write_error;
-  logic                   write_flags;
-  logic                   write_interval;
-  logic                   write_inject;
-  logic                   arm_refused;
+  reg_rsp_t                  rsp_q;
+  logic                      access;
+  logic                      access_wait;
+  logic     [           7:0] offset;
+  logic                      counter_offset;
+  logic                      passes_offset;
+  logic     [   ARRAY_W-1:0] counter_array;
+  logic     [   ARRAY_W-1:0] passes_array;
+  logic     [REG_DATA_W-1:0] read_data;
+  logic                      write_error;
+  logic                      write_flags;
+  logic                      write_interval;
+  logic                      write_inject;
+  logic                      arm_refused;
 
   assign reg_rsp_o = rsp_q;
   assign offset = reg_req_i.addr[7:0];
