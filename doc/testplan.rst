@@ -203,6 +203,7 @@ built in the three configurations of the following table.
 |            |       |             | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet,                              |
 |            |       |             | test_edge_tree_compare_values, test_edge_reduction_order,    |
+|            |       |             | test_edge_command_arg_rewrite,                               |
 |            |       |             | test_register_fields, test_err_state_row_programs,           |
 |            |       |             | test_err_lost_version_programs and                           |
 |            |       |             | test_err_slot_word_after_swap, which also run in the         |
@@ -233,7 +234,7 @@ built in the three configurations of the following table.
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 138 runs of 129 tests. full_lanes has the tree array, and with it the node and
+The list holds 140 runs of 130 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -966,6 +967,22 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | follow a later packet's entries (Interface Specification, |
 |                                      | section 6.2). The declarations reach declare_waits of     |
 |                                      | sgb_msg_tracker but never declare_queued.                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_edge_command_arg_rewrite        | Reduced and full configurations. A HOST_CLEAR or          |
+|                                      | HOST_READ of instrument a is written 20 beats into the    |
+|                                      | first of three long frames of two other instruments at    |
+|                                      | line rate, while the framer is inside a packet.           |
+|                                      | COMMAND_ARG is then written with instrument b 0 to 128    |
+|                                      | cycles after the COMMAND response, with a traffic         |
+|                                      | instrument, an unmapped symbol or 0xFFFFFFFF, and with b  |
+|                                      | again. The operation must act on a alone. The result      |
+|                                      | registers, the committed state of a and b, their signals  |
+|                                      | in the next packet and the records of every packet are    |
+|                                      | compared with the model, and a and b swap roles from one  |
+|                                      | delay to the next. BUSY after the last rewrite is printed |
+|                                      | and not checked, because the Interface Specification lets |
+|                                      | the operation fall on either side of the packet in flight |
+|                                      | (section 8.5).                                            |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

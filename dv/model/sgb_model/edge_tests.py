@@ -2270,3 +2270,83 @@ def test_edge_table_write_busy(sc):
     sc.send([feed.frame(0, [pf.quote(a, rng), pf.tick(c, rng), pf.quote(c, rng)])
              for _ in range(3)])
     close(sc, items, partitions=(0,))
+
+
+# -----------------------------------------------------------------------------
+# COMMAND_ARG rewritten while a host operation waits
+# -----------------------------------------------------------------------------
+
+# Cycles between the COMMAND write's response and the first COMMAND_ARG rewrite
+REWRITE_OFFSETS = [0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 16, 24, 32, 48, 64, 96, 128]
+UNMAPPED_SYMBOL = 4321
+
+
+@test
+def test_edge_command_arg_rewrite(sc):
+    """A HOST_CLEAR or HOST_READ is written 20 beats into the first of three long frames
+    at line rate, while the framer is inside a packet. COMMAND_ARG is written with the
+    other instrument 0 to 128 cycles after the COMMAND response, then with a traffic
+    instrument, an unmapped symbol or the largest argument, and with the other
+    instrument again. The operation must act on the symbol of the COMMAND write alone.
+    The result registers, the committed state of both instruments and their later
+    signals are compared, and every packet must get its records. BUSY after the
+    rewrites is only printed, because the operation may be placed before the packet in
+    flight."""
+    rng = random.Random(527)
+    items = same_partition(sc, 4)
+    a, b, c, d = items
+    feed = pf.Feed()
+    pf.bring_up(sc, items)
+    for item in (a, b, c):
+        thresholds(sc, item, ALWAYS_HIGH)
+    others = [c.symbol, UNMAPPED_SYMBOL, FULL, d.symbol]
+
+    def refill():
+        sc.send([feed.frame(0, [pf.quote(a, rng), pf.trade(b, rng), pf.quote(b, rng),
+                                pf.status(a, rng), pf.tick(a, rng), pf.status(b, rng)])])
+
+    refill()
+    sc.check_state(a.symbol, "a before the sweep")
+    sc.check_state(b.symbol, "b before the sweep", settle=0)
+
+    for index, offset in enumerate(REWRITE_OFFSETS):
+        target, untouched = (a, b) if index % 2 == 0 else (b, a)
+        for code, name in ((regs.CMD_HOST_CLEAR, "HOST_CLEAR"), (regs.CMD_HOST_READ,
+                                                                  "HOST_READ")):
+            label = f"{name} of {target.symbol}, rewritten {offset} cycles later"
+            sc.comment(label)
+            refill()
+
+            # Long frames of c and d only, the first 1,000 cycles behind the refill
+            frames = [feed.frame(0, sparse_quotes(c, d, rng, 8)) for _ in range(3)]
+            frames[0].idle += 1000
+            batch = sc.send(frames, wait=False)
+            sc.wait_beat(frames[0], 20)
+
+            # Operation and rewrites
+            sc.write(regs.COMMAND_ARG, target.symbol)
+            sc.timed_write(regs.COMMAND, code, 4, f"{name} with frames in flight")
+            if offset:
+                sc.idle(offset)
+            sc.write(regs.COMMAND_ARG, untouched.symbol)
+            sc.write(regs.COMMAND_ARG, others[(2 * index + code) % len(others)])
+            sc.write(regs.COMMAND_ARG, untouched.symbol)
+            sc.read(regs.COMMAND_ARG, f"COMMAND_ARG after the rewrites, {label}")
+            sc.report(regs.COMMAND_STATUS, f"BUSY after the rewrites, {label}")
+            sc.poll(regs.COMMAND_STATUS, 1, 0, 100000, "COMMAND_STATUS.BUSY")
+
+            # Result of the operation
+            sc.read(regs.STATE_VALID, f"STATE_VALID after {label}")
+            sc.read(regs.STATE_EPOCH, f"STATE_EPOCH after {label}")
+            for w in (0, 4, 5, 10, 15):
+                sc.read(regs.STATE_WORD + 4 * w, f"STATE_WORD[{w}] after {label}")
+            sc.read(regs.COMMAND_ARG, f"COMMAND_ARG after BUSY fell, {label}")
+            sc.wait_sent(batch)
+            sc.wait_records()
+            sc.check_state(target.symbol, f"target after {label}", settle=0)
+            sc.check_state(untouched.symbol, f"untouched after {label}", settle=0)
+
+    sc.comment("signals of both instruments after the sweep")
+    refill()
+    sc.send([feed.frame(0, [pf.quote(b, rng), pf.quote(a, rng)])])
+    close(sc, items, partitions=(0,))
