@@ -614,6 +614,22 @@ The design departs from the plan in the ways listed in the following table.
 |     | or retract could be   |          |                             |                                          |
 |     | lost.                 |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D23 | A HOST_CLEAR or       | data     | The register file keeps the | regfile unit test (a HOST_READ waits 40  |
+|     | HOST_READ written     | error    | symbol of COMMAND_ARG at    | cycles while COMMAND_ARG is rewritten,   |
+|     | while a packet is in  |          | the COMMAND write and hands | failed on the previous RTL at the        |
+|     | the framer waits for  |          | that copy to the framer     | assertion host_op_held, passes),         |
+|     | the packet boundary,  |          | (specification, section     | test_edge_command_arg_rewrite            |
+|     | and the host may      |          | 15.3).                      | (HOST_CLEAR and HOST_READ written in a   |
+|     | write COMMAND_ARG     |          |                             | long frame at line rate, COMMAND_ARG     |
+|     | again while BUSY is   |          |                             | rewritten 0 to 128 cycles later, full    |
+|     | 1. The operation took |          |                             | and reduced, fails on the previous RTL,  |
+|     | its symbol from       |          |                             | passes)                                  |
+|     | COMMAND_ARG when it   |          |                             |                                          |
+|     | was performed, so it  |          |                             |                                          |
+|     | cleared or read the   |          |                             |                                          |
+|     | instrument of the     |          |                             |                                          |
+|     | later argument.       |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces
 ==========================================
