@@ -81,3 +81,10 @@ failure, so it does not fail the run.
 |        | read_addr_i to the bank address misses by 123.5 ps, and the  |                                                |
 |        | compare to next_position_o keeps 174.2 ps.                   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K45    | test_token_credit_limit reaches the limit of 16 tokens out   | A change of timing inside the block could stop |
+|        | in the leaf unit only narrowly. In a coverage build the      | the test from reaching the limit while it      |
+|        | cover property token_waits_for_credit of sgb_tree_array was  | still passes, because the limit is not visible |
+|        | hit once in each of its three bursts of short packets, and   | at the ports. The tree_lane unit test reaches  |
+|        | variants with heartbeats or two held quote packets did not   | it 205 times and the proofs leaf_token and     |
+|        | reach it.                                                    | tree_token cover the credit rule.              |
++--------+--------------------------------------------------------------+------------------------------------------------+
