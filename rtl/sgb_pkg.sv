@@ -39,6 +39,10 @@ package sgb_pkg;
   localparam int unsigned LEAVES_PER_TREE = 64;
   localparam int unsigned LEAF_IDX_W = 6;
 
+  // Bank requests carry a lane of the widest build (LANES = 16)
+  localparam int unsigned MAX_LANES = 16;
+  localparam int unsigned LANE_IDX_W = $clog2(MAX_LANES);
+
   localparam int unsigned SCB_ENTRIES = 128;
   localparam int unsigned SCB_IDX_W = 7;
   localparam int unsigned INGRESS_BEATS = 256;
@@ -298,12 +302,19 @@ package sgb_pkg;
     FAULT_TABLE_CORRUPT   = 8'h0A
   } fault_code_e;
 
+  // Fault entry, ECC_INJECT and SCRUB_INTERVAL fields keep their register
+  // widths, which are wider than array_e and every array index need.
+  localparam int unsigned FAULT_ARRAY_W = 8;
+  localparam int unsigned FAULT_INDEX_W = 16;
+  localparam int unsigned INJECT_BIT_W = 8;
+  localparam int unsigned SCRUB_INTERVAL_W = 16;
+
   typedef struct packed {
-    logic        valid;
-    fault_code_e code;
-    logic [7:0]  array;   // array_e, or 0
-    logic [15:0] index;   // address, instrument or partition
-    pkt_id_t     pkt_id;  // or 0
+    logic                     valid;
+    fault_code_e              code;
+    logic [FAULT_ARRAY_W-1:0] array;   // array_e, or 0
+    logic [FAULT_INDEX_W-1:0] index;   // address, instrument or partition
+    pkt_id_t                  pkt_id;  // or 0
   } fault_t;
 
   // Sources of the fault queue, one port each at the error manager
@@ -325,16 +336,16 @@ package sgb_pkg;
   // Error injection: flips BIT_A (and BIT_B when double) of the stored
   // codeword on the next write into array ARRAY, then disarms.
   typedef struct packed {
-    logic       arm;
-    array_e     array;
-    logic [7:0] bit_a;
-    logic [7:0] bit_b;
-    logic       double_bit;
+    logic                    arm;
+    array_e                  array;
+    logic [INJECT_BIT_W-1:0] bit_a;
+    logic [INJECT_BIT_W-1:0] bit_b;
+    logic                    double_bit;
   } ecc_inject_t;
 
   typedef struct packed {
-    logic        enable;
-    logic [15:0] interval;  // cycles between scrub reads of one array
+    logic                        enable;
+    logic [SCRUB_INTERVAL_W-1:0] interval;  // cycles between scrub reads of one array
   } scrub_cfg_t;
 
   // ===========================================================================
@@ -582,7 +593,7 @@ package sgb_pkg;
     logic                   valid;
     logic                   write;
     logic                   slot;
-    logic [3:0]             lane;
+    logic [LANE_IDX_W-1:0]  lane;
     logic [LEVEL_W-1:0]     level;  // 0..5 node levels
     logic [BANK_ADDR_W-1:0] addr;   // pair word in the bank
     logic [NODE_PAIR_W-1:0] wdata;
@@ -598,7 +609,7 @@ package sgb_pkg;
     logic                   valid;
     logic                   write;
     logic                   slot;
-    logic [3:0]             lane;
+    logic [LANE_IDX_W-1:0]  lane;
     logic [BANK_ADDR_W-1:0] addr;   // pair word in the bank
     logic [LEAF_PAIR_W-1:0] wdata;
   } leaf_bank_req_t;

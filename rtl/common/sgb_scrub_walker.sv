@@ -18,16 +18,17 @@ module sgb_scrub_walker #(
 
   `include "sgb_assert.svh"
 
+  localparam int unsigned INTERVAL_W = sgb_pkg::SCRUB_INTERVAL_W;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
-  logic [      15:0] wait_q;
-  logic              due_q;
-  logic [ADDR_W-1:0] addr_q;
-  logic              interval_elapsed;
+  logic [INTERVAL_W-1:0] wait_q;
+  logic                  due_q;
+  logic [    ADDR_W-1:0] addr_q;
+  logic                  interval_elapsed;
 
   // The due flag is set one cycle ahead, so reads are exactly interval cycles
   // apart on an idle port. An interval of 0 or 1 reads on every idle cycle.
-  assign interval_elapsed = ({1'b0, wait_q} + 17'd2) >= {1'b0, cfg_i.interval};
+  assign interval_elapsed = ({1'b0, wait_q} + (INTERVAL_W + 1)'(2)) >= {1'b0, cfg_i.interval};
 
   assign req_o            = cfg_i.enable && due_q && idle_i;
   assign addr_o           = addr_q;
@@ -47,13 +48,13 @@ module sgb_scrub_walker #(
       due_q  <= 1'b0;
     end else if (req_o) begin
       wait_q <= '0;
-      due_q  <= cfg_i.interval <= 16'd1;
+      due_q  <= cfg_i.interval <= INTERVAL_W'(1);
       addr_q <= (addr_q == LAST_ADDR) ? '0 : addr_q + 1'b1;
     end else if (!due_q) begin
       if (interval_elapsed) begin
         due_q <= 1'b1;
       end else begin
-        wait_q <= wait_q + 16'd1;
+        wait_q <= wait_q + INTERVAL_W'(1);
       end
     end
   end

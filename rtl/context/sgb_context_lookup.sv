@@ -524,8 +524,8 @@ module sgb_context_lookup
     if (look_phase_q == LOOK_SCB && (scb_ce_i || scb_ue_i)) begin
       scb_fault_o.valid  = 1'b1;
       scb_fault_o.code   = scb_ue_i ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-      scb_fault_o.array  = 8'(ARR_SCB);
-      scb_fault_o.index  = 16'(look_slot_q);
+      scb_fault_o.array  = FAULT_ARRAY_W'(ARR_SCB);
+      scb_fault_o.index  = FAULT_INDEX_W'(look_slot_q);
       scb_fault_o.pkt_id = look_req_q.pkt_id;
     end
   end

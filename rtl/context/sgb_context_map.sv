@@ -256,8 +256,8 @@ module sgb_context_map
     if (checked && (read_ce || read_ue)) begin
       fault_o.valid  = 1'b1;
       fault_o.code   = read_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-      fault_o.array  = 8'(ARR_MAP);
-      fault_o.index  = 16'(read_index_q);
+      fault_o.array  = FAULT_ARRAY_W'(ARR_MAP);
+      fault_o.index  = FAULT_INDEX_W'(read_index_q);
       fault_o.pkt_id = read_pkt_id_q;
     end
   end

@@ -372,8 +372,8 @@ module sgb_context_ring
     if (drain_done && (drain_ce || drain_ue)) begin
       drain_fault_o.valid  = 1'b1;
       drain_fault_o.code   = drain_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-      drain_fault_o.array  = 8'(ARR_SCB);
-      drain_fault_o.index  = 16'(meta_slot_q[head_index]);
+      drain_fault_o.array  = FAULT_ARRAY_W'(ARR_SCB);
+      drain_fault_o.index  = FAULT_INDEX_W'(meta_slot_q[head_index]);
       drain_fault_o.pkt_id = group_pkt_q[meta_group_q[head_index][PKT_GROUP_IDX_W-1:0]];
     end
   end

@@ -260,8 +260,8 @@ module sgb_context_state
     if (read_source_q != READ_NONE && (read_ce || read_ue)) begin
       fault_o.valid  = 1'b1;
       fault_o.code   = read_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-      fault_o.array  = 8'(ARR_STATE);
-      fault_o.index  = 16'(read_index_q);
+      fault_o.array  = FAULT_ARRAY_W'(ARR_STATE);
+      fault_o.index  = FAULT_INDEX_W'(read_index_q);
       fault_o.pkt_id = read_pkt_id_q;
     end
   end

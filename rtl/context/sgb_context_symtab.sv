@@ -262,8 +262,8 @@ module sgb_context_symtab
     fault_o        = '0;
     fault_o.valid  = read_source_q != READ_NONE && (read_ce || read_ue);
     fault_o.code   = read_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-    fault_o.array  = 8'(ARR_SYMBOL);
-    fault_o.index  = 16'(read_index_q);
+    fault_o.array  = FAULT_ARRAY_W'(ARR_SYMBOL);
+    fault_o.index  = FAULT_INDEX_W'(read_index_q);
     fault_o.pkt_id = read_pkt_id_q;
     if (!fault_o.valid) begin
       fault_o = '0;

@@ -663,8 +663,8 @@ module sgb_field_tables
       if (pick_valid) begin
         fault_q.valid <= 1'b1;
         fault_q.code  <= pick_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
-        fault_q.array <= pick_field ? 8'(ARR_FIELD) : 8'(ARR_TYPE);
-        fault_q.index <= 16'(pick_index);
+        fault_q.array <= pick_field ? FAULT_ARRAY_W'(ARR_FIELD) : FAULT_ARRAY_W'(ARR_TYPE);
+        fault_q.index <= FAULT_INDEX_W'(pick_index);
         // Scrub and host reads carry no packet
         if (pick_lookup) begin
           fault_q.pkt_id <= row_pkt_id_q;

@@ -40,7 +40,7 @@ module sgb_feature_lane
   logic        a_lt_b;
   fp32_t       direct;
 
-  assign op = feature_op_e'(program_i.op);
+  assign op = program_i.op;
 
   // Operand A past 31 never reaches the arithmetic. Copies of an after word
   // are filled in later by the feature registers.

@@ -21,7 +21,7 @@ package sgb_feature_pkg;
   // Word 0 keeps OP (bits 2:0) and SRC (bits 7:4)
   typedef struct packed {
     logic [FIELD_W-1:0] src;
-    logic [2:0]         op;
+    update_op_e         op;
   } update_ctrl_t;
 
   // Word 1
@@ -67,9 +67,9 @@ package sgb_feature_pkg;
   // Operand A: 0-15 field, 16-31 word before the update, 32-47 word after
   // the update, 48-63 missing. Operand B: 0-15 field, 16-31 word before.
   typedef struct packed {
-    logic [4:0] b;
-    logic [5:0] a;
-    logic [2:0] op;
+    logic [4:0]  b;
+    logic [5:0]  a;
+    feature_op_e op;
   } feature_ctrl_t;
 
   localparam int unsigned FEATURE_CTRL_W = $bits(feature_ctrl_t);

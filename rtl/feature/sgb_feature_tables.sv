@@ -505,39 +505,41 @@ module sgb_feature_tables
     fault_d.pkt_id = use_i ? use_pkt_id_i : '0;
     if (ue_pick != PICK_NONE) begin
       fault_d.valid = 1'b1;
-      fault_d.code  = FAULT_TABLE_CORRUPT;
-      fault_d.array = (ue_pick == PICK_FEAT) ? 8'(ARR_FEATURE) : 8'(ARR_UPDATE);
-      fault_d.index = (ue_pick == PICK_FEAT) ? 16'(ue_feature) : 16'({row_type, ue_word});
+      fault_d.code = FAULT_TABLE_CORRUPT;
+      fault_d.array = (ue_pick == PICK_FEAT) ? FAULT_ARRAY_W'(ARR_FEATURE)
+          : FAULT_ARRAY_W'(ARR_UPDATE);
+      fault_d.index = (ue_pick == PICK_FEAT) ? FAULT_INDEX_W'(ue_feature)
+          : FAULT_INDEX_W'({row_type, ue_word});
     end else if (ce_pick != PICK_NONE) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
-      fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'({row_type, ce_word});
+      fault_d.array = FAULT_ARRAY_W'(ARR_UPDATE);
+      fault_d.index = FAULT_INDEX_W'({row_type, ce_word});
     end else if (ce_feature_found) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
-      fault_d.array = 8'(ARR_FEATURE);
-      fault_d.index = 16'(ce_feature);
+      fault_d.array = FAULT_ARRAY_W'(ARR_FEATURE);
+      fault_d.index = FAULT_INDEX_W'(ce_feature);
     end else if (ctrl_ue_new || coef_ue_new) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
-      fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'(check_entry);
+      fault_d.array = FAULT_ARRAY_W'(ARR_UPDATE);
+      fault_d.index = FAULT_INDEX_W'(check_entry);
     end else if (feat_ue_new) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_TABLE_CORRUPT;
-      fault_d.array = 8'(ARR_FEATURE);
-      fault_d.index = 16'(feat_port_addr);
+      fault_d.array = FAULT_ARRAY_W'(ARR_FEATURE);
+      fault_d.index = FAULT_INDEX_W'(feat_port_addr);
     end else if (update_fixed) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
-      fault_d.array = 8'(ARR_UPDATE);
-      fault_d.index = 16'(check_entry);
+      fault_d.array = FAULT_ARRAY_W'(ARR_UPDATE);
+      fault_d.index = FAULT_INDEX_W'(check_entry);
     end else if (feat_fix && !wb_pending_q) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_ECC_CORRECTED;
-      fault_d.array = 8'(ARR_FEATURE);
-      fault_d.index = 16'(feat_port_addr);
+      fault_d.array = FAULT_ARRAY_W'(ARR_FEATURE);
+      fault_d.index = FAULT_INDEX_W'(feat_port_addr);
     end
   end
 

@@ -285,7 +285,7 @@ module sgb_feature_update_ram
     coef_port_wdata = coef_port_data;
     if (check_write_q) begin
       ctrl_port_wdata.src = host_wdata_q[7:4];
-      ctrl_port_wdata.op  = host_wdata_q[2:0];
+      ctrl_port_wdata.op  = update_op_e'(host_wdata_q[2:0]);
       coef_port_wdata     = host_wdata_q;
     end
   end

@@ -58,7 +58,7 @@ module sgb_error_mgr
   localparam logic [7:0] OFF_ECC_COUNTERS = 8'h40;
   localparam logic [7:0] OFF_SCRUB_PASSES_ARRAY = 8'hC0;
 
-  localparam logic [15:0] SCRUB_INTERVAL_RESET = 16'd64;
+  localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = SCRUB_INTERVAL_W'(64);
 
   localparam logic [ARRAYS-1:0] SCRUBBED = ARRAYS'((1 << ARR_FILTER) | (1 << ARR_TYPE)
       | (1 << ARR_FIELD) | (1 << ARR_SYMBOL) | (1 << ARR_STATE) | (1 << ARR_UPDATE)
@@ -69,8 +69,9 @@ module sgb_error_mgr
     $error("every fault of one cycle needs its own bank");
   end
 
-  function automatic logic [ENTRY_W-1:0] pack_entry(pkt_id_t pkt_id, logic [15:0] index,
-                                                    logic [7:0] array, fault_code_e code);
+  function automatic logic [ENTRY_W-1:0] pack_entry(
+    pkt_id_t pkt_id, logic [FAULT_INDEX_W-1:0] index, logic [FAULT_ARRAY_W-1:0] array,
+    fault_code_e code);
     return {pkt_id, index, array, code};
   endfunction
 
@@ -326,8 +327,8 @@ module sgb_error_mgr
 
   assign queue_fault.valid  = queue_ce_q;
   assign queue_fault.code   = FAULT_ECC_CORRECTED;
-  assign queue_fault.array  = 8'(ARR_FAULT_QUEUE);
-  assign queue_fault.index  = 16'(queue_position_q);
+  assign queue_fault.array  = FAULT_ARRAY_W'(ARR_FAULT_QUEUE);
+  assign queue_fault.index  = FAULT_INDEX_W'(queue_position_q);
   assign queue_fault.pkt_id = '0;
 
   // ===========================================================================
@@ -402,13 +403,13 @@ module sgb_error_mgr
   // Status outputs
   // ===========================================================================
 
-  logic        init_done_q;
-  logic        overflow_q;
-  logic        overflow_pulse_q;
-  logic [15:0] scrub_interval_q;
-  logic        inject_written_q;
-  logic        inject_rearm_q;
-  logic        flip_done;
+  logic                        init_done_q;
+  logic                        overflow_q;
+  logic                        overflow_pulse_q;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_q;
+  logic                        inject_written_q;
+  logic                        inject_rearm_q;
+  logic                        flip_done;
 
   // A corrected last entry leaves the queue empty for the cycle before its
   // fault is taken, so the pending flag covers that cycle.
@@ -468,7 +469,7 @@ module sgb_error_mgr
         OFF_FAULT_LO: read_data = head_valid_q ? head_q[31:0] : '0;
         OFF_FAULT_HI: read_data = head_valid_q ? head_q[63:32] : '0;
         OFF_FAULT_FLAGS: read_data = {31'd0, overflow_q};
-        OFF_SCRUB_INTERVAL: read_data = {16'd0, scrub_interval_q};
+        OFF_SCRUB_INTERVAL: read_data = REG_DATA_W'(scrub_interval_q);
         OFF_ECC_INJECT:
         read_data = {
           9'd0,
@@ -522,7 +523,7 @@ module sgb_error_mgr
       end
 
       if (write_interval) begin
-        scrub_interval_q <= reg_req_i.wdata[15:0];
+        scrub_interval_q <= reg_req_i.wdata[SCRUB_INTERVAL_W-1:0];
       end
 
       // A unit that has applied a flip ignores ARM until it sees it low. A new

@@ -387,8 +387,8 @@ module sgb_ingress_buffer
       if (ecc_fault) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= land_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-        fault_q.array  <= 8'(ARR_INGRESS_BUF);
-        fault_q.index  <= 16'(inflight_addr_q);
+        fault_q.array  <= FAULT_ARRAY_W'(ARR_INGRESS_BUF);
+        fault_q.index  <= FAULT_INDEX_W'(inflight_addr_q);
         fault_q.pkt_id <= read_entry.pkt_id;
       end else if (overrun_fault) begin
         fault_q.valid  <= 1'b1;

@@ -354,8 +354,8 @@ module sgb_ingress_filter
       fault_q                             <= '0;
       fault_q.valid                       <= check_ce || check_ue;
       fault_q.code                        <= check_ue ? FAULT_TABLE_CORRUPT : FAULT_ECC_CORRECTED;
-      fault_q.array                       <= 8'(ARR_FILTER);
-      fault_q.index                       <= 16'(check_word >> 1);
+      fault_q.array                       <= FAULT_ARRAY_W'(ARR_FILTER);
+      fault_q.index                       <= FAULT_INDEX_W'(check_word >> 1);
       // A lookup reads every word, so an entry of its cycle names its packet
       fault_q.pkt_id                      <= lookup_read ? lookup_pkt_id_i : '0;
 

@@ -695,12 +695,12 @@ module sgb_msg_framer
       if (format_set) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= FAULT_FORMAT;
-        fault_q.index  <= 16'(fault_partition);
+        fault_q.index  <= FAULT_INDEX_W'(fault_partition);
         fault_q.pkt_id <= pkt_id_q;
       end else if (gap.valid) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= FAULT_GAP;
-        fault_q.index  <= 16'(gap.partition);
+        fault_q.index  <= FAULT_INDEX_W'(gap.partition);
         fault_q.pkt_id <= gap.pkt_id;
       end
     end

@@ -220,14 +220,14 @@ module sgb_model_store
     node_req_o.valid = !eng_leaf_q && ((engine_q == MODEL_READ) || (engine_q == MODEL_WRITE));
     node_req_o.write = engine_q == MODEL_WRITE;
     node_req_o.slot  = eng_slot_q;
-    node_req_o.lane  = 4'(eng_lane_q);
+    node_req_o.lane  = LANE_IDX_W'(eng_lane_q);
     node_req_o.level = eng_level_q;
     node_req_o.addr  = eng_addr_q;
     node_req_o.wdata = eng_wdata_q;
     leaf_req_o.valid = eng_leaf_q && ((engine_q == MODEL_READ) || (engine_q == MODEL_WRITE));
     leaf_req_o.write = engine_q == MODEL_WRITE;
     leaf_req_o.slot  = eng_slot_q;
-    leaf_req_o.lane  = 4'(eng_lane_q);
+    leaf_req_o.lane  = LANE_IDX_W'(eng_lane_q);
     leaf_req_o.addr  = eng_addr_q;
     leaf_req_o.wdata = eng_wdata_q[LEAF_PAIR_W-1:0];
   end
@@ -627,12 +627,12 @@ module sgb_model_store
     if (retire) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_SLOT_RETIRED;
-      fault_d.index  = 16'(active_next);
+      fault_d.index  = FAULT_INDEX_W'(active_next);
       fault_d.pkt_id = retire_pkt_id;
     end else if (walk_failed || verify_fault_q) begin
       fault_d.valid = 1'b1;
       fault_d.code  = FAULT_VERIFY_FAILED;
-      fault_d.index = 16'(walk_slot_q);
+      fault_d.index = FAULT_INDEX_W'(walk_slot_q);
     end
   end
 

@@ -490,31 +490,31 @@ module sgb_decision
     if (read_ue) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_UNCORRECTED;
-      fault_d.array  = 8'(ARR_THRESHOLD);
-      fault_d.index  = 16'(read_addr_q);
+      fault_d.array  = FAULT_ARRAY_W'(ARR_THRESHOLD);
+      fault_d.index  = FAULT_INDEX_W'(read_addr_q);
       fault_d.pkt_id = read_fault_pkt;
     end else if (signal && !admit) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_OUTPUT_FULL;
-      fault_d.index  = 16'(score_i.etag.instrument);
+      fault_d.index  = FAULT_INDEX_W'(score_i.etag.instrument);
       fault_d.pkt_id = score_i.etag.tag.pkt_id;
     end else if (out_ue) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_UNCORRECTED;
-      fault_d.array  = 8'(ARR_OUT_FIFO);
-      fault_d.index  = 16'(out_entry);
+      fault_d.array  = FAULT_ARRAY_W'(ARR_OUT_FIFO);
+      fault_d.index  = FAULT_INDEX_W'(out_entry);
       fault_d.pkt_id = out_pkt_id;
     end else if (read_ce) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_CORRECTED;
-      fault_d.array  = 8'(ARR_THRESHOLD);
-      fault_d.index  = 16'(read_addr_q);
+      fault_d.array  = FAULT_ARRAY_W'(ARR_THRESHOLD);
+      fault_d.index  = FAULT_INDEX_W'(read_addr_q);
       fault_d.pkt_id = read_fault_pkt;
     end else if (out_ce) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_CORRECTED;
-      fault_d.array  = 8'(ARR_OUT_FIFO);
-      fault_d.index  = 16'(out_entry);
+      fault_d.array  = FAULT_ARRAY_W'(ARR_OUT_FIFO);
+      fault_d.index  = FAULT_INDEX_W'(out_entry);
       fault_d.pkt_id = out_pkt_id;
     end
   end

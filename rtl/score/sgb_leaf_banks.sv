@@ -121,8 +121,8 @@ module sgb_leaf_banks
 
   // Bubble request toward the tree array: a host access, a write-back or a
   // late scrub read that finds its slot's banks taken by evaluation.
-  logic [16:0] scrub_age_q;
-  logic        scrub_late;
+  logic [SCRUB_INTERVAL_W:0] scrub_age_q;
+  logic                      scrub_late;
 
   assign scrub_late = scrub_cfg_i.enable && (scrub_age_q > {1'b0, scrub_cfg_i.interval});
 
@@ -521,16 +521,16 @@ module sgb_leaf_banks
                              && (side_slot_q < read_slot_q.model_slot));
 
   // Fault index in MODEL_ADDR layout, naming the even leaf of the pair
-  function automatic logic [15:0] leaf_index(logic slot, logic [LANE_W-1:0] lane,
-                                             logic [WORD_W-1:0] word);
-    return 16'({slot, 1'b1, word[WORD_W-1:PAIR_W], lane, word[PAIR_W-1:0], 1'b0});
+  function automatic logic [FAULT_INDEX_W-1:0] leaf_index(logic slot, logic [LANE_W-1:0] lane,
+                                                          logic [WORD_W-1:0] word);
+    return FAULT_INDEX_W'({slot, 1'b1, word[WORD_W-1:PAIR_W], lane, word[PAIR_W-1:0], 1'b0});
   endfunction
 
   fault_t fault_d;
 
   always_comb begin
     fault_d       = '0;
-    fault_d.array = 8'(ARR_LEAF);
+    fault_d.array = FAULT_ARRAY_W'(ARR_LEAF);
     if (eval_any_ue && !(side_any_ue && side_first_ue)) begin
       fault_d.valid  = 1'b1;
       fault_d.code   = FAULT_ECC_UNCORRECTED;

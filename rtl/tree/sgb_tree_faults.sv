@@ -62,8 +62,8 @@ module sgb_tree_faults
   // Fault index in MODEL_ADDR layout, naming the first node of the word. Pair
   // q of level k of the tree in issue slot s sits at s * 2^(k-1) + q and
   // starts at node 2^k - 1 + 2q, and the root has a word alone.
-  function automatic logic [15:0] node_index(logic slot, logic [LEVEL_W-1:0] level,
-                                             logic [LANE_W-1:0] lane, logic [MAINT_W-1:0] addr);
+  function automatic logic [FAULT_INDEX_W-1:0] node_index(
+    logic slot, logic [LEVEL_W-1:0] level, logic [LANE_W-1:0] lane, logic [MAINT_W-1:0] addr);
     logic [SLOT_W-1:0] issue;
     logic [       5:0] node;
     logic [TREE_W-1:0] tree;
@@ -185,11 +185,11 @@ module sgb_tree_faults
 
   // Every tree of an evaluation reads the same upper words, so a corrected word
   // enters once until a write reaches the array, to avoid flooding the queue.
-  logic        last_ce_valid_q;
-  logic [15:0] last_ce_index_q;
-  logic [15:0] eval_index;
-  logic        eval_ce_repeat;
-  logic        eval_ce_entry;
+  logic                     last_ce_valid_q;
+  logic [FAULT_INDEX_W-1:0] last_ce_index_q;
+  logic [FAULT_INDEX_W-1:0] eval_index;
+  logic                     eval_ce_repeat;
+  logic                     eval_ce_entry;
 
   assign eval_index = node_index(
     cand_q.eval_slot, cand_q.eval_level, cand_q.eval_lane, cand_q.eval_addr
@@ -246,27 +246,27 @@ module sgb_tree_faults
       TREE_PICK_DROP: begin
         fault_d.valid  = 1'b1;
         fault_d.code   = FAULT_EVAL_QUEUE_FULL;
-        fault_d.index  = 16'(cand_q.drop_instrument);
+        fault_d.index  = FAULT_INDEX_W'(cand_q.drop_instrument);
         fault_d.pkt_id = cand_q.drop_pkt_id;
       end
       TREE_PICK_QUEUE_UE, TREE_PICK_QUEUE_CE: begin
         fault_d.valid  = 1'b1;
         fault_d.code   = (pick == TREE_PICK_QUEUE_UE) ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-        fault_d.array  = 8'(ARR_EVAL_QUEUE);
-        fault_d.index  = 16'(cand_q.queue_entry);
+        fault_d.array  = FAULT_ARRAY_W'(ARR_EVAL_QUEUE);
+        fault_d.index  = FAULT_INDEX_W'(cand_q.queue_entry);
         fault_d.pkt_id = cand_q.queue_pkt_id;
       end
       TREE_PICK_EVAL: begin
         fault_d.valid  = 1'b1;
         fault_d.code   = cand_q.eval_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-        fault_d.array  = 8'(ARR_NODE);
+        fault_d.array  = FAULT_ARRAY_W'(ARR_NODE);
         fault_d.index  = eval_index;
         fault_d.pkt_id = cand_q.eval_pkt_id;
       end
       TREE_PICK_MAINT: begin
         fault_d.valid = 1'b1;
         fault_d.code = cand_q.maint_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
-        fault_d.array = 8'(ARR_NODE);
+        fault_d.array = FAULT_ARRAY_W'(ARR_NODE);
         fault_d.index =
           node_index(cand_q.maint_slot, cand_q.maint_level, cand_q.maint_lane, cand_q.maint_addr);
       end

@@ -508,7 +508,7 @@ module sgb_tree_maint
   // ===========================================================================
 
   logic [$clog2(STARVE_CYCLES)-1:0] wait_q;
-  logic [                     16:0] scrub_age_q;
+  logic [       SCRUB_INTERVAL_W:0] scrub_age_q;
   logic                             bubble_due_q;
   logic                             scrub_late;
   logic                             waiting;
