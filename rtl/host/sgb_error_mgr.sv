@@ -465,7 +465,7 @@ module sgb_error_mgr
       read_data = scrub_passes_q[passes_array];
     end else begin
       unique case (offset)
-        OFF_FAULT_COUNT: read_data = 32'(count_q);
+        OFF_FAULT_COUNT: read_data = REG_DATA_W'(count_q);
         OFF_FAULT_LO: read_data = head_valid_q ? head_q[31:0] : '0;
         OFF_FAULT_HI: read_data = head_valid_q ? head_q[63:32] : '0;
         OFF_FAULT_FLAGS: read_data = {31'd0, overflow_q};
