@@ -284,7 +284,7 @@ than the die edge held.
 | sgb_context_mgr.rest | 54,511 after global routing | | 16.3 ps after global routing | 0.4 ps after global routing | 7,998 | | | 71c8d5e | first attempt stopped in detailed routing by the out-of-memory killer at 18.1 GB (K2) |
 | sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
 | sgb_fp_fma_bf16 | 6,022 | 669.6 | 116.2 ps | 18.7 ps | 230 | 0 | 0 | 212b18a | pass |
-| sgb_field_extractor.rest | | | | | | | | | not run with this SDC |
+| sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
 | sgb_eval_queue.rest | 44,340 after global routing | | -60.8 ps after global routing | 20.3 ps after global routing | 4,586 | | | f9f93df | second attempt not finished in detailed routing at this revision, the first stopped in pin placement (K2) |
 | sgb_tree_array.rest | | | | | | | | | not run with this SDC |
 | sgb_tree_lane.rest | 6,075 | 574.2 | 52.7 ps | 18.0 ps | 119 | 0 | 0 | 67667dc | pass |
