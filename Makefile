@@ -146,9 +146,11 @@ routing_adjustment_sgb_tree_level := 0.20
 # A piece with more pins than the die edge holds at the flow's 40 % utilization is given a
 # lower utilization, so that its die is large enough for the pins (core_utilization_UNIT).
 # The figures follow from the perimeter that the pin placer asked for, with room to spare,
-# because at 24 % sgb_tree_lane.rest still fell 15 pins short of the 1,843 it needs.
+# because at 24 % sgb_tree_lane.rest still fell 15 pins short of the 1,843 it needs, and
+# sgb_tree_array.rest at 40 % had a perimeter of 382.8 um for 8,344 pins that need 801.0 um.
 core_utilization_sgb_eval_queue.rest := 9
 core_utilization_sgb_tree_lane.rest  := 20
+core_utilization_sgb_tree_array.rest := 8
 
 pnr-unit:
 	mkdir -p $(PNR_DIR)
