@@ -65,21 +65,29 @@ failure, so it does not fail the run.
 |        |                                                              | not finish within 10 minutes                   |
 |        |                                                              | (dv/mutants/survivors.tsv).                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K43    | sgb_tree_level misses setup and hold after two attempts with | The node bank macros' clock pins hang on a     |
-|        | the current SDC (make pnr-unit UNIT=sgb_tree_level). The     | long wire from a first-level clock buffer, so  |
-|        | first, with the platform's 25 % routing derate, passed CTS   | they are clocked 124 ps after the reference    |
-|        | with setup slack 14.2 ps at WC and 351 hold buffers, and     | register at WC and 163 ps after it at BC. The  |
+| K43    | sgb_tree_level misses setup and hold after three attempts    | The node bank macros' clock pins hang on a     |
+|        | with the current SDC (make pnr-unit UNIT=sgb_tree_level).    | long wire from a first-level clock buffer, so  |
+|        | The first, with the platform's 25 % routing derate, passed   | they are clocked 124 ps after the reference    |
+|        | CTS with setup slack 14.2 ps at WC and 351 hold buffers, and | register at WC and 163 ps after it at BC. The  |
 |        | global routing ended with two overflowing edges. The second, | hold repair therefore pads every path from an  |
 |        | with a 20 % derate and the lane wiring part of the split     | input port into a macro, and the short part of |
 |        | path budget, routed every net with 0 DRC violations, but its | the split path that the budget leaves there    |
 |        | final setup slack is -226.3 ps at WC (total -2,828.6 ps) and | (twice the synthesized delay plus 50 ps)       |
-|        | its hold slack -35.3 ps at BC (total -254.7 ps), with 20,661 | cannot hold the padding. Either the macros'    |
-|        | cells and 602 hold buffers. The worst setup path runs from   | clock must be balanced with the registers in   |
-|        | writeback_code_i[60] to the data input of a slot 1 node bank | CTS, or the budget of a macro input must count |
-|        | macro through four hold buffers (about 510 ps), and the      | the skew and the padding. Neither was done.    |
-|        | worst hold path from maint_flip_i[61] to the same macro.     |                                                |
-|        | read_addr_i to the bank address misses by 123.5 ps, and the  |                                                |
-|        | compare to next_position_o keeps 174.2 ps.                   |                                                |
+|        | its hold slack -35.3 ps at BC (total -254.7 ps), with 20,661 | cannot hold the padding. Clustering does not   |
+|        | cells and 602 hold buffers. The worst setup path runs from   | take the macros in: a macro's clock pin load   |
+|        | writeback_code_i[60] to the data input of a slot 1 node bank | of 25 fF is above the cluster load limit of    |
+|        | macro through four hold buffers (about 510 ps), and the      | ten clock buffer inputs, so each macro stays   |
+|        | worst hold path from maint_flip_i[61] to the same macro.     | on a wire of its own. Either the macros' clock |
+|        | read_addr_i to the bank address misses by 123.5 ps, and the  | must be balanced with the registers in CTS, or |
+|        | compare to next_position_o keeps 174.2 ps. The third added   | the budget of a macro input must count the     |
+|        | clock sink clustering in groups of up to 20 sinks within 20  | skew and the padding. Neither was done.        |
+|        | um to the second's settings: CTS ended with setup slack 17.1 |                                                |
+|        | ps, hold slack 20.0 ps, 566 hold buffers and a skew of 129.7 |                                                |
+|        | ps (a node bank macro's clock pin at 238.6 ps, a register at |                                                |
+|        | 153.0 ps), and after global routing the setup slack was      |                                                |
+|        | -178.4 ps and the hold slack -74.3 ps with a skew of 249.4   |                                                |
+|        | ps (the macro at 336.5 ps). It was stopped in detailed       |                                                |
+|        | routing, and the clustering setting was not kept.            |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K45    | test_token_credit_limit reaches the limit of 16 tokens out   | A change of timing inside the block could stop |
 |        | in the leaf unit only narrowly. In a coverage build the      | the test from reaching the limit while it      |

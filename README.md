@@ -279,7 +279,7 @@ than the die edge held.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| sgb_tree_level | 20,661 | 7,350.3 | -226.3 ps | -35.3 ps | 602 | 0 | 0 | 035b435 | fails setup and hold after two attempts (K43) |
+| sgb_tree_level | 20,661 | 7,350.3 | -226.3 ps | -35.3 ps | 602 | 0 | 0 | 035b435 | fails setup and hold after three attempts, figures of the second (K43) |
 | sgb_leaf_reduce | 79,014 | 51,748.9 | 111.9 ps | 8.8 ps | 8,485 | 0 | 0 | 77bfa5a | pass |
 | sgb_context_mgr.rest | 54,511 after global routing | | 16.3 ps after global routing | 0.4 ps after global routing | 7,998 | | | 71c8d5e | first attempt stopped in detailed routing by the out-of-memory killer at 18.1 GB (K2) |
 | sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
