@@ -142,6 +142,9 @@ pnr:
 # pins on a die that its node bank macros fill, and its global routing ended with
 # two overflowing edges at 25%.
 routing_adjustment_sgb_tree_level := 0.20
+# sgb_regfile reached the default limit in CTS with 3,278 hold buffers and a hold slack
+# of -6.2 ps left.
+hold_percent_sgb_regfile := 40
 
 # A piece with more pins than the die edge holds at the flow's 40 % utilization is given a
 # lower utilization, so that its die is large enough for the pins (core_utilization_UNIT).
