@@ -24,30 +24,36 @@ failure, so it does not fail the run.
 |        | back, where 250 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make pnr has laid out few units and pieces with the current  | A layout takes 10 minutes to 2 hours here, and |
-|        | SDC (port delays referenced to a register of the unit, split | at most two run at a time, because a layout of |
-|        | path budgets). sgb_feature_lane, sgb_fp_fma_bf16,            | about 60,000 cells takes about 18 GB of the    |
-|        | sgb_tree_lane.rest, sgb_feature_results, sgb_field_lane,     | machine's 24. sgb_context_mgr.rest needs the   |
-|        | sgb_fp_mul_bf16, sgb_ingress_parser and sgb_decision pass    | machine alone: its die, sized by 13 RAM        |
-|        | (README, Layout). sgb_tree_level misses setup and hold after | macros, took 16 to 18 GB in detailed routing.  |
-|        | two attempts (K43). The first attempt at                     | The rest are laid out in the order of          |
-|        | sgb_context_mgr.rest was killed by the out-of-memory killer  | PNR_UNITS.                                     |
-|        | in detailed routing at 18.1 GB, beside the CI run and        |                                                |
-|        | another layout, after global routing had passed with setup   |                                                |
-|        | slack 16.3 ps at WC and hold slack 0.4 ps (54,511 cells,     |                                                |
-|        | 7,998 hold buffers). The first attempt at                    |                                                |
+| K2     | make pnr has not laid out every unit and piece with the      | A layout takes 5 minutes to 2 hours here, and  |
+|        | current SDC (port delays referenced to a register of the     | at most two run at a time, because a layout of |
+|        | unit, split path budgets). sgb_feature_lane,                 | about 60,000 cells takes about 18 GB of the    |
+|        | sgb_fp_fma_bf16, sgb_tree_lane.rest, sgb_feature_results,    | machine's 24; sgb_leaf_reduce peaked at 21.9   |
+|        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         | GB in detailed routing with four threads.      |
+|        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest and  | sgb_context_mgr.rest needs the machine alone:  |
+|        | sgb_model_store pass (README, Layout). sgb_tree_level misses | its die, sized by 13 RAM macros, took 16 to 18 |
+|        | setup and hold after three attempts (K43) and                | GB in detailed routing. The rest are laid out  |
+|        | sgb_tree_array.rest fails after two (K46). sgb_regfile       | in the order of PNR_UNITS.                     |
+|        | stopped in CTS in both attempts when the hold repair reached |                                                |
+|        | its buffer limit: the first at the default 20 % with 3,278   |                                                |
+|        | hold buffers and -6.2 ps left, the second at 40 % with 6,554 |                                                |
+|        | hold buffers and +13.8 ps, which is no negative slack but    |                                                |
+|        | short of the repair target HOLD_SLACK_MARGIN of 20 ps, so    |                                                |
+|        | the flow stopped; a smaller margin was not tried. The first  |                                                |
+|        | attempt at sgb_context_mgr.rest was killed by the out-of-    |                                                |
+|        | memory killer in detailed routing at 18.1 GB, beside the CI  |                                                |
+|        | run and another layout, after global routing had passed with |                                                |
+|        | setup slack 16.3 ps at WC and hold slack 0.4 ps (54,511      |                                                |
+|        | cells, 7,998 hold buffers). The first attempt at             |                                                |
 |        | sgb_eval_queue.rest stopped in pin placement with 8,891 pins |                                                |
 |        | on a die edge for 4,276, and the second, at 9 % utilization, |                                                |
 |        | had setup slack -60.8 ps at WC and hold slack 20.3 ps at BC  |                                                |
 |        | after global routing (44,340 cells, 4,586 hold buffers) and  |                                                |
 |        | had not finished detailed routing at this revision. Not laid |                                                |
-|        | out with the current SDC: sgb_leaf_reduce,                   |                                                |
-|        | sgb_field_extractor.rest, sgb_tree_array.rest, sgb_ram_1r1w, |                                                |
-|        | sgb_feature_tables, sgb_feature_update.rest,                 |                                                |
-|        | sgb_feature_unit.rest, sgb_context_ring, sgb_error_mgr.rest, |                                                |
-|        | sgb_regfile, sgb_msg_framer, sgb_ingress_buffer and          |                                                |
-|        | sgb_model_store. sgb_ingress_buffer and sgb_model_store      |                                                |
-|        | passed with earlier SDCs.                                    |                                                |
+|        | out with the current SDC: sgb_ram_1r1w, sgb_feature_tables,  |                                                |
+|        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
+|        | sgb_context_ring, sgb_error_mgr.rest, sgb_msg_framer and     |                                                |
+|        | sgb_ingress_buffer. sgb_ingress_buffer passed with an        |                                                |
+|        | earlier SDC.                                                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -95,4 +101,18 @@ failure, so it does not fail the run.
 |        | hit once in each of its three bursts of short packets, and   | at the ports. The tree_lane unit test reaches  |
 |        | variants with heartbeats or two held quote packets did not   | it 205 times and the proofs leaf_token and     |
 |        | reach it.                                                    | tree_token cover the credit rule.              |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K46    | sgb_tree_array.rest fails after two attempts with the        | Not measured: the run stopped before CTS wrote |
+|        | current SDC (make pnr-unit UNIT=sgb_tree_array.rest). The    | its skew report, so whether the hold           |
+|        | first stopped in pin placement: 8,344 pins for the 3,924     | violations come from clock skew across the die |
+|        | places of a 382.8 um die perimeter at 40 % utilization. The  | that 8 % utilization makes, or from port       |
+|        | second, at 8 % utilization, placed 35,206 instances with     | paths, was not found out. A third attempt      |
+|        | setup slack 13.8 ps and hold slack -18.5 ps, and stopped in  | would raise the hold buffer limit              |
+|        | CTS when the hold repair reached the resizer's limit of 20 % | (hold_percent_UNIT) or place the pins on a     |
+|        | of the instances with 7,180 hold buffers. CTS had found hold | smaller die with more pin layers.              |
+|        | violations at 5,136 endpoints (worst -116.5 ps, total        |                                                |
+|        | -30,687 ps), and -78.3 ps was left (total -2,854 ps) at the  |                                                |
+|        | fault candidate register u_faults/cand_q[118]; the worst     |                                                |
+|        | slack stayed at -79.5 ps from the repair's 50th iteration    |                                                |
+|        | on.                                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -229,7 +229,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 8 of 24 units and pieces pass with the current SDC, sgb_tree_level fails after two attempts, sgb_context_mgr.rest stopped out of memory, sgb_eval_queue.rest had not finished routing, and the rest have not been run with it (Layout, below; Known Issues, K2 and K43) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 11 of 24 units and pieces pass with the current SDC, sgb_tree_level fails after three attempts, sgb_tree_array.rest and sgb_regfile after two, sgb_context_mgr.rest stopped out of memory, sgb_eval_queue.rest had not finished routing, and the rest have not been run with it (Layout, below; Known Issues, K2 and K43) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -286,7 +286,7 @@ than the die edge held.
 | sgb_fp_fma_bf16 | 6,022 | 669.6 | 116.2 ps | 18.7 ps | 230 | 0 | 0 | 212b18a | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
 | sgb_eval_queue.rest | 44,340 after global routing | | -60.8 ps after global routing | 20.3 ps after global routing | 4,586 | | | f9f93df | second attempt not finished in detailed routing at this revision, the first stopped in pin placement (K2) |
-| sgb_tree_array.rest | | | | | | | | | not run with this SDC |
+| sgb_tree_array.rest | 35,206 after placement | | 13.8 ps after placement | -78.3 ps in CTS | 7,180 in CTS | | | 6867092 | fails after two attempts, in pin placement and in CTS at the hold buffer limit (K46) |
 | sgb_tree_lane.rest | 6,075 | 574.2 | 52.7 ps | 18.0 ps | 119 | 0 | 0 | 67667dc | pass |
 | sgb_ram_1r1w | | | | | | | | | not run with this SDC |
 | sgb_feature_tables | | | | | | | | | not run with this SDC |
@@ -297,11 +297,11 @@ than the die edge held.
 | sgb_context_ring | | | | | | | | | not run with this SDC |
 | sgb_fp_mul_bf16 | 2,694 | 296.9 | 544.8 ps | 17.1 ps | 13 | 0 | 0 | 1adae1f | pass |
 | sgb_error_mgr.rest | | | | | | | | | not run with this SDC |
-| sgb_regfile | | | | | | | | | not run with this SDC |
+| sgb_regfile | | | | 13.8 ps in CTS | 6,554 in CTS | | | 6a4715d | fails after two attempts, both stopped in CTS at the hold buffer limit (K2) |
 | sgb_msg_framer | | | | | | | | | not run with this SDC |
 | sgb_ingress_parser | 25,205 | 3,115.1 | 45.3 ps | 15.0 ps | 3,371 | 0 | 0 | 02f9637 | pass |
 | sgb_ingress_buffer | | | | | | | | | not run with this SDC |
-| sgb_model_store | | | | | | | | | not run with this SDC |
+| sgb_model_store | 5,231 | 586.7 | 441.8 ps | 14.6 ps | 549 | 0 | 0 | 6867092 | pass |
 | sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
 
 The layouts in the table pass or fail as stated, and the rest have not been run with this
