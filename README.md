@@ -271,11 +271,11 @@ syn/pnr_report.py reads the reports of each one (cells and utilization after glo
 area, slack at both corners, hold buffers, router DRC violations and unrouted nets), failing
 a unit whose report is missing or cannot be read. The following table gives the latest layout
 of each with the SDC described above, by make pnr-unit UNIT=name at the revision named. Cells
-include the buffers of timing repair, hold buffers those of both hold repairs. Three pieces
+include the buffers of timing repair, hold buffers those of both hold repairs. Five units and pieces
 take flow settings of their own from the Makefile: sgb_tree_level a global routing derate of
-20 % instead of 25 %, and sgb_eval_queue.rest and sgb_tree_lane.rest a core utilization of 9 %
-and 20 % instead of 40 %, because their first attempts stopped in pin placement with more pins
-than the die edge held.
+20 % instead of 25 %, sgb_eval_queue.rest, sgb_tree_lane.rest and sgb_tree_array.rest a core utilization of 9 %,
+20 % and 8 % instead of 40 %, because their first attempts stopped in pin placement with more pins
+than the die edge held, and sgb_regfile a hold buffer limit of 40 % of the instances.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -305,8 +305,7 @@ than the die edge held.
 | sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
 
 The layouts in the table pass or fail as stated, and the rest have not been run with this
-SDC. sgb_ingress_buffer (setup slack 693.3 ps, hold slack 8.0 ps) and sgb_model_store (236.3
-ps and 31.7 ps) passed with the earlier SDC, whose port delays were referenced to a virtual
+SDC. sgb_ingress_buffer (setup slack 693.3 ps, hold slack 8.0 ps) passed with the earlier SDC, whose port delays were referenced to a virtual
 clock with a fixed latency. sgb_decision ran before the hold buffer limit returned to the
 resizer's default of 20 % of the instances, and sgb_ingress_parser before that and before the
 split path budgets, which do not apply to a whole unit. Both stayed below 20 %.
