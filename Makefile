@@ -146,6 +146,13 @@ routing_adjustment_sgb_tree_level := 0.20
 # of -6.2 ps left.
 hold_percent_sgb_regfile := 40
 
+# A unit whose hold slack at BC fell below zero in detailed routing with the repair
+# target HOLD_SLACK_MARGIN of syn/config.mk takes a larger target of its own
+# (hold_margin_UNIT, in ps). sgb_ingress_buffer kept -2.3 ps at 20 ps: a clock wire
+# to one leaf buffer came out of detailed routing slower, and a path from the read
+# hold register of the queue RAM to fault_o lost about 22 ps.
+hold_margin_sgb_ingress_buffer := 30
+
 # A piece with more pins than the die edge holds at the flow's 40 % utilization is given a
 # lower utilization, so that its die is large enough for the pins (core_utilization_UNIT).
 # The figures follow from the perimeter that the pin placer asked for, with room to spare,
@@ -163,6 +170,7 @@ pnr-unit:
 	  VERILOG_TOP_PARAMS="$(call unit_params,$(call unit_design,$(UNIT)),$(PNR_LANES),$(PNR_INSTRUMENTS))" \
 	  SGB_HOLD_BUFFER_PERCENT="$(hold_percent_$(UNIT))" \
 	  SGB_ROUTING_ADJUSTMENT="$(routing_adjustment_$(UNIT))" \
+	  $(if $(hold_margin_$(UNIT)),HOLD_SLACK_MARGIN=$(hold_margin_$(UNIT))) \
 	  $(if $(core_utilization_$(UNIT)),CORE_UTILIZATION=$(core_utilization_$(UNIT))) \
 	  NUM_CORES=$(PNR_CORES) TMPDIR=/tmp $(PNR_STAGE) 2>&1 | tee $(PNR_DIR)/$(UNIT).log; \
 	  status=$${PIPESTATUS[0]}; \
