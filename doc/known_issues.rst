@@ -29,21 +29,24 @@ failure, so it does not fail the run.
 |        | unit, split path budgets). sgb_feature_lane,                 | about 60,000 cells takes about 18 GB of the    |
 |        | sgb_fp_fma_bf16, sgb_tree_lane.rest, sgb_feature_results,    | machine's 24; sgb_leaf_reduce peaked at 21.9   |
 |        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         | GB in detailed routing with four threads.      |
-|        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest and  | sgb_context_mgr.rest needs the machine alone:  |
-|        | sgb_model_store pass (README, Layout). sgb_tree_level misses | its die, sized by 13 RAM macros, took 16 to 18 |
-|        | setup and hold after three attempts (K43) and                | GB in detailed routing. The rest are laid out  |
-|        | sgb_tree_array.rest fails after two (K46). sgb_regfile       | in the order of PNR_UNITS.                     |
-|        | stopped in CTS in both attempts when the hold repair reached |                                                |
-|        | its buffer limit: the first at the default 20 % with 3,278   |                                                |
-|        | hold buffers and -6.2 ps left, the second at 40 % with 6,554 |                                                |
-|        | hold buffers and +13.8 ps, which is no negative slack but    |                                                |
-|        | short of the repair target HOLD_SLACK_MARGIN of 20 ps, so    |                                                |
-|        | the flow stopped; a smaller margin was not tried. The first  |                                                |
-|        | attempt at sgb_context_mgr.rest was killed by the out-of-    |                                                |
-|        | memory killer in detailed routing at 18.1 GB, beside the CI  |                                                |
-|        | run and another layout, after global routing had passed with |                                                |
-|        | setup slack 16.3 ps at WC and hold slack 0.4 ps (54,511      |                                                |
-|        | cells, 7,998 hold buffers). The first attempt at             |                                                |
+|        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     | sgb_context_mgr.rest needs the machine alone:  |
+|        | sgb_model_store, sgb_msg_framer and sgb_ingress_buffer pass  | its die, sized by 13 RAM macros, took 16 to 18 |
+|        | (README, Layout), sgb_ingress_buffer at its second attempt   | GB in detailed routing. The rest are laid out  |
+|        | with a hold repair target of 30 ps, after the first kept     | in the order of PNR_UNITS.                     |
+|        | -2.3 ps at BC. sgb_tree_level misses setup and hold after    |                                                |
+|        | three attempts (K43) and sgb_tree_array.rest fails after two |                                                |
+|        | (K46). sgb_regfile stopped in CTS in both attempts when the  |                                                |
+|        | hold repair reached its buffer limit: the first at the       |                                                |
+|        | default 20 % with 3,278 hold buffers and -6.2 ps left, the   |                                                |
+|        | second at 40 % with 6,554 hold buffers and +13.8 ps, which   |                                                |
+|        | is no negative slack but short of the repair target          |                                                |
+|        | HOLD_SLACK_MARGIN of 20 ps, so the flow stopped; a smaller   |                                                |
+|        | margin was not tried. The first attempt at                   |                                                |
+|        | sgb_context_mgr.rest was killed by the out-of-memory killer  |                                                |
+|        | in detailed routing at 18.1 GB, beside the CI run and        |                                                |
+|        | another layout, after global routing had passed with setup   |                                                |
+|        | slack 16.3 ps at WC and hold slack 0.4 ps (54,511 cells,     |                                                |
+|        | 7,998 hold buffers). The first attempt at                    |                                                |
 |        | sgb_eval_queue.rest stopped in pin placement with 8,891 pins |                                                |
 |        | on a die edge for 4,276, and the second, at 9 % utilization, |                                                |
 |        | had setup slack -60.8 ps at WC and hold slack 20.3 ps at BC  |                                                |
@@ -51,9 +54,7 @@ failure, so it does not fail the run.
 |        | had not finished detailed routing at this revision. Not laid |                                                |
 |        | out with the current SDC: sgb_ram_1r1w, sgb_feature_tables,  |                                                |
 |        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
-|        | sgb_context_ring, sgb_error_mgr.rest, sgb_msg_framer and     |                                                |
-|        | sgb_ingress_buffer. sgb_ingress_buffer passed with an        |                                                |
-|        | earlier SDC.                                                 |                                                |
+|        | sgb_context_ring and sgb_error_mgr.rest.                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |

@@ -229,7 +229,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 11 of 24 units and pieces pass with the current SDC, sgb_tree_level fails after three attempts, sgb_tree_array.rest and sgb_regfile after two, sgb_context_mgr.rest stopped out of memory, sgb_eval_queue.rest had not finished routing, and the rest have not been run with it (Layout, below; Known Issues, K2 and K43) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 13 of 24 units and pieces pass with the current SDC, sgb_tree_level fails after three attempts, sgb_tree_array.rest and sgb_regfile after two, sgb_context_mgr.rest stopped out of memory, sgb_eval_queue.rest had not finished routing, and the rest have not been run with it (Layout, below; Known Issues, K2 and K43) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -271,11 +271,12 @@ syn/pnr_report.py reads the reports of each one (cells and utilization after glo
 area, slack at both corners, hold buffers, router DRC violations and unrouted nets), failing
 a unit whose report is missing or cannot be read. The following table gives the latest layout
 of each with the SDC described above, by make pnr-unit UNIT=name at the revision named. Cells
-include the buffers of timing repair, hold buffers those of both hold repairs. Five units and pieces
+include the buffers of timing repair, hold buffers those of both hold repairs. Six units and pieces
 take flow settings of their own from the Makefile: sgb_tree_level a global routing derate of
 20 % instead of 25 %, sgb_eval_queue.rest, sgb_tree_lane.rest and sgb_tree_array.rest a core utilization of 9 %,
 20 % and 8 % instead of 40 %, because their first attempts stopped in pin placement with more pins
-than the die edge held, and sgb_regfile a hold buffer limit of 40 % of the instances.
+than the die edge held, sgb_regfile a hold buffer limit of 40 % of the instances, and
+sgb_ingress_buffer a hold repair target (HOLD_SLACK_MARGIN) of 30 ps instead of 20 ps.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -298,15 +299,14 @@ than the die edge held, and sgb_regfile a hold buffer limit of 40 % of the insta
 | sgb_fp_mul_bf16 | 2,694 | 296.9 | 544.8 ps | 17.1 ps | 13 | 0 | 0 | 1adae1f | pass |
 | sgb_error_mgr.rest | | | | | | | | | not run with this SDC |
 | sgb_regfile | | | | 13.8 ps in CTS | 6,554 in CTS | | | 6a4715d | fails after two attempts, both stopped in CTS at the hold buffer limit (K2) |
-| sgb_msg_framer | | | | | | | | | not run with this SDC |
+| sgb_msg_framer | 25,736 | 2,960.5 | 241.0 ps | 14.9 ps | 3,873 | 0 | 0 | ecc5f07 | pass |
 | sgb_ingress_parser | 25,205 | 3,115.1 | 45.3 ps | 15.0 ps | 3,371 | 0 | 0 | 02f9637 | pass |
-| sgb_ingress_buffer | | | | | | | | | not run with this SDC |
+| sgb_ingress_buffer | 9,882 | 2,622.5 | 879.0 ps | 15.5 ps | 1,120 | 0 | 0 | d5ded55 | pass at the second attempt, with a hold repair target of 30 ps; the first, at 20 ps, kept -2.3 ps at BC |
 | sgb_model_store | 5,231 | 586.7 | 441.8 ps | 14.6 ps | 549 | 0 | 0 | 6867092 | pass |
 | sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
 
 The layouts in the table pass or fail as stated, and the rest have not been run with this
-SDC. sgb_ingress_buffer (setup slack 693.3 ps, hold slack 8.0 ps) passed with the earlier SDC, whose port delays were referenced to a virtual
-clock with a fixed latency. sgb_decision ran before the hold buffer limit returned to the
+SDC. sgb_decision ran before the hold buffer limit returned to the
 resizer's default of 20 % of the instances, and sgb_ingress_parser before that and before the
 split path budgets, which do not apply to a whole unit. Both stayed below 20 %.
 
@@ -318,6 +318,8 @@ The worst hold path to an output (ecc_count_o[183], its register clocked at 96.8
 captured at the reference register's 98.9 ps and keeps 65.1 ps, where the earlier SDC
 captured it at 274 ps, the WC latency, and gave -110.0 ps. The layout took 2,781 hold buffers
 with a 20 ps repair margin, against 3,661 with the earlier SDC, a 50 ps margin and the RTL
-before its scrub pass and count outputs were registered. The 20 ps margin of syn/config.mk is
-the only one tried with this SDC, and it left no negative hold slack after detailed routing in
-the layouts that pass.
+before its scrub pass and count outputs were registered. The 20 ps margin of syn/config.mk
+left no negative hold slack after detailed routing in the layouts that pass, except
+sgb_ingress_buffer: there one clock wire to a leaf buffer came out of detailed routing about
+22 ps slower, and the path from the read hold register of its queue RAM to the fault_o
+register kept -2.3 ps at BC. At 30 ps it kept 15.5 ps with 1,120 hold buffers, against 710.
