@@ -30,31 +30,27 @@ failure, so it does not fail the run.
 |        | sgb_fp_fma_bf16, sgb_tree_lane.rest, sgb_feature_results,    | machine's 24; sgb_leaf_reduce peaked at 21.9   |
 |        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         | GB in detailed routing with four threads.      |
 |        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     | sgb_context_mgr.rest needs the machine alone:  |
-|        | sgb_model_store, sgb_msg_framer and sgb_ingress_buffer pass  | its die, sized by 13 RAM macros, took 16 to 18 |
-|        | (README, Layout), sgb_ingress_buffer at its second attempt   | GB in detailed routing. The rest are laid out  |
-|        | with a hold repair target of 30 ps, after the first kept     | in the order of PNR_UNITS.                     |
+|        | sgb_model_store, sgb_msg_framer and sgb_ingress_buffer pass  | its die, sized by 13 RAM macros, took 21.3 GB  |
+|        | (README, Layout), sgb_ingress_buffer at its second attempt   | in detailed routing with six threads. The rest |
+|        | with a hold repair target of 30 ps, after the first kept     | are laid out in the order of PNR_UNITS.        |
 |        | -2.3 ps at BC. sgb_tree_level misses setup and hold after    |                                                |
-|        | three attempts (K43) and sgb_tree_array.rest fails after two |                                                |
-|        | (K46). sgb_regfile stopped in CTS in both attempts when the  |                                                |
-|        | hold repair reached its buffer limit: the first at the       |                                                |
-|        | default 20 % with 3,278 hold buffers and -6.2 ps left, the   |                                                |
-|        | second at 40 % with 6,554 hold buffers and +13.8 ps, which   |                                                |
-|        | is no negative slack but short of the repair target          |                                                |
-|        | HOLD_SLACK_MARGIN of 20 ps, so the flow stopped; a smaller   |                                                |
-|        | margin was not tried. The first attempt at                   |                                                |
-|        | sgb_context_mgr.rest was killed by the out-of-memory killer  |                                                |
-|        | in detailed routing at 18.1 GB, beside the CI run and        |                                                |
-|        | another layout, after global routing had passed with setup   |                                                |
-|        | slack 16.3 ps at WC and hold slack 0.4 ps (54,511 cells,     |                                                |
-|        | 7,998 hold buffers). The first attempt at                    |                                                |
-|        | sgb_eval_queue.rest stopped in pin placement with 8,891 pins |                                                |
-|        | on a die edge for 4,276, and the second, at 9 % utilization, |                                                |
-|        | had setup slack -60.8 ps at WC and hold slack 20.3 ps at BC  |                                                |
-|        | after global routing (44,340 cells, 4,586 hold buffers) and  |                                                |
-|        | had not finished detailed routing at this revision. Not laid |                                                |
-|        | out with the current SDC: sgb_ram_1r1w, sgb_feature_tables,  |                                                |
-|        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
-|        | sgb_context_ring and sgb_error_mgr.rest.                     |                                                |
+|        | three attempts (K43), and sgb_tree_array.rest (K46) and      |                                                |
+|        | sgb_context_mgr.rest (K47) fail after two. sgb_regfile       |                                                |
+|        | stopped in CTS in both attempts when the hold repair reached |                                                |
+|        | its buffer limit: the first at the default 20 % with 3,278   |                                                |
+|        | hold buffers and -6.2 ps left, the second at 40 % with 6,554 |                                                |
+|        | hold buffers and +13.8 ps, which is no negative slack but    |                                                |
+|        | short of the repair target HOLD_SLACK_MARGIN of 20 ps, so    |                                                |
+|        | the flow stopped; a smaller margin was not tried. The first  |                                                |
+|        | attempt at sgb_eval_queue.rest stopped in pin placement with |                                                |
+|        | 8,891 pins on a die edge for 4,276, and the second, at 9 %   |                                                |
+|        | utilization, had setup slack -60.8 ps at WC and hold slack   |                                                |
+|        | 20.3 ps at BC after global routing (44,340 cells, 4,586 hold |                                                |
+|        | buffers) and had not finished detailed routing at this       |                                                |
+|        | revision. Not laid out with the current SDC: sgb_ram_1r1w,   |                                                |
+|        | sgb_feature_tables, sgb_feature_update.rest,                 |                                                |
+|        | sgb_feature_unit.rest, sgb_context_ring and                  |                                                |
+|        | sgb_error_mgr.rest.                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -116,4 +112,17 @@ failure, so it does not fail the run.
 |        | fault candidate register u_faults/cand_q[118]; the worst     |                                                |
 |        | slack stayed at -79.5 ps from the repair's 50th iteration    |                                                |
 |        | on.                                                          |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K47    | sgb_context_mgr.rest fails after two attempts with the       | The macro's clock pin hangs on a wire of 116   |
+|        | current SDC (make pnr-unit UNIT=sgb_context_mgr.rest). The   | ps at BC (slew 276 ps) from a fourth-level     |
+|        | first was killed by the out-of-memory killer in detailed     | clock buffer with eight sinks, so the macro is |
+|        | routing, beside the CI run and another layout. The second,   | clocked 87 ps after the launching register     |
+|        | alone on the machine with six threads (21.3 GB at its peak   | (353.3 ps against 266.4 ps). The hold repair   |
+|        | in detailed routing, 65 minutes), routed every net with 0    | after global routing ended at its 20 ps        |
+|        | DRC violations and setup slack 26.1 ps at WC, but kept hold  | target, and detailed routing took at least 37  |
+|        | slack -17.2 ps at BC (total -478.1 ps), with 54,511 cells,   | ps from the worst of them. The cause is that   |
+|        | 40,941.8 um2 and 7,998 hold buffers. The worst hold path     | of K43. A larger hold repair target for the    |
+|        | runs from the state fix register u_state/fix_ctx_q[158]      | piece, or a clock buffer beside each macro     |
+|        | through two hold buffers to wd_in[147] of the first state    | clock pin, was not tried.                      |
+|        | RAM macro (fakeram7_256x256, row 0, column 0).               |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
