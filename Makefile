@@ -171,6 +171,10 @@ core_utilization_sgb_tree_lane.rest      := 20
 core_utilization_sgb_tree_array.rest     := 8
 core_utilization_sgb_feature_update.rest := 30
 core_utilization_sgb_feature_unit.rest   := 4
+# The macro placer found no place for the 18 program table macros of sgb_feature_tables
+# at 40 % (MPL-0040): its standard cells at the placement density of 0.55 and the
+# macros with their halos filled 85 % of the core. At 30 % they fill about 63 %.
+core_utilization_sgb_feature_tables      := 30
 
 pnr-unit:
 	mkdir -p $(PNR_DIR)
