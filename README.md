@@ -192,7 +192,7 @@ synthesized alone at its own size for the table (SGB_DESIGN=sgb_ram_1r1w SGB_PAR
 | sgb_field_lane | 3,402 | 210 | 0 | 133.3 ps |
 | sgb_field_extractor.rest | 39,690 | 4,848 | 8 | 127.5 ps |
 | sgb_context_ring | 39,095 | 4,783 | 11 | 65.4 ps |
-| sgb_context_mgr.rest | 54,511 | 40,941.8 | 26.1 ps | -17.2 ps | 7,998 | 0 | 0 | d5ded55 | fails hold at BC after two attempts, the first stopped by the out-of-memory killer in detailed routing (K47) |
+| sgb_context_mgr.rest | 26,614 | 3,280 | 13 | 84.2 ps |
 | sgb_error_mgr.rest | 39,508 | 2,991 | 0 | 1,030.1 ps |
 
 The slacks are smaller than with 30 % on both sides of a cut, because a short part now
@@ -282,18 +282,18 @@ sgb_ingress_buffer a hold repair target (HOLD_SLACK_MARGIN) of 30 ps instead of 
 |---|---|---|---|---|---|---|---|---|---|
 | sgb_tree_level | 20,661 | 7,350.3 | -226.3 ps | -35.3 ps | 602 | 0 | 0 | 035b435 | fails setup and hold after three attempts, figures of the second (K43) |
 | sgb_leaf_reduce | 79,014 | 51,748.9 | 111.9 ps | 8.8 ps | 8,485 | 0 | 0 | 77bfa5a | pass |
-| sgb_context_mgr.rest | 54,511 after global routing | | 16.3 ps after global routing | 0.4 ps after global routing | 7,998 | | | 71c8d5e | first attempt stopped in detailed routing by the out-of-memory killer at 18.1 GB (K2) |
+| sgb_context_mgr.rest | 54,511 | 40,941.8 | 26.1 ps | -17.2 ps | 7,998 | 0 | 0 | d5ded55 | fails hold at BC after two attempts, the first stopped by the out-of-memory killer in detailed routing (K47) |
 | sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
 | sgb_fp_fma_bf16 | 6,022 | 669.6 | 116.2 ps | 18.7 ps | 230 | 0 | 0 | 212b18a | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
 | sgb_eval_queue.rest | 44,340 after global routing | | -60.8 ps after global routing | 20.3 ps after global routing | 4,586 | | | f9f93df | second attempt not finished in detailed routing at this revision, the first stopped in pin placement (K2) |
 | sgb_tree_array.rest | 35,206 after placement | | 13.8 ps after placement | -78.3 ps in CTS | 7,180 in CTS | | | 6867092 | fails after two attempts, in pin placement and in CTS at the hold buffer limit (K46) |
 | sgb_tree_lane.rest | 6,075 | 574.2 | 52.7 ps | 18.0 ps | 119 | 0 | 0 | 67667dc | pass |
-| sgb_ram_1r1w | | | | | | | | | not run with this SDC |
-| sgb_feature_tables | | | | | | | | | not run with this SDC |
-| sgb_feature_update.rest | | | | | | | | | not run with this SDC |
+| sgb_ram_1r1w | | | | -8.2 ps in CTS before repair | 9,755 in CTS | | | 8d0e85e | first attempt stopped in CTS at the resizer's hold buffer limit, with 10,950 endpoints below the repair target of 20 ps; the second, with a target of 10 ps, is not finished at this revision (K2) |
+| sgb_feature_tables | | | | | | | | 8d0e85e | first attempt stopped in macro placement (MPL-0040) at 40 % utilization; the second, at 30 %, is not finished at this revision (K2) |
+| sgb_feature_update.rest | | | | | | | | 8d0e85e | first attempt stopped in pin placement, 3,981 pins on a die edge of 370.0 um that needs 382.2 um; the second, at 30 % utilization, is not finished at this revision (K2) |
 | sgb_feature_results | 5,526 | 506.2 | 140.6 ps | 18.4 ps | 147 | 0 | 0 | 1adae1f | pass |
-| sgb_feature_unit.rest | | | | | | | | | not run with this SDC |
+| sgb_feature_unit.rest | | | | | | | | 8d0e85e | first attempt stopped in pin placement, 10,832 pins on a die edge of 359.9 um that needs 1,039.9 um; the second, at 4 % utilization, is not finished at this revision (K2) |
 | sgb_field_lane | 3,842 | 415.8 | 55.7 ps | 17.1 ps | 201 | 0 | 0 | 1adae1f | pass |
 | sgb_context_ring | | | | | | | | | not run with this SDC |
 | sgb_fp_mul_bf16 | 2,694 | 296.9 | 544.8 ps | 17.1 ps | 13 | 0 | 0 | 1adae1f | pass |
