@@ -32,7 +32,7 @@ failure, so it does not fail the run.
 |        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     | sgb_context_mgr.rest needs the machine alone:  |
 |        | sgb_model_store, sgb_msg_framer and sgb_ingress_buffer pass  | its die, sized by 13 RAM macros, took 21.3 GB  |
 |        | (README, Layout), sgb_ingress_buffer at its second attempt   | in detailed routing with six threads. The rest |
-|        | with a hold repair target of 30 ps, after the first kept     | are laid out in the order of PNR_UNITS.        |
+|        | with a hold repair target of 30 ps, after the first kept     | are laid out one at a time.                    |
 |        | -2.3 ps at BC. sgb_tree_level misses setup and hold after    |                                                |
 |        | three attempts (K43), and sgb_tree_array.rest (K46) and      |                                                |
 |        | sgb_context_mgr.rest (K47) fail after two. sgb_regfile       |                                                |
@@ -47,10 +47,17 @@ failure, so it does not fail the run.
 |        | utilization, had setup slack -60.8 ps at WC and hold slack   |                                                |
 |        | 20.3 ps at BC after global routing (44,340 cells, 4,586 hold |                                                |
 |        | buffers) and had not finished detailed routing at this       |                                                |
-|        | revision. Not laid out with the current SDC: sgb_ram_1r1w,   |                                                |
-|        | sgb_feature_tables, sgb_feature_update.rest,                 |                                                |
-|        | sgb_feature_unit.rest, sgb_context_ring and                  |                                                |
-|        | sgb_error_mgr.rest.                                          |                                                |
+|        | revision. The first attempt at sgb_ram_1r1w stopped in CTS   |                                                |
+|        | at the resizer's hold buffer limit (9,755 hold buffers,      |                                                |
+|        | 10,950 endpoints below the repair target of 20 ps, the worst |                                                |
+|        | at -8.2 ps before repair), the first at sgb_feature_tables   |                                                |
+|        | in macro placement (MPL-0040), and the first at              |                                                |
+|        | sgb_feature_update.rest and at sgb_feature_unit.rest in pin  |                                                |
+|        | placement (3,981 pins on a die edge of 370.0 um that needs   |                                                |
+|        | 382.2 um, and 10,832 on 359.9 um that need 1,039.9 um);      |                                                |
+|        | their second attempts, with the settings that the README     |                                                |
+|        | names, had not finished at this revision. Not laid out with  |                                                |
+|        | the current SDC: sgb_context_ring and sgb_error_mgr.rest.    |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |

@@ -271,12 +271,17 @@ syn/pnr_report.py reads the reports of each one (cells and utilization after glo
 area, slack at both corners, hold buffers, router DRC violations and unrouted nets), failing
 a unit whose report is missing or cannot be read. The following table gives the latest layout
 of each with the SDC described above, by make pnr-unit UNIT=name at the revision named. Cells
-include the buffers of timing repair, hold buffers those of both hold repairs. Six units and pieces
+include the buffers of timing repair, hold buffers those of both hold repairs. Ten units and pieces
 take flow settings of their own from the Makefile: sgb_tree_level a global routing derate of
-20 % instead of 25 %, sgb_eval_queue.rest, sgb_tree_lane.rest and sgb_tree_array.rest a core utilization of 9 %,
-20 % and 8 % instead of 40 %, because their first attempts stopped in pin placement with more pins
-than the die edge held, sgb_regfile a hold buffer limit of 40 % of the instances, and
-sgb_ingress_buffer a hold repair target (HOLD_SLACK_MARGIN) of 30 ps instead of 20 ps.
+20 % instead of 25 %; sgb_eval_queue.rest, sgb_tree_lane.rest, sgb_tree_array.rest,
+sgb_feature_update.rest and sgb_feature_unit.rest a core utilization of 9 %, 20 %, 8 %, 30 %
+and 4 % instead of 40 %, because their first attempts stopped in pin placement with more pins
+than the die edge held; sgb_feature_tables 30 %, because at 40 % the macro placer found no
+place for its 18 program table macros; sgb_regfile a hold buffer limit of 40 % of the
+instances; and sgb_ingress_buffer and sgb_ram_1r1w a hold repair target (HOLD_SLACK_MARGIN)
+of 30 ps and 10 ps instead of 20 ps, the first because 20 ps left -2.3 ps at BC after
+detailed routing, the second because 20 ps put a hold buffer on nearly every input-fed
+register and reached the resizer's buffer limit.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
