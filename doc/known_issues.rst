@@ -30,12 +30,13 @@ failure, so it does not fail the run.
 |        | sgb_fp_fma_bf16, sgb_tree_lane.rest, sgb_feature_results,    | machine's 24; sgb_leaf_reduce peaked at 21.9   |
 |        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         | GB in detailed routing with four threads.      |
 |        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     | sgb_context_mgr.rest needs the machine alone:  |
-|        | sgb_model_store, sgb_msg_framer and sgb_ingress_buffer pass  | its die, sized by 13 RAM macros, took 21.3 GB  |
-|        | (README, Layout), sgb_ingress_buffer at its second attempt   | in detailed routing with six threads. The rest |
-|        | with a hold repair target of 30 ps, after the first kept     | are laid out one at a time.                    |
-|        | -2.3 ps at BC. sgb_tree_level misses setup and hold after    |                                                |
-|        | three attempts (K43), and sgb_tree_array.rest (K46) and      |                                                |
-|        | sgb_context_mgr.rest (K47) fail after two. sgb_regfile       |                                                |
+|        | sgb_model_store, sgb_msg_framer, sgb_ingress_buffer and      | its die, sized by 13 RAM macros, took 21.3 GB  |
+|        | sgb_ram_1r1w pass (README, Layout), sgb_ingress_buffer at    | in detailed routing with six threads. The rest |
+|        | its second attempt with a hold repair target of 30 ps, after | are laid out one at a time.                    |
+|        | the first kept -2.3 ps at BC, and sgb_ram_1r1w at its second |                                                |
+|        | with a target of 10 ps. sgb_tree_level misses setup and hold |                                                |
+|        | after three attempts (K43), and sgb_tree_array.rest (K46)    |                                                |
+|        | and sgb_context_mgr.rest (K47) fail after two. sgb_regfile   |                                                |
 |        | stopped in CTS in both attempts when the hold repair reached |                                                |
 |        | its buffer limit: the first at the default 20 % with 3,278   |                                                |
 |        | hold buffers and -6.2 ps left, the second at 40 % with 6,554 |                                                |
@@ -50,14 +51,15 @@ failure, so it does not fail the run.
 |        | revision. The first attempt at sgb_ram_1r1w stopped in CTS   |                                                |
 |        | at the resizer's hold buffer limit (9,755 hold buffers,      |                                                |
 |        | 10,950 endpoints below the repair target of 20 ps, the worst |                                                |
-|        | at -8.2 ps before repair), the first at sgb_feature_tables   |                                                |
-|        | in macro placement (MPL-0040), and the first at              |                                                |
-|        | sgb_feature_update.rest and at sgb_feature_unit.rest in pin  |                                                |
-|        | placement (3,981 pins on a die edge of 370.0 um that needs   |                                                |
-|        | 382.2 um, and 10,832 on 359.9 um that need 1,039.9 um);      |                                                |
-|        | their second attempts, with the settings that the README     |                                                |
-|        | names, had not finished at this revision. Not laid out with  |                                                |
-|        | the current SDC: sgb_context_ring and sgb_error_mgr.rest.    |                                                |
+|        | at -8.2 ps before repair). The first attempt at              |                                                |
+|        | sgb_feature_tables stopped in macro placement (MPL-0040),    |                                                |
+|        | and the first at sgb_feature_update.rest and at              |                                                |
+|        | sgb_feature_unit.rest in pin placement (3,981 pins on a die  |                                                |
+|        | edge of 370.0 um that needs 382.2 um, and 10,832 on 359.9 um |                                                |
+|        | that need 1,039.9 um); their second attempts, with the       |                                                |
+|        | settings that the README names, had not finished at this     |                                                |
+|        | revision. Not laid out with the current SDC:                 |                                                |
+|        | sgb_context_ring and sgb_error_mgr.rest.                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
