@@ -35,31 +35,31 @@ failure, so it does not fail the run.
 |        | its second attempt with a hold repair target of 30 ps, after | are laid out one at a time.                    |
 |        | the first kept -2.3 ps at BC, and sgb_ram_1r1w at its second |                                                |
 |        | with a target of 10 ps. sgb_tree_level misses setup and hold |                                                |
-|        | after three attempts (K43), and sgb_tree_array.rest (K46)    |                                                |
-|        | and sgb_context_mgr.rest (K47) fail after two. sgb_regfile   |                                                |
-|        | stopped in CTS in both attempts when the hold repair reached |                                                |
-|        | its buffer limit: the first at the default 20 % with 3,278   |                                                |
-|        | hold buffers and -6.2 ps left, the second at 40 % with 6,554 |                                                |
-|        | hold buffers and +13.8 ps, which is no negative slack but    |                                                |
-|        | short of the repair target HOLD_SLACK_MARGIN of 20 ps, so    |                                                |
-|        | the flow stopped; a smaller margin was not tried. The first  |                                                |
-|        | attempt at sgb_eval_queue.rest stopped in pin placement with |                                                |
-|        | 8,891 pins on a die edge for 4,276, and the second, at 9 %   |                                                |
-|        | utilization, had setup slack -60.8 ps at WC and hold slack   |                                                |
-|        | 20.3 ps at BC after global routing (44,340 cells, 4,586 hold |                                                |
-|        | buffers) and had not finished detailed routing at this       |                                                |
-|        | revision. The first attempt at sgb_ram_1r1w stopped in CTS   |                                                |
-|        | at the resizer's hold buffer limit (9,755 hold buffers,      |                                                |
-|        | 10,950 endpoints below the repair target of 20 ps, the worst |                                                |
-|        | at -8.2 ps before repair). The first attempt at              |                                                |
+|        | after three attempts (K43), and sgb_tree_array.rest (K46),   |                                                |
+|        | sgb_context_mgr.rest (K47) and sgb_feature_update.rest (K48) |                                                |
+|        | fail after two. sgb_regfile stopped in CTS in both attempts  |                                                |
+|        | when the hold repair reached its buffer limit: the first at  |                                                |
+|        | the default 20 % with 3,278 hold buffers and -6.2 ps left,   |                                                |
+|        | the second at 40 % with 6,554 hold buffers and +13.8 ps,     |                                                |
+|        | which is no negative slack but short of the repair target    |                                                |
+|        | HOLD_SLACK_MARGIN of 20 ps, so the flow stopped; a smaller   |                                                |
+|        | margin was not tried. The first attempt at                   |                                                |
+|        | sgb_eval_queue.rest stopped in pin placement with 8,891 pins |                                                |
+|        | on a die edge for 4,276, and the second, at 9 % utilization, |                                                |
+|        | had setup slack -60.8 ps at WC and hold slack 20.3 ps at BC  |                                                |
+|        | after global routing (44,340 cells, 4,586 hold buffers) and  |                                                |
+|        | had not finished detailed routing at this revision. The      |                                                |
+|        | first attempt at sgb_ram_1r1w stopped in CTS at the          |                                                |
+|        | resizer's hold buffer limit (9,755 hold buffers, 10,950      |                                                |
+|        | endpoints below the repair target of 20 ps, the worst at     |                                                |
+|        | -8.2 ps before repair). The first attempt at                 |                                                |
 |        | sgb_feature_tables stopped in macro placement (MPL-0040),    |                                                |
-|        | and the first at sgb_feature_update.rest and at              |                                                |
-|        | sgb_feature_unit.rest in pin placement (3,981 pins on a die  |                                                |
-|        | edge of 370.0 um that needs 382.2 um, and 10,832 on 359.9 um |                                                |
-|        | that need 1,039.9 um); their second attempts, with the       |                                                |
-|        | settings that the README names, had not finished at this     |                                                |
-|        | revision. Not laid out with the current SDC:                 |                                                |
-|        | sgb_context_ring and sgb_error_mgr.rest.                     |                                                |
+|        | and the first at sgb_feature_unit.rest in pin placement      |                                                |
+|        | (10,832 pins on a die edge of 359.9 um that need 1,039.9     |                                                |
+|        | um); their second attempts, with the settings that the       |                                                |
+|        | README names, had not finished at this revision. Not laid    |                                                |
+|        | out with the current SDC: sgb_context_ring and               |                                                |
+|        | sgb_error_mgr.rest.                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -134,4 +134,18 @@ failure, so it does not fail the run.
 |        | runs from the state fix register u_state/fix_ctx_q[158]      | piece, or a clock buffer beside each macro     |
 |        | through two hold buffers to wd_in[147] of the first state    | clock pin, was not tried.                      |
 |        | RAM macro (fakeram7_256x256, row 0, column 0).               |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K48    | sgb_feature_update.rest fails setup after two attempts with  | The budget of the stage path was set from      |
+|        | the current SDC (make pnr-unit                               | synthesis without wires, where this part took  |
+|        | UNIT=sgb_feature_update.rest). The first stopped in pin      | 329 ps; the stage select reaches about 2,000   |
+|        | placement: 3,981 pins on a die edge of 370.0 um that needs   | word bits of the 16 lanes across a die that    |
+|        | 382.2 um at 40 % utilization. The second, at 30 %, routed    | its pins size. Moving time from the lane's     |
+|        | every net with 0 DRC violations and hold slack 15.9 ps at    | part (1,673 ps at synthesis, 2,225 ps given)   |
+|        | BC, but kept setup slack -49.6 ps at WC (total -2,752.9 ps), | to this one, or a copy of the stage register   |
+|        | with 34,591 cells, 3,779.1 um2 and 2,947 hold buffers. The   | nearer the word selects, was not tried.        |
+|        | worst path runs from stage_i[5] through the stage select's   |                                                |
+|        | buffer tree (its last buffer drives 33 loads, with a wire of |                                                |
+|        | 74 ps) and the word select to lane_word_o[401]: 499.6 ps in  |                                                |
+|        | the 450 ps that the split path budget gives this part (input |                                                |
+|        | delay 400 ps, output delay 2,225 ps, 50 ps uncertainty).     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
