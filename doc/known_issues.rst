@@ -31,33 +31,30 @@ failure, so it does not fail the run.
 |        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         | GB in detailed routing with four threads.      |
 |        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     | sgb_context_mgr.rest needs the machine alone:  |
 |        | sgb_model_store, sgb_msg_framer, sgb_ingress_buffer and      | its die, sized by 13 RAM macros, took 21.3 GB  |
-|        | sgb_ram_1r1w pass (README, Layout), sgb_ingress_buffer at    | in detailed routing with six threads. The rest |
-|        | its second attempt with a hold repair target of 30 ps, after | are laid out one at a time.                    |
-|        | the first kept -2.3 ps at BC, and sgb_ram_1r1w at its second |                                                |
-|        | with a target of 10 ps. sgb_tree_level misses setup and hold |                                                |
+|        | sgb_ram_1r1w pass (README, Layout), sgb_ingress_buffer at    | in detailed routing with six threads, and      |
+|        | its second attempt with a hold repair target of 30 ps, after | sgb_feature_unit.rest ran out of memory at     |
+|        | the first kept -2.3 ps at BC, and sgb_ram_1r1w at its second | 24.3 GB (K49). The rest are laid out one at a  |
+|        | with a target of 10 ps. sgb_tree_level misses setup and hold | time.                                          |
 |        | after three attempts (K43), and sgb_tree_array.rest (K46),   |                                                |
-|        | sgb_context_mgr.rest (K47) and sgb_feature_update.rest (K48) |                                                |
-|        | fail after two. sgb_regfile stopped in CTS in both attempts  |                                                |
-|        | when the hold repair reached its buffer limit: the first at  |                                                |
-|        | the default 20 % with 3,278 hold buffers and -6.2 ps left,   |                                                |
-|        | the second at 40 % with 6,554 hold buffers and +13.8 ps,     |                                                |
-|        | which is no negative slack but short of the repair target    |                                                |
-|        | HOLD_SLACK_MARGIN of 20 ps, so the flow stopped; a smaller   |                                                |
-|        | margin was not tried. The first attempt at                   |                                                |
-|        | sgb_eval_queue.rest stopped in pin placement with 8,891 pins |                                                |
-|        | on a die edge for 4,276, and the second, at 9 % utilization, |                                                |
-|        | had setup slack -60.8 ps at WC and hold slack 20.3 ps at BC  |                                                |
-|        | after global routing (44,340 cells, 4,586 hold buffers) and  |                                                |
-|        | had not finished detailed routing at this revision. The      |                                                |
-|        | first attempt at sgb_ram_1r1w stopped in CTS at the          |                                                |
-|        | resizer's hold buffer limit (9,755 hold buffers, 10,950      |                                                |
-|        | endpoints below the repair target of 20 ps, the worst at     |                                                |
-|        | -8.2 ps before repair). The first attempt at                 |                                                |
-|        | sgb_feature_tables stopped in macro placement (MPL-0040),    |                                                |
-|        | and the first at sgb_feature_unit.rest in pin placement      |                                                |
-|        | (10,832 pins on a die edge of 359.9 um that need 1,039.9     |                                                |
-|        | um); their second attempts, with the settings that the       |                                                |
-|        | README names, had not finished at this revision. Not laid    |                                                |
+|        | sgb_context_mgr.rest (K47), sgb_feature_update.rest (K48)    |                                                |
+|        | and sgb_feature_unit.rest (K49) fail after two. sgb_regfile  |                                                |
+|        | stopped in CTS in both attempts when the hold repair reached |                                                |
+|        | its buffer limit: the first at the default 20 % with 3,278   |                                                |
+|        | hold buffers and -6.2 ps left, the second at 40 % with 6,554 |                                                |
+|        | hold buffers and +13.8 ps, which is no negative slack but    |                                                |
+|        | short of the repair target HOLD_SLACK_MARGIN of 20 ps, so    |                                                |
+|        | the flow stopped; a smaller margin was not tried. The first  |                                                |
+|        | attempt at sgb_eval_queue.rest stopped in pin placement with |                                                |
+|        | 8,891 pins on a die edge for 4,276, and the second, at 9 %   |                                                |
+|        | utilization, had setup slack -60.8 ps at WC and hold slack   |                                                |
+|        | 20.3 ps at BC after global routing (44,340 cells, 4,586 hold |                                                |
+|        | buffers) and had not finished detailed routing at this       |                                                |
+|        | revision. The first attempt at sgb_ram_1r1w stopped in CTS   |                                                |
+|        | at the resizer's hold buffer limit (9,755 hold buffers,      |                                                |
+|        | 10,950 endpoints below the repair target of 20 ps, the worst |                                                |
+|        | at -8.2 ps before repair). The first attempt at              |                                                |
+|        | sgb_feature_tables stopped in macro placement (MPL-0040);    |                                                |
+|        | the second, at 30 % utilization, has not been run. Not laid  |                                                |
 |        | out with the current SDC: sgb_context_ring and               |                                                |
 |        | sgb_error_mgr.rest.                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
@@ -148,4 +145,20 @@ failure, so it does not fail the run.
 |        | 74 ps) and the word select to lane_word_o[401]: 499.6 ps in  |                                                |
 |        | the 450 ps that the split path budget gives this part (input |                                                |
 |        | delay 400 ps, output delay 2,225 ps, 50 ps uncertainty).     |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K49    | sgb_feature_unit.rest fails after two attempts with the      | The piece is mostly wiring between the update, |
+|        | current SDC (make pnr-unit UNIT=sgb_feature_unit.rest). The  | the 16 multipliers and the 16 lanes, and its   |
+|        | first stopped in pin placement: 10,832 pins on a die edge of | pins alone size its die to 6 % cell            |
+|        | 359.9 um that need 1,039.9 um at 40 % utilization. The       | utilization, so its paths cross long wires     |
+|        | second, at 4 %, placed the piece on a die of 78,530 um2 and  | that synthesis did not see, and the router's   |
+|        | was killed by the out-of-memory killer in detailed routing   | memory grows with the die. Laying out the      |
+|        | at 24.3 GB, alone on the machine with eight threads, after 1 | feature unit with the multipliers inside this  |
+|        | h 38 min. After global routing it had setup slack -161.2 ps  | piece, or a die with pins on more layers, was  |
+|        | at WC (total -53,495 ps) and hold slack 20.0 ps at BC, with  | not tried.                                     |
+|        | 46,779 cells and 6,944 hold buffers. The worst path runs     |                                                |
+|        | from update_ctrl[66] through the operand select to           |                                                |
+|        | g_product_9_u_mul_a_i[15]: 636.2 ps in the 475 ps that the   |                                                |
+|        | split path budget gives this part (input delay 1,125 ps,     |                                                |
+|        | output delay 1,475 ps, 50 ps uncertainty), of which 177.3 ps |                                                |
+|        | are wire delays and about 300 ps buffers.                    |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -229,7 +229,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 14 of 24 units and pieces pass with the current SDC, sgb_tree_level fails after three attempts, sgb_tree_array.rest, sgb_context_mgr.rest, sgb_feature_update.rest and sgb_regfile after two, the second attempts at sgb_eval_queue.rest, sgb_feature_tables and sgb_feature_unit.rest had not finished, and sgb_context_ring and sgb_error_mgr.rest have not been run with it (Layout, below; Known Issues, K2, K43, K46, K47 and K48) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | 14 of 24 units and pieces pass with the current SDC, sgb_tree_level fails after three attempts, sgb_tree_array.rest, sgb_context_mgr.rest, sgb_feature_update.rest, sgb_feature_unit.rest and sgb_regfile after two, the second attempts at sgb_eval_queue.rest and sgb_feature_tables have not finished, and sgb_context_ring and sgb_error_mgr.rest have not been run with it (Layout, below; Known Issues, K2, K43, K46, K47, K48 and K49) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -295,10 +295,10 @@ register and reached the resizer's buffer limit.
 | sgb_tree_array.rest | 35,206 after placement | | 13.8 ps after placement | -78.3 ps in CTS | 7,180 in CTS | | | 6867092 | fails after two attempts, in pin placement and in CTS at the hold buffer limit (K46) |
 | sgb_tree_lane.rest | 6,075 | 574.2 | 52.7 ps | 18.0 ps | 119 | 0 | 0 | 67667dc | pass |
 | sgb_ram_1r1w | 56,747 | 8,262.2 | 2.4 ps | 6.3 ps | 7,972 | 0 | 0 | aa35b00 | pass at the second attempt, with a hold repair target of 10 ps; the first, at 20 ps, stopped in CTS at the resizer's hold buffer limit with 9,755 hold buffers |
-| sgb_feature_tables | | | | | | | | 8d0e85e | first attempt stopped in macro placement (MPL-0040) at 40 % utilization; the second, at 30 %, is not finished at this revision (K2) |
+| sgb_feature_tables | | | | | | | | 8d0e85e | first attempt stopped in macro placement (MPL-0040) at 40 % utilization; the second, at 30 %, has not been run (K2) |
 | sgb_feature_update.rest | 34,591 | 3,779.1 | -49.6 ps | 15.9 ps | 2,947 | 0 | 0 | ff8e641 | fails setup after two attempts, the first stopped in pin placement (K48) |
 | sgb_feature_results | 5,526 | 506.2 | 140.6 ps | 18.4 ps | 147 | 0 | 0 | 1adae1f | pass |
-| sgb_feature_unit.rest | | | | | | | | 8d0e85e | first attempt stopped in pin placement, 10,832 pins on a die edge of 359.9 um that needs 1,039.9 um; the second, at 4 % utilization, is not finished at this revision (K2) |
+| sgb_feature_unit.rest | 46,779 after global routing | | -161.2 ps after global routing | 20.0 ps after global routing | 6,944 | | | 6b75aa8 | fails after two attempts, the first stopped in pin placement, the second by the out-of-memory killer in detailed routing at 24.3 GB (K49) |
 | sgb_field_lane | 3,842 | 415.8 | 55.7 ps | 17.1 ps | 201 | 0 | 0 | 1adae1f | pass |
 | sgb_context_ring | | | | | | | | | not run with this SDC |
 | sgb_fp_mul_bf16 | 2,694 | 296.9 | 544.8 ps | 17.1 ps | 13 | 0 | 0 | 1adae1f | pass |
