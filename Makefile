@@ -142,9 +142,6 @@ pnr:
 # pins on a die that its node bank macros fill, and its global routing ended with
 # two overflowing edges at 25%.
 routing_adjustment_sgb_tree_level := 0.20
-# sgb_regfile reached the default limit in CTS with 3,278 hold buffers and a hold slack
-# of -6.2 ps left.
-hold_percent_sgb_regfile := 40
 
 # A unit whose hold slack at BC fell below zero in detailed routing with the repair
 # target HOLD_SLACK_MARGIN of syn/config.mk takes a larger target of its own
@@ -152,25 +149,7 @@ hold_percent_sgb_regfile := 40
 # to one leaf buffer came out of detailed routing slower, and a path from the read
 # hold register of the queue RAM to fault_o lost about 22 ps.
 hold_margin_sgb_ingress_buffer := 30
-# A unit whose registers take their data straight from its input ports has at most
-# 12.5 ps of hold slack on each such path (the 2 % input delay less the uncertainty,
-# before the register's hold time), so a 20 ps target puts a hold buffer on every one. sgb_ram_1r1w had 10,950
-# endpoints below 20 ps in CTS, the worst at -8.2 ps, and reached the resizer's limit
-# with 9,755 hold buffers; it takes 10 ps.
-hold_margin_sgb_ram_1r1w := 10
 
-# A piece with more pins than the die edge holds at the flow's 40 % utilization is given a
-# lower utilization, so that its die is large enough for the pins (core_utilization_UNIT).
-# The figures follow from the perimeter that the pin placer asked for, with room to spare,
-# because at 24 % sgb_tree_lane.rest still fell 15 pins short of the 1,843 it needs, and
-# sgb_tree_array.rest at 40 % had a perimeter of 382.8 um for 8,344 pins that need 801.0 um,
-# sgb_feature_update.rest 370.0 um for 3,981 pins that need 382.2 um, and
-# sgb_feature_unit.rest 359.9 um for 10,832 pins that need 1,039.9 um.
-core_utilization_sgb_eval_queue.rest     := 9
-core_utilization_sgb_tree_lane.rest      := 20
-core_utilization_sgb_tree_array.rest     := 8
-core_utilization_sgb_feature_update.rest := 30
-core_utilization_sgb_feature_unit.rest   := 4
 # The macro placer found no place for the 18 program table macros of sgb_feature_tables
 # at 40 % (MPL-0040): its standard cells at the placement density of 0.55 and the
 # macros with their halos filled 85 % of the core. At 30 % they fill about 63 %.

@@ -57,26 +57,34 @@ export MACRO_PLACE_HALO    = 5 2
 export MACRO_BLOCKAGE_HALO = 2
 export GDS_ALLOW_EMPTY     = fake.*
 
-# The macros' Liberty models carry no clock insertion delay, so CTS is told to take none.
-# With insertion delay on, CTS builds the macros a tree of their own, one level deep,
-# whose leaf buffers reach the macros' clock pins over wires of about 150 um. Those pins
-# were clocked about 200 ps after the registers', and every macro input needed a chain
-# of hold buffers.
-export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# CTS builds the macro clock pins a tree of their own and then balances it with the
+# register tree (insertion delay on, the tool's default). With -no_insertion_delay the
+# balancing step is skipped, and the register clock arrivals of sgb_tree_level spread
+# over 124 ps at WC against 49 ps with it.
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets
+
+# Pins go on two layer pairs at every track, so that cells and macros size the die
+# and not the pins. On M4 and M5 alone at two tracks, sgb_feature_unit.rest needed a
+# die of 4 % utilization for its 10,832 pins.
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 
-# Hold is repaired with global-route parasitics, and detailed routing moves the clock
-# arrivals a little at the fast corner. Both ends of a port path now move with the
-# unit's own tree, so the repair keeps a smaller margin than with the fixed port
-# clock, whose latency did not follow. This is a target of the repair only: the
-# checks of make pnr are the SDC's.
-export HOLD_SLACK_MARGIN       = 20
+# Hold is repaired after CTS and again after global routing, to this target (ps).
+# A register fed straight from an input port has at most 12.5 ps of hold slack (the
+# 2 % input delay less the 50 ps uncertainty), so any target above that puts a hold
+# buffer on every such register. The checks of make pnr are the SDC's.
+export HOLD_SLACK_MARGIN       = 10
 export SGB_HOLD_BUFFER_PERCENT ?=
 export SGB_ROUTING_ADJUSTMENT  ?=
 export PRE_CTS_TCL             = $(SGB_ROOT)/syn/pnr_unit.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(SGB_ROOT)/syn/pnr_unit.tcl
+
+# Register and macro clock arrival after CTS, for syn/pnr_report.py
+export POST_CTS_TCL            = $(SGB_ROOT)/syn/pnr_cts.tcl
 
 # Slack by corner and unrouted nets, for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL   = $(SGB_ROOT)/syn/pnr_final.tcl

@@ -43,3 +43,7 @@ foreach corner $::env(CORNERS) {
     close $latency
   }
 }
+
+# Register and macro clock arrival by corner
+source $::env(SGB_ROOT)/syn/clock_arrival.tcl
+sgb_clock_arrival $::env(REPORTS_DIR)/6_clock_arrival.rpt

@@ -14,6 +14,8 @@ CORNER_LINE = re.compile(
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec")
 HOLD_BUFFERS = re.compile(r"RSZ-0032\] Inserted (\d+) hold buffers")
 LATENCY_LINE = re.compile(r"([\d.]+)\s+([\d.]+)\s+latency")
+ARRIVAL_LINE = re.compile(
+    r"corner (\S+) register (\d+) early (\S+) late (\S+) macro (\d+)(?: early (\S+) late (\S+))?")
 
 
 class ReportError(Exception):
@@ -90,6 +92,28 @@ def clock_arrival(path):
     return arrival
 
 
+def sink_arrival(path):
+    # Earliest and latest clock arrival of the register and of the macro clock pins
+    if not path.exists():
+        raise ReportError(f"missing report {path.name}")
+    arrival = {}
+    for line in path.read_text().splitlines():
+        match = ARRIVAL_LINE.fullmatch(line.strip())
+        if not match:
+            raise ReportError(f"{path.name}: cannot parse '{line}'")
+        corner, _, reg_early, reg_late, macros, macro_early, macro_late = match.groups()
+        if int(macros) and macro_early is None:
+            raise ReportError(f"{path.name}: no macro arrival at {corner}")
+        arrival[corner] = {
+            "register": (number(reg_early, path.name), number(reg_late, path.name)),
+            "macro": (number(macro_early, path.name), number(macro_late, path.name))
+                     if int(macros) else None}
+    for corner in ("WC", "BC"):
+        if corner not in arrival:
+            raise ReportError(f"{path.name}: no corner {corner}")
+    return arrival
+
+
 def run_seconds(logs):
     seconds = 0.0
     for log in logs.glob("*.log"):
@@ -145,6 +169,8 @@ def check(work):
         row["hold_buffers"] = hold_buffers(logs)
         row["slack"], row["unrouted"] = corners(reports / "6_corners.rpt")
         row["arrival"] = clock_arrival(reports / "6_clock_latency.rpt")
+        row["sinks"] = {"CTS": sink_arrival(reports / "4_clock_arrival.rpt"),
+                        "route": sink_arrival(reports / "6_clock_arrival.rpt")}
     except ReportError as error:
         row["problems"].append(str(error))
         return row
@@ -160,6 +186,17 @@ def check(work):
             row["problems"].append(f"setup slack {setup_ws:.1f} ps at {corner}")
         if hold_ws < 0:
             row["problems"].append(f"hold slack {hold_ws:.1f} ps at {corner}")
+
+    # Macro clock pins within the register clock arrivals
+    for stage, by_corner in row["sinks"].items():
+        for corner, sinks in sorted(by_corner.items()):
+            if sinks["macro"] is None:
+                continue
+            (reg_early, reg_late), (macro_early, macro_late) = sinks["register"], sinks["macro"]
+            if macro_early < reg_early or macro_late > reg_late:
+                row["problems"].append(
+                    f"macro clock arrival {macro_early:.1f} to {macro_late:.1f} ps outside the "
+                    f"register arrival {reg_early:.1f} to {reg_late:.1f} ps at {corner} after {stage}")
 
     return row
 
@@ -180,6 +217,17 @@ def print_table(rows):
               f"{wc_hold:>9.1f}{row['drc']:>6}{row['arrival']['BC'][0]:>9.1f}"
               f"{row['arrival']['WC'][1]:>9.1f}{row['seconds'] / 60:>6.0f}  "
               f"{'FAIL' if row['problems'] else 'pass'}")
+    print()
+    print(f"{'unit':<26}{'stage':>6}{'corner':>7}{'reg early':>10}{'reg late':>10}"
+          f"{'mac early':>10}{'mac late':>10}")
+    for row in rows:
+        for stage, by_corner in row.get("sinks", {}).items():
+            for corner in ("WC", "BC"):
+                sinks = by_corner[corner]
+                macro = (f"{sinks['macro'][0]:>10.1f}{sinks['macro'][1]:>10.1f}"
+                         if sinks["macro"] else f"{'none':>10}{'':>10}")
+                print(f"{row['unit']:<26}{stage:>6}{corner:>7}{sinks['register'][0]:>10.1f}"
+                      f"{sinks['register'][1]:>10.1f}{macro}")
     for row in rows:
         for problem in row["problems"]:
             print(f"pnr: {row['unit']}: {problem}")
