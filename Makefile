@@ -139,9 +139,9 @@ pnr:
 # Per-unit settings of syn/pnr_unit.tcl: a hold buffer limit above the resizer's
 # default of 20% of the instances (hold_percent_UNIT), and a global routing derate
 # below the platform's 25% (routing_adjustment_UNIT). The tree level has about 4,800
-# pins on a die that its node bank macros fill, and its global routing ended with
-# two overflowing edges at 25%.
-routing_adjustment_sgb_tree_level := 0.20
+# pins, and with a pin on every track its global routing ended with 23 overflowing
+# edges at 20%, all at the die edge beside the feature_i pins.
+routing_adjustment_sgb_tree_level := 0.05
 
 # A unit whose hold slack at BC fell below zero in detailed routing with the repair
 # target HOLD_SLACK_MARGIN of syn/config.mk takes a larger target of its own
