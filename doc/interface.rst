@@ -1610,8 +1610,9 @@ armed for them waits for the next host write or write-back.
 The bit positions count from bit 0 of the stored codeword, which is data bit 0, and the check
 bits sit above the data. Where one entry is stored as several codewords, the positions refer to
 the codeword that holds data bit 0 of the entry. A position at or beyond the codeword's width
-flips nothing. A FILTER_PORT word is stored as one codeword of 23 bits, which holds the port
-and VALID as 17 data bits with 6 check bits above them.
+flips nothing. A FILTER_ADDR or FILTER_PORT word is stored as one codeword of 39 bits, the 32
+bits of the register with 7 check bits above them, so a flip in the reserved bits of a
+FILTER_PORT word is corrected like any other.
 A message that finds several correctable UPDATE or FEATURE words writes them all back in that
 cycle, and an armed flip lands in the lowest of them in its array (OP before COEF). A message
 that finds several correctable FIELD words writes them all back in one cycle, and an armed flip

@@ -1084,9 +1084,10 @@ that arms an initialized array before INIT_DONE.
 
 A bit position at or beyond the width of the codeword flips nothing, so a double flip with
 one such position leaves a correctable word and one with two leaves a clean word. The
-specification does not give the codeword widths, so the model takes them from the data that
-it names plus the SECDED check bits, as in the following table, and refuses a position that
-lies inside the codeword under one reading and beyond it under another.
+specification gives the codeword width of the FILTER words only, so for the other arrays the
+model takes them from the data that it names plus the SECDED check bits, as in the following
+table, and refuses a position that lies inside the codeword under one reading and beyond it
+under another.
 
 +-------------+-------------------------------------------+--------------+-----------------+
 | Array       | Codeword holding data bit 0               | Flips below  | Flips nothing   |
@@ -1102,6 +1103,8 @@ lies inside the codeword under one reading and beyond it under another.
 | LEAF        | two FP32 leaves                           | 72           | 72              |
 +-------------+-------------------------------------------+--------------+-----------------+
 | FAULT_QUEUE | one 64-bit entry                          | 72           | 72              |
++-------------+-------------------------------------------+--------------+-----------------+
+| FILTER      | one FILTER_ADDR or FILTER_PORT word       | 39           | 39              |
 +-------------+-------------------------------------------+--------------+-----------------+
 | INGRESS_BUF | one beat and its control bits             | 72           | not known       |
 +-------------+-------------------------------------------+--------------+-----------------+

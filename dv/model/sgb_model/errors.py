@@ -21,6 +21,7 @@ UNINITIALIZED = (regs.ARR_INGRESS_BUF, regs.ARR_SCB, regs.ARR_EVAL_QUEUE, regs.A
 # no bound is known, and positions below 32 are inside every codeword.
 CODEWORD_BITS = {
     regs.ARR_INGRESS_BUF: (72, None),
+    regs.ARR_FILTER:      (39, 39),
     regs.ARR_STATE:       (39, 40),
     regs.ARR_SCB:         (39, 40),
     regs.ARR_NODE:        (86, 86),
