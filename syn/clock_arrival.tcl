@@ -17,7 +17,13 @@ proc sgb_clock_arrival {file_name} {
       }
     }
   }
-  set register_pins [all_registers -edge_triggered -clock_pins]
+  # The RAM macros have timing checks to their clock, so all_registers lists them too
+  set register_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![[sta::sta_to_db_inst [$pin instance]] isBlock]} {
+      lappend register_pins $pin
+    }
+  }
 
   set report [open $file_name w]
   foreach corner $::env(CORNERS) {
