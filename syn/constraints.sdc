@@ -158,9 +158,9 @@ split_budget sgb_error_mgr.rest bank_write_row output  600 ;# by 2475: error man
 split_budget sgb_error_mgr.rest bank_read      output  550 ;# by 2525: error manager 557 after reg_req_i, RAM 247
 
 # Feature unit
-split_budget sgb_feature_unit.rest stage_q                   output 2675 ;# by 400: unit 301, update 329, lane 1,673 to word_i (shared 1.33 times each)
-split_budget sgb_feature_unit.rest front_same_q              output 2825 ;# by 250: register 93, then update 287 to lane_word_o
-split_budget sgb_feature_unit.rest front_ctx_q               output 2825 ;# by 250: register 99, then update 85 to lane_word_o
+split_budget sgb_feature_unit.rest stage_q                   output  625 ;# by 2450: unit 301, then results 287 from copy_i, update 241 or FMA 30 to a register
+split_budget sgb_feature_unit.rest front_same_q              output 2825 ;# by 250: register 93, then update 297 to lane_word_o
+split_budget sgb_feature_unit.rest front_ctx_q               output 2825 ;# by 250: register 99, then update 86 to lane_word_o
 split_budget sgb_feature_unit.rest front_value_q             output 2825 ;# by 250: register 99, lane 1,648
 split_budget sgb_feature_unit.rest front_coef_q              output 2825 ;# by 250: register 99, FMA 1,613
 split_budget sgb_feature_unit.rest g_lane_*_u_lane_program_i output 2575 ;# by 500: unit 360, lane 1,807 (shared 1.42 times each)
@@ -175,27 +175,30 @@ split_budget sgb_feature_tables update_coef_o output 1575 ;# by 1500: tables 813
 split_budget sgb_feature_tables use_i         input  1400 ;# by 1400: unit 243 after rsp_valid_i, tables 854 (shared 1.95 times each)
 split_budget sgb_feature_tables use_ue_o      output 1100 ;# by 1975: tables 290 after use_i, unit 171
 split_budget sgb_feature_tables bad_o         output  425 ;# by 2650: tables 386, unit 176
-split_budget sgb_feature_update.rest stage_i             input   400 ;# by 400: unit 301, update 329, lane 1,673 to word_i (shared 1.33 times each)
-split_budget sgb_feature_update.rest same_i              input   250 ;# by 250: register 93, then update 287 to lane_word_o
-split_budget sgb_feature_update.rest ctx_i               input   250 ;# by 250: register 99, then update 85 to lane_word_o
-split_budget sgb_feature_update.rest value_i             input   250 ;# by 250: register 99, lane 1,648
-split_budget sgb_feature_update.rest before_q            output 2800 ;# by 275: register 109, FMA 1,699
-split_budget sgb_feature_update.rest blend               input   250 ;# by 250: register 98, then update 186 to lane_word_o
-split_budget sgb_feature_update.rest lane_word_o         output 2225 ;# by 850: update 489, or 329 after stage_i, lane 1,673
-split_budget sgb_feature_update.rest lane_word_missing_o output  600 ;# by 2475: update 545, lane 265
+# take_item keeps the 30 % of a unit port toward the tables and the multipliers,
+# which take it at a register, so the stage copies of the update get the rest.
+split_budget sgb_feature_update.rest stage_i             input    2450 ;# by 2450: unit 301, then results 287 from copy_i, update 241 or FMA 30 to a register
+split_budget sgb_feature_update.rest take_i              input  2137.5 ;# by 2137.5: unit port 937.5, unit 243 after row_ready, update 30 to the stage copies
+split_budget sgb_feature_update.rest same_i              input     250 ;# by 250: register 93, then update 297 to lane_word_o
+split_budget sgb_feature_update.rest ctx_i               input     250 ;# by 250: register 99, then update 86 to lane_word_o
+split_budget sgb_feature_update.rest value_i             input     250 ;# by 250: register 99, lane 1,648
+split_budget sgb_feature_update.rest before_q            output   2800 ;# by 275: register 109, FMA 1,699
+split_budget sgb_feature_update.rest blend               input     250 ;# by 250: register 98, then update 195 to lane_word_o
+split_budget sgb_feature_update.rest lane_word_o         output   2375 ;# by 700: update 483 from back_keep_q, or 376 from a stage copy, lane 1,673 (shared 1.43 times each)
+split_budget sgb_feature_update.rest lane_word_missing_o output    600 ;# by 2475: update 589, lane 265
 split_budget sgb_fp_mul_bf16 a_i input  1600 ;# by 1600: tables 684, unit 287, multiplier 885 (shared 1.66 times each)
 split_budget sgb_fp_mul_bf16 b_i input  1500 ;# by 1500: tables 813, multiplier 839 (shared 1.86 times each)
-split_budget sgb_fp_fma_bf16 valid_i  input   400 ;# by 400: unit 301, update 329, lane 1,673 to word_i (shared 1.33 times each)
+split_budget sgb_fp_fma_bf16 valid_i  input  2450 ;# by 2450: unit 301, then results 287 from copy_i, update 241 or FMA 30 to a register
 split_budget sgb_fp_fma_bf16 a_i      input   250 ;# by 250: register 99, FMA 1,613
 split_budget sgb_fp_fma_bf16 b_i      input   275 ;# by 275: register 109, FMA 1,699
-split_budget sgb_fp_fma_bf16 result_o output 2825 ;# by 250: register 98, then update 186 to lane_word_o
+split_budget sgb_fp_fma_bf16 result_o output 2825 ;# by 250: register 98, then update 195 to lane_word_o
 split_budget sgb_feature_lane field_i        input   250 ;# by 250: register 99, lane 1,648
-split_budget sgb_feature_lane word_i         input   850 ;# by 850: update 489, or 329 after stage_i, lane 1,673
-split_budget sgb_feature_lane word_missing_i input  2475 ;# by 2475: update 545, lane 265
+split_budget sgb_feature_lane word_i         input   700 ;# by 700: update 483 from back_keep_q, or 376 from a stage copy, lane 1,673 (shared 1.43 times each)
+split_budget sgb_feature_lane word_missing_i input  2475 ;# by 2475: update 589, lane 265
 split_budget sgb_feature_lane program_i      input   500 ;# by 500: unit 360, lane 1,807 (shared 1.42 times each)
 split_budget sgb_feature_lane value_o        output  275 ;# by 2800: lane 873, results 106
-split_budget sgb_feature_results load_i       input   400 ;# by 400: unit 301, update 329, lane 1,673 to word_i (shared 1.33 times each)
-split_budget sgb_feature_results copy_i       input   400 ;# by 400: unit 301, update 329, lane 1,673 to word_i (shared 1.33 times each)
+split_budget sgb_feature_results load_i       input  2450 ;# by 2450: unit 301, then results 287 from copy_i, update 241 or FMA 30 to a register
+split_budget sgb_feature_results copy_i       input  2450 ;# by 2450: unit 301, then results 287 from copy_i, update 241 or FMA 30 to a register
 split_budget sgb_feature_results lane_value_i input  2800 ;# by 2800: lane 873, results 106
 
 # Field extractor

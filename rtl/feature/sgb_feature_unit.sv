@@ -233,6 +233,7 @@ module sgb_feature_unit
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .stage_i            (stage_q[STAGE_AFTER:1]),
+    .take_i             (take_item),
     .kind_i             (front_kind_q),
     .snapshot_i         (front_snapshot_q),
     .clear_i            (front_clear_q),

@@ -10,6 +10,7 @@ module sgb_feature_update
   input logic rst_ni,
 
   input logic [STAGE_AFTER:1] stage_i,
+  input logic                 take_i,
 
   input fld_kind_e                                kind_i,
   input logic                                     snapshot_i,
@@ -41,13 +42,55 @@ module sgb_feature_update
   `include "sgb_assert.svh"
 
   // ===========================================================================
+  // Stage copies
+  // ===========================================================================
+
+  // Every state word, and the epoch, has its own copies of stage bits 1 and 5
+  // for its selects, so that no select waits for the buffer tree of a stage_i
+  // bit with more than 500 loads. The copies load exactly as the feature unit
+  // loads stage_q, and keep stops synthesis from merging them.
+  logic [STATE_WORDS-1:0] pass_copy_q;
+  logic [STATE_WORDS-1:0] after_copy_q;
+  logic                   epoch_after_q;
+
+  for (genvar w = 0; w < STATE_WORDS; w++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pass_copy_q[w] <= 1'b0;
+      end else begin
+        pass_copy_q[w] <= take_i;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        after_copy_q[w] <= 1'b0;
+      end else begin
+        after_copy_q[w] <= stage_i[STAGE_AFTER-1];
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_after_q <= 1'b0;
+    end else begin
+      epoch_after_q <= stage_i[STAGE_AFTER-1];
+    end
+  end
+
+  // ===========================================================================
   // Words before the update, stage 1
   // ===========================================================================
 
   context_t                   latest_q;
   context_t                   after;
   logic                       back_keep_q;
-  logic                       forward;
+  logic     [STATE_WORDS-1:0] forward;
+  logic                       forward_epoch;
   context_t                   prior;
   logic                       stale;
   logic                       frozen;
@@ -59,15 +102,29 @@ module sgb_feature_update
 
   // The previous item is in stage 5 exactly when it is four cycles ahead, and
   // its words then come straight from the FMA.
-  assign forward = stage_i[STAGE_AFTER] && back_keep_q;
+  assign forward       = after_copy_q & {STATE_WORDS{back_keep_q}};
+  assign forward_epoch = epoch_after_q && back_keep_q;
 
   always_comb begin
     if (!same_i) begin
-      prior = ctx_i;
-    end else if (forward) begin
-      prior = after;
+      prior.epoch = ctx_i.epoch;
+    end else if (forward_epoch) begin
+      prior.epoch = after.epoch;
     end else begin
-      prior = latest_q;
+      prior.epoch = latest_q.epoch;
+    end
+
+    for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+      if (!same_i) begin
+        prior.valid[w] = ctx_i.valid[w];
+        prior.word[w]  = ctx_i.word[w];
+      end else if (forward[w]) begin
+        prior.valid[w] = after.valid[w];
+        prior.word[w]  = after.word[w];
+      end else begin
+        prior.valid[w] = latest_q.valid[w];
+        prior.word[w]  = latest_q.word[w];
+      end
     end
   end
 
@@ -90,16 +147,28 @@ module sgb_feature_update
     end
   end
 
+  // The word registers load on the copies to share their selects with the
+  // lane words below.
   always_ff @(posedge clk_i) begin
     if (stage_i[STAGE_PASS0]) begin
-      before_q         <= prior;
-      before_missing_q <= before_missing;
+      before_q.epoch <= prior.epoch;
+    end
+    for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+      if (pass_copy_q[w]) begin
+        before_q.valid[w]   <= prior.valid[w];
+        before_q.word[w]    <= prior.word[w];
+        before_missing_q[w] <= before_missing[w];
+      end
     end
   end
 
   // Pass 0 reads the words before they are registered
-  assign lane_word_o         = stage_i[STAGE_PASS0] ? prior.word : before_q.word;
-  assign lane_word_missing_o = stage_i[STAGE_PASS0] ? before_missing : before_missing_q;
+  always_comb begin
+    for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+      lane_word_o[w]         = pass_copy_q[w] ? prior.word[w] : before_q.word[w];
+      lane_word_missing_o[w] = pass_copy_q[w] ? before_missing[w] : before_missing_q[w];
+    end
+  end
 
   // ===========================================================================
   // Update, stage 2
@@ -258,8 +327,18 @@ module sgb_feature_update
       for (int unsigned w = 0; w < STATE_WORDS; w++) begin
         after_missing_q[w] <= !back_valid_q[w] || back_frozen_q;
       end
-      if (back_keep_q) begin
-        latest_q <= after;
+    end
+  end
+
+  // Kept version, loaded on the forwarding copies
+  always_ff @(posedge clk_i) begin
+    if (forward_epoch) begin
+      latest_q.epoch <= after.epoch;
+    end
+    for (int unsigned w = 0; w < STATE_WORDS; w++) begin
+      if (forward[w]) begin
+        latest_q.valid[w] <= after.valid[w];
+        latest_q.word[w]  <= after.word[w];
       end
     end
   end
@@ -279,7 +358,11 @@ module sgb_feature_update
   `SGB_ASSERT(blend_only_applied, stage_i[STAGE_FMA] |-> (use_fma & ~apply) == '0)
   `SGB_ASSERT(write_back_of_item, wb_valid_o |-> $past(stage_i[STAGE_AFTER]))
   `SGB_ASSERT(clear_by_host, clear_i |-> (kind_i == FLD_HOST) && !snapshot_i)
+  `SGB_ASSERT(pass_copies_match, pass_copy_q == {STATE_WORDS{stage_i[STAGE_PASS0]}})
+  `SGB_ASSERT(after_copies_match,
+              {epoch_after_q, after_copy_q} == {(STATE_WORDS + 1) {stage_i[STAGE_AFTER]}})
   `SGB_ASSERT_KNOWN(stage_known, stage_i)
+  `SGB_ASSERT_KNOWN(take_known, take_i)
 
   logic unused_flags;
   assign unused_flags = ^blend_flags;
