@@ -139,7 +139,7 @@ path starts or ends there.
 | Node bank check of a level to the write-back register of its lane (eval_ce_o and eval_ue_o, then writeback_eval or eval_fault_level) | level 1,625, array 1,100 or 725, lane 350 or 725 | 3,075 |
 | Host, scrub and write-back requests to the node banks and the lanes (maint_lane_req, maint_we, maint_writeback, maint_slot, maint_level, maint_addr, maint_wdata, maint_flip, writeback_load) | unit port 937.5 (node_req_i), array 1,387.5 to 1,737.5, level or lane 400 to 750 | 3,075 |
 | Node bank words between a level and its lane (bank_rdata_o, eval_corrected_o, writeback_code) | level 700, lane 2,375, or level 2,750, lane 325, or lane 2,625, level 450 | 3,075 |
-| Stage and front registers of the feature unit, and the FMA results, through the update to a lane's word input (stage_q, front_same_q, front_ctx_q, blend, lane_word_o) | unit 400 or 250, or FMA 250, then update 450 to 600, lane 2,225 | 3,075 |
+| Stage and front registers of the feature unit, the FMA results and the stage copies of the update, through the update to a lane's word input, and the stage register to the update, FMAs and feature registers (stage_q, front_same_q, front_ctx_q, blend, take_i, lane_word_o) | unit 250 or FMA 250, then update 450, lane 2,375, or update 700 from its own registers, lane 2,375, or unit 2,450 and update, FMA or feature registers 625 by stage_q, or unit port 937.5, unit 1,200 and update 937.5 by take_i | 3,075 |
 | Front registers of the feature unit and the update to the lanes and FMAs (front_value_q, front_coef_q, before_q) | register side 250 or 275, lane or FMA 2,800 or 2,825 | 3,075 |
 | Program select of a feature lane (g_lane_*_u_lane_program_i) | unit 500, lane 2,575 | 3,075 |
 | Program table rows to the multipliers (update_ctrl_o, g_product_*_u_mul_a_i, update_coef_o) | tables 1,125, unit 475, multiplier 1,475, or unit port 937.5, unit 662.5, multiplier 1,475, or tables 1,500, multiplier 1,575 | 3,075 |
@@ -159,14 +159,14 @@ numbers, compare vector and initialization flag sent to the levels, the lane's m
 read and check, and the level's evaluation address. In the error manager they are the
 fault queue write data, read pointer and read words. In the feature unit they are the
 other front registers, the pass number and valid, the missing flags of the lanes, the
-feature programs of the result registers, take_item, the tables' row ready and feature
+feature programs of the result registers, take_item toward the tables and the multipliers, the tables' row ready and feature
 programs, the update's after words and instrument, the results, the lane's valid, pass and
 missing flag, and the products. In the field extractor they are the two-beat window and
 the fraction width of a field lane, and in the context manager the allocated slot, read
 entry, tail index, clear pending, state write, drain done and injection done. The split
 paths with the least room are the context probe through the ring (1.32 times the
-synthesized delay of each part), the stage register of the feature unit through the
-update to a lane (1.33 times) and the program select of a feature lane (1.42 times).
+synthesized delay of each part), the program select of a feature lane (1.42 times) and the
+registers of the update through to a lane (1.43 times).
 
 The pieces were synthesized again with these budgets (make synth-unit UNIT=name
 SYNTH_LANES=4 SYNTH_INSTRUMENTS=256), with the results in the following table. The error
@@ -186,9 +186,9 @@ synthesized alone at its own size for the table (SGB_DESIGN=sgb_ram_1r1w SGB_PAR
 | sgb_fp_fma_bf16 | 5,582 | 298 | 0 | 152.0 ps |
 | sgb_fp_mul_bf16 | 2,440 | 98 | 0 | 589.7 ps |
 | sgb_feature_tables | 50,064 | 4,573 | 18 | 284.8 ps |
-| sgb_feature_update.rest | 28,005 | 2,329 | 0 | 121.1 ps |
+| sgb_feature_update.rest | 29,290 | 2,362 | 0 | 152.6 ps |
 | sgb_feature_results | 4,808 | 152 | 0 | 168.7 ps |
-| sgb_feature_unit.rest | 25,017 | 2,853 | 0 | 99.1 ps |
+| sgb_feature_unit.rest | 25,017 | 2,853 | 0 | 140.3 ps |
 | sgb_field_lane | 3,402 | 210 | 0 | 133.3 ps |
 | sgb_field_extractor.rest | 39,690 | 4,848 | 8 | 127.5 ps |
 | sgb_context_ring | 39,095 | 4,783 | 11 | 65.4 ps |
