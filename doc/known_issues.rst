@@ -74,29 +74,23 @@ failure, so it does not fail the run.
 |        |                                                              | not finish within 10 minutes                   |
 |        |                                                              | (dv/mutants/survivors.tsv).                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K43    | sgb_tree_level misses setup and hold after three attempts    | The node bank macros' clock pins hang on a     |
-|        | with the current SDC (make pnr-unit UNIT=sgb_tree_level).    | long wire from a first-level clock buffer, so  |
-|        | The first, with the platform's 25 % routing derate, passed   | they are clocked 124 ps after the reference    |
-|        | CTS with setup slack 14.2 ps at WC and 351 hold buffers, and | register at WC and 163 ps after it at BC. The  |
-|        | global routing ended with two overflowing edges. The second, | hold repair therefore pads every path from an  |
-|        | with a 20 % derate and the lane wiring part of the split     | input port into a macro, and the short part of |
-|        | path budget, routed every net with 0 DRC violations, but its | the split path that the budget leaves there    |
-|        | final setup slack is -226.3 ps at WC (total -2,828.6 ps) and | (twice the synthesized delay plus 50 ps)       |
-|        | its hold slack -35.3 ps at BC (total -254.7 ps), with 20,661 | cannot hold the padding. Clustering does not   |
-|        | cells and 602 hold buffers. The worst setup path runs from   | take the macros in: a macro's clock pin load   |
-|        | writeback_code_i[60] to the data input of a slot 1 node bank | of 25 fF is above the cluster load limit of    |
-|        | macro through four hold buffers (about 510 ps), and the      | ten clock buffer inputs, so each macro stays   |
-|        | worst hold path from maint_flip_i[61] to the same macro.     | on a wire of its own. Either the macros' clock |
-|        | read_addr_i to the bank address misses by 123.5 ps, and the  | must be balanced with the registers in CTS, or |
-|        | compare to next_position_o keeps 174.2 ps. The third added   | the budget of a macro input must count the     |
-|        | clock sink clustering in groups of up to 20 sinks within 20  | skew and the padding. Neither was done.        |
-|        | um to the second's settings: CTS ended with setup slack 17.1 |                                                |
-|        | ps, hold slack 20.0 ps, 566 hold buffers and a skew of 129.7 |                                                |
-|        | ps (a node bank macro's clock pin at 238.6 ps, a register at |                                                |
-|        | 153.0 ps), and after global routing the setup slack was      |                                                |
-|        | -178.4 ps and the hold slack -74.3 ps with a skew of 249.4   |                                                |
-|        | ps (the macro at 336.5 ps). It was stopped in detailed       |                                                |
-|        | routing, and the clustering setting was not kept.            |                                                |
+| K43    | sgb_tree_level fails after two attempts with the current     | With a pin on every track, the pins of the     |
+|        | flow settings (make pnr-unit UNIT=sgb_tree_level). The first | 4,096 feature_i bits take every track of M4    |
+|        | stopped in global routing with 23 overflowing edges, all at  | and M6 along part of the bottom edge, and      |
+|        | the die edge beside the feature_i pins, at a routing derate  | global routing can only reach them with a      |
+|        | of 20 %. The second, at 5 %, passed global routing with      | smaller derate. The two detailed routing       |
+|        | setup slack 0.7 ps at WC and hold slack 9.9 ps at BC (19,456 | violations were not looked at, because the run |
+|        | cells, 43.1 % utilization, 581 hold buffers). It was stopped | was stopped before it wrote its DRC report.    |
+|        | at the 23rd iteration of detailed routing with 2 violations  |                                                |
+|        | left, to free memory for the layout beside it. Its macro     |                                                |
+|        | clock pins lie outside the register clock arrivals at both   |                                                |
+|        | corners (K50). The worst setup path after global routing     |                                                |
+|        | runs from maint_flip_i[15] through a placement buffer that   |                                                |
+|        | drives two macro data pins (31.4 fF, slew 254 ps) to         |                                                |
+|        | wd_in[15] of a slot 1 node bank macro. The worst hold path   |                                                |
+|        | runs from maint_wdata_i[47] through two hold buffers to      |                                                |
+|        | wd_in[47] of a slot 0 macro, which is clocked 66.0 ps after  |                                                |
+|        | the reference register at BC.                                |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K45    | test_token_credit_limit reaches the limit of 16 tokens out   | A change of timing inside the block could stop |
 |        | in the leaf unit only narrowly. In a coverage build the      | the test from reaching the limit while it      |
@@ -119,18 +113,19 @@ failure, so it does not fail the run.
 |        | slack stayed at -79.5 ps from the repair's 50th iteration    |                                                |
 |        | on.                                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K47    | sgb_context_mgr.rest fails after two attempts with the       | The macro's clock pin hangs on a wire of 116   |
-|        | current SDC (make pnr-unit UNIT=sgb_context_mgr.rest). The   | ps at BC (slew 276 ps) from a fourth-level     |
-|        | first was killed by the out-of-memory killer in detailed     | clock buffer with eight sinks, so the macro is |
-|        | routing, beside the CI run and another layout. The second,   | clocked 87 ps after the launching register     |
-|        | alone on the machine with six threads (21.3 GB at its peak   | (353.3 ps against 266.4 ps). The hold repair   |
-|        | in detailed routing, 65 minutes), routed every net with 0    | after global routing ended at its 20 ps        |
-|        | DRC violations and setup slack 26.1 ps at WC, but kept hold  | target, and detailed routing took at least 37  |
-|        | slack -17.2 ps at BC (total -478.1 ps), with 54,511 cells,   | ps from the worst of them. The cause is that   |
-|        | 40,941.8 um2 and 7,998 hold buffers. The worst hold path     | of K43. A larger hold repair target for the    |
-|        | runs from the state fix register u_state/fix_ctx_q[158]      | piece, or a clock buffer beside each macro     |
-|        | through two hold buffers to wd_in[147] of the first state    | clock pin, was not tried.                      |
-|        | RAM macro (fakeram7_256x256, row 0, column 0).               |                                                |
+| K47    | sgb_context_mgr.rest has not been laid out to the end with   | The hold repair pads the port paths into the   |
+|        | the current flow settings (make pnr-unit                     | macros, which are clocked up to 70 ps after    |
+|        | UNIT=sgb_context_mgr.rest). Its first attempt passed global  | the latest register at BC, and the padding     |
+|        | routing with setup slack -20.8 ps at WC and hold slack 9.6   | lands on the short part of the split path. A   |
+|        | ps at BC (56,080 cells, 41.5 % utilization, 1,798 hold       | second attempt alone takes about an hour, and  |
+|        | buffers) and was killed by the out-of-memory killer at 19.3  | its result fails the clock arrival check in    |
+|        | GB in detailed routing. It had been started beside the       | any case, so the machine time went to pieces   |
+|        | layout of sgb_tree_level, although it needs the machine      | without macros.                                |
+|        | alone. The worst setup path runs from the cut port           |                                                |
+|        | state_write_ctx[177] through five hold buffers (about 150    |                                                |
+|        | ps) and the ECC encoder to wd_in[194] of the first state RAM |                                                |
+|        | macro. Its macro clock pins lie outside the register clock   |                                                |
+|        | arrivals after CTS and after global routing (K50).           |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K48    | sgb_feature_update.rest fails setup after two attempts with  | The budget of the stage path was set from      |
 |        | the current SDC (make pnr-unit                               | synthesis without wires, where this part took  |
@@ -161,4 +156,35 @@ failure, so it does not fail the run.
 |        | split path budget gives this part (input delay 1,125 ps,     |                                                |
 |        | output delay 1,475 ps, 50 ps uncertainty), of which 177.3 ps |                                                |
 |        | are wire delays and about 300 ps buffers.                    |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K50    | CTS does not clock the RAM macros within the clock arrivals  | CTS gives the macros a tree of their own with  |
+|        | of the registers with the stock clock_tree_synthesis         | a few sinks spread over the die, and its       |
+|        | options, so every unit or piece with macros fails the clock  | balancing step matches the mean arrival of the |
+|        | arrival check of make pnr. The flow keeps                    | two trees, not their ranges, so the spread of  |
+|        | -sink_clustering_enable -repair_clock_nets, with which CTS   | the macros' own tree (up to 196 ps) reaches    |
+|        | balances the macro clock tree against the register tree.     | past the registers' at one end. Clocking each  |
+|        | After CTS, sgb_tree_level has its register clock pins at     | macro from a buffer of the register tree, or   |
+|        | 239.5 to 283.8 ps at WC and 162.4 to 200.1 ps at BC and its  | counting the macro skew in the split path      |
+|        | four node bank macros at 234.5 to 274.6 ps and 186.3 to      | budgets of the macro inputs, is a design       |
+|        | 223.4 ps (5.0 ps early at WC, 23.3 ps late at BC), and after | decision that has not been taken. The worst    |
+|        | global routing the registers at 198.4 to 224.3 ps and 127.2  | paths of the tree level are in K43.            |
+|        | to 148.5 ps and the macros at 170.6 to 241.2 ps and 128.2 to |                                                |
+|        | 199.3 ps. After CTS, sgb_context_mgr.rest has its registers  |                                                |
+|        | at 543.1 to 705.9 ps and 363.8 to 505.1 ps and its 15 macro  |                                                |
+|        | clock pins at 603.5 to 725.1 ps and 437.0 to 563.4 ps (19.2  |                                                |
+|        | and 58.3 ps late). Other options were run through CTS on the |                                                |
+|        | same placements. -no_insertion_delay (the earlier setting)   |                                                |
+|        | put the tree level's macros inside the register arrivals     |                                                |
+|        | only because those spread over 124.5 ps at WC (223.2 to      |                                                |
+|        | 347.7 ps), and put the context manager piece's macros up to  |                                                |
+|        | 177.5 ps after its latest register with 7,770 hold buffers.  |                                                |
+|        | -balance_levels changed nothing.                             |                                                |
+|        | -macro_clustering_max_diameter 20 brought the context        |                                                |
+|        | manager piece closest (macros at 516.4 to 712.3 ps against   |                                                |
+|        | registers at 533.7 to 696.8 ps at WC, 388.5 to 518.8 ps      |                                                |
+|        | against 363.2 to 504.7 ps at BC) but took 6,153 hold buffers |                                                |
+|        | in CTS against 1,784. -macro_clustering_size 2 with a 50 um  |                                                |
+|        | diameter put the macros at 511.9 to 815.0 ps at WC with      |                                                |
+|        | 6,736 hold buffers, and -macro_clustering_size 1 stopped CTS |                                                |
+|        | with a segmentation fault.                                   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

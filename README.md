@@ -268,26 +268,35 @@ The Known Issues list every other open point too.
 
 make pnr lays out every unit and piece in the order of PNR_UNITS, riskiest first, and
 syn/pnr_report.py reads the reports of each one (cells and utilization after global routing,
-area, slack at both corners, hold buffers, router DRC violations and unrouted nets), failing
-a unit whose report is missing or cannot be read. The following table gives the latest layout
-of each with the SDC described above, by make pnr-unit UNIT=name at the revision named. Cells
-include the buffers of timing repair, hold buffers those of both hold repairs. Ten units and pieces
-take flow settings of their own from the Makefile: sgb_tree_level a global routing derate of
-20 % instead of 25 %; sgb_eval_queue.rest, sgb_tree_lane.rest, sgb_tree_array.rest,
-sgb_feature_update.rest and sgb_feature_unit.rest a core utilization of 9 %, 20 %, 8 %, 30 %
-and 4 % instead of 40 %, because their first attempts stopped in pin placement with more pins
-than the die edge held; sgb_feature_tables 30 %, because at 40 % the macro placer found no
-place for its 18 program table macros; sgb_regfile a hold buffer limit of 40 % of the
-instances; and sgb_ingress_buffer and sgb_ram_1r1w a hold repair target (HOLD_SLACK_MARGIN)
-of 30 ps and 10 ps instead of 20 ps, the first because 20 ps left -2.3 ps at BC after
-detailed routing, the second because 20 ps put a hold buffer on nearly every input-fed
-register and reached the resizer's buffer limit.
+area, slack at both corners, hold buffers, router DRC violations, unrouted nets, and the
+clock arrivals of the register and the macro clock pins after CTS and after detailed
+routing). It fails a unit whose report is missing or cannot be read, and a unit whose macro
+clock pins are clocked before the earliest or after the latest register clock pin at either
+corner.
+
+Every unit and piece is laid out with the settings of syn/config.mk: a core utilization of
+40 %, pins on M4 and M6 and on M5 and M7 with one track between pins, CTS with sink
+clustering and the tool's balancing of the macro clock tree against the register tree, and
+a hold repair target (HOLD_SLACK_MARGIN) of 10 ps, below the 12.5 ps of hold slack that a
+register fed from an input port can have. Three take settings of their own from the
+Makefile: sgb_tree_level a global routing derate of 5 % instead of 25 %, because with a pin
+on every track its global routing overflowed at 20 % beside the feature_i pins;
+sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
+place for its 18 program table macros; and sgb_ingress_buffer a hold repair target of 30 ps,
+because 20 ps left -2.3 ps at BC after detailed routing.
+
+These settings hold from revision 8f1cfe1 on. The following table gives the latest layout of
+each unit and piece by make pnr-unit UNIT=name at the revision named. A layout before
+8f1cfe1 was made with the earlier settings (pins on M4 and M5 two tracks apart, which forced
+core utilizations of 4 % to 30 % on five pieces, CTS without the balancing step, and a hold
+repair target of 20 ps), and its result stands only for those settings. Cells include the
+buffers of timing repair, hold buffers those of both hold repairs.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| sgb_tree_level | 20,661 | 7,350.3 | -226.3 ps | -35.3 ps | 602 | 0 | 0 | 035b435 | fails setup and hold after three attempts, figures of the second (K43) |
+| sgb_tree_level | 19,456 after global routing | | 0.7 ps after global routing | 9.9 ps after global routing | 581 | | | 7ea5499 | fails after two attempts with the current settings, the first stopped in global routing with 23 overflowing edges at a 20 % derate, the second stopped in detailed routing with 2 violations left; macro clocks outside the register arrivals (K43, K50) |
 | sgb_leaf_reduce | 79,014 | 51,748.9 | 111.9 ps | 8.8 ps | 8,485 | 0 | 0 | 77bfa5a | pass |
-| sgb_context_mgr.rest | 54,511 | 40,941.8 | 26.1 ps | -17.2 ps | 7,998 | 0 | 0 | d5ded55 | fails hold at BC after two attempts, the first stopped by the out-of-memory killer in detailed routing (K47) |
+| sgb_context_mgr.rest | 56,080 after global routing | | -20.8 ps after global routing | 9.6 ps after global routing | 1,798 | | | 8f1cfe1 | first attempt with the current settings killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50) |
 | sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
 | sgb_fp_fma_bf16 | 6,022 | 669.6 | 116.2 ps | 18.7 ps | 230 | 0 | 0 | 212b18a | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
@@ -310,8 +319,26 @@ register and reached the resizer's buffer limit.
 | sgb_model_store | 5,231 | 586.7 | 441.8 ps | 14.6 ps | 549 | 0 | 0 | 6867092 | pass |
 | sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
 
-The layouts in the table pass or fail as stated, and the rest have not been run with this
-SDC. sgb_decision ran before the hold buffer limit returned to the
+The clock arrivals of the units and pieces with macros that have been laid out with the
+current settings are given in the following table, earliest to latest in ps. Neither layout
+reached the end of detailed routing, so the figures after CTS and after global routing are
+given. The units and pieces with macros that have not been laid out with the current
+settings are sgb_leaf_reduce, sgb_field_extractor.rest, sgb_feature_tables,
+sgb_context_ring, sgb_ingress_buffer and sgb_decision.
+
+| Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
+|---|---|---|---|---|---|
+| sgb_tree_level | CTS | 239.5 to 283.8 | 234.5 to 274.6 | 162.4 to 200.1 | 186.3 to 223.4 |
+| sgb_tree_level | global routing | 198.4 to 224.3 | 170.6 to 241.2 | 127.2 to 148.5 | 128.2 to 199.3 |
+| sgb_context_mgr.rest | CTS | 543.1 to 705.9 | 603.5 to 725.1 | 363.8 to 505.1 | 437.0 to 563.4 |
+| sgb_context_mgr.rest | global routing | 469.8 to 562.0 | 432.7 to 549.9 | 296.9 to 370.3 | 303.0 to 440.2 |
+
+The stock options of clock_tree_synthesis did not put the macros inside the register
+arrivals of both pieces (Known Issues, K50). Without the balancing step the tree level's
+macros fell inside only because its register arrivals spread over 124.5 ps, and the context
+manager piece's macros came up to 177.5 ps after its latest register.
+
+The layouts in the table pass or fail as stated. sgb_decision ran before the hold buffer limit returned to the
 resizer's default of 20 % of the instances, and sgb_ingress_parser before that and before the
 split path budgets, which do not apply to a whole unit. Both stayed below 20 %.
 
@@ -323,7 +350,7 @@ The worst hold path to an output (ecc_count_o[183], its register clocked at 96.8
 captured at the reference register's 98.9 ps and keeps 65.1 ps, where the earlier SDC
 captured it at 274 ps, the WC latency, and gave -110.0 ps. The layout took 2,781 hold buffers
 with a 20 ps repair margin, against 3,661 with the earlier SDC, a 50 ps margin and the RTL
-before its scrub pass and count outputs were registered. The 20 ps margin of syn/config.mk
+before its scrub pass and count outputs were registered. The earlier 20 ps margin
 left no negative hold slack after detailed routing in the layouts that pass, except
 sgb_ingress_buffer: there one clock wire to a leaf buffer came out of detailed routing about
 22 ps slower, and the path from the read hold register of its queue RAM to the fault_o
