@@ -142,10 +142,11 @@ pnr:
 # pins, and with a pin on every track its global routing ended with 23 overflowing
 # edges at 20%, all at the die edge beside the feature_i pins.
 routing_adjustment_sgb_tree_level := 0.05
-# sgb_regfile copies its 32 live counters into their snapshot registers, register to
-# register through an enable mux only, and those 1,024 paths are shorter than the 50 ps
-# hold uncertainty. CTS found 2,149 endpoints below the 10 ps target (the worst at
-# -19.5 ps) and reached the default limit with 3,272 hold buffers and +1.7 ps.
+# The cell library has no enable flop, so a register with an enable holds its value
+# through a mux from its own output, and that loop is shorter than the 50 ps hold
+# uncertainty. Most of sgb_regfile's registers are such counter and snapshot words
+# (1,280 snapshot and 768 counter bits among the endpoints below the 10 ps target),
+# and CTS reached the default limit with 3,272 hold buffers and +1.7 ps.
 hold_percent_sgb_regfile := 40
 
 # A unit whose hold slack at BC fell below zero in detailed routing with the repair
