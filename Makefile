@@ -145,7 +145,7 @@ routing_adjustment_sgb_tree_level := 0.05
 # The cell library has no enable flop, so a register with an enable holds its value
 # through a mux from its own output, and that loop is shorter than the 50 ps hold
 # uncertainty. Most of sgb_regfile's registers are such counter and snapshot words
-# (1,280 snapshot and 768 counter bits among the endpoints below the 10 ps target),
+# (1,280 snapshot and 768 counter bits below the 10 ps target before CTS),
 # and CTS reached the default limit with 3,272 hold buffers and +1.7 ps.
 hold_percent_sgb_regfile := 40
 
