@@ -278,12 +278,15 @@ Every unit and piece is laid out with the settings of syn/config.mk: a core util
 40 %, pins on M4 and M6 and on M5 and M7 with one track between pins, CTS with sink
 clustering and the tool's balancing of the macro clock tree against the register tree, and
 a hold repair target (HOLD_SLACK_MARGIN) of 10 ps, below the 12.5 ps of hold slack that a
-register fed from an input port can have. Three take settings of their own from the
+register fed from an input port can have. Four take settings of their own from the
 Makefile: sgb_tree_level a global routing derate of 5 % instead of 25 %, because with a pin
 on every track its global routing overflowed at 20 % beside the feature_i pins;
 sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
-place for its 18 program table macros; and sgb_ingress_buffer a hold repair target of 30 ps,
-because 20 ps left -2.3 ps at BC after detailed routing.
+place for its 18 program table macros; sgb_regfile a hold buffer limit of 40 % of the
+instances instead of 20 %, because most of its registers are counter and snapshot words with
+an enable, which the cell library builds as a mux from the register's own output, and that
+loop is shorter than the 50 ps hold uncertainty; and sgb_ingress_buffer a hold repair target
+of 30 ps, because 20 ps left -2.3 ps at BC after detailed routing.
 
 These settings hold from revision 8f1cfe1 on. The following table gives the latest layout of
 each unit and piece by make pnr-unit UNIT=name at the revision named. A layout before
@@ -312,7 +315,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_context_ring | | | | | | | | | not run with this SDC |
 | sgb_fp_mul_bf16 | 2,694 | 296.9 | 544.8 ps | 17.1 ps | 13 | 0 | 0 | 1adae1f | pass |
 | sgb_error_mgr.rest | | | | | | | | | not run with this SDC |
-| sgb_regfile | | | | 13.8 ps in CTS | 6,554 in CTS | | | 6a4715d | fails after two attempts, both stopped in CTS at the hold buffer limit (K2) |
+| sgb_regfile | 20,685 | 2,608.6 | 980.7 ps | 4.9 ps | 4,330 | 0 | 0 | 16e3d20 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_msg_framer | 25,736 | 2,960.5 | 241.0 ps | 14.9 ps | 3,873 | 0 | 0 | ecc5f07 | pass |
 | sgb_ingress_parser | 25,205 | 3,115.1 | 45.3 ps | 15.0 ps | 3,371 | 0 | 0 | 02f9637 | pass |
 | sgb_ingress_buffer | 9,882 | 2,622.5 | 879.0 ps | 15.5 ps | 1,120 | 0 | 0 | d5ded55 | pass at the second attempt, with a hold repair target of 30 ps; the first, at 20 ps, kept -2.3 ps at BC |
