@@ -99,14 +99,14 @@ failure, so it does not fail the run.
 |        | variants with heartbeats or two held quote packets did not   | it 205 times and the proofs leaf_token and     |
 |        | reach it.                                                    | tree_token cover the credit rule.              |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K46    | sgb_tree_array.rest fails after two attempts with the        | Not measured: the run stopped before CTS wrote |
-|        | current SDC (make pnr-unit UNIT=sgb_tree_array.rest). The    | its skew report, so whether the hold           |
-|        | first stopped in pin placement: 8,344 pins for the 3,924     | violations come from clock skew across the die |
-|        | places of a 382.8 um die perimeter at 40 % utilization. The  | that 8 % utilization makes, or from port       |
-|        | second, at 8 % utilization, placed 35,206 instances with     | paths, was not found out. A third attempt      |
-|        | setup slack 13.8 ps and hold slack -18.5 ps, and stopped in  | would raise the hold buffer limit              |
-|        | CTS when the hold repair reached the resizer's limit of 20 % | (hold_percent_UNIT) or place the pins on a     |
-|        | of the instances with 7,180 hold buffers. CTS had found hold | smaller die with more pin layers.              |
+| K46    | sgb_tree_array.rest failed twice with the earlier flow       | Not measured: the run stopped before CTS wrote |
+|        | settings (make pnr-unit UNIT=sgb_tree_array.rest). The first | its skew report, so whether the hold           |
+|        | stopped in pin placement: 8,344 pins for the 3,924 places of | violations come from clock skew across the die |
+|        | a 382.8 um die perimeter at 40 % utilization. The second, at | that 8 % utilization makes, or from port       |
+|        | 8 % utilization, placed 35,206 instances with setup slack    | paths, was not found out. The current settings |
+|        | 13.8 ps and hold slack -18.5 ps, and stopped in CTS when the | place the pins on two layer pairs at 40 %      |
+|        | hold repair reached the resizer's limit of 20 % of the       | utilization, and the piece has not yet been    |
+|        | instances with 7,180 hold buffers. CTS had found hold        | laid out with them.                            |
 |        | violations at 5,136 endpoints (worst -116.5 ps, total        |                                                |
 |        | -30,687 ps), and -78.3 ps was left (total -2,854 ps) at the  |                                                |
 |        | fault candidate register u_faults/cand_q[118]; the worst     |                                                |
@@ -127,35 +127,36 @@ failure, so it does not fail the run.
 |        | macro. Its macro clock pins lie outside the register clock   |                                                |
 |        | arrivals after CTS and after global routing (K50).           |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K48    | sgb_feature_update.rest fails setup after two attempts with  | The budget of the stage path was set from      |
-|        | the current SDC (make pnr-unit                               | synthesis without wires, where this part took  |
-|        | UNIT=sgb_feature_update.rest). The first stopped in pin      | 329 ps; the stage select reaches about 2,000   |
-|        | placement: 3,981 pins on a die edge of 370.0 um that needs   | word bits of the 16 lanes across a die that    |
-|        | 382.2 um at 40 % utilization. The second, at 30 %, routed    | its pins size. Moving time from the lane's     |
-|        | every net with 0 DRC violations and hold slack 15.9 ps at    | part (1,673 ps at synthesis, 2,225 ps given)   |
-|        | BC, but kept setup slack -49.6 ps at WC (total -2,752.9 ps), | to this one, or a copy of the stage register   |
-|        | with 34,591 cells, 3,779.1 um2 and 2,947 hold buffers. The   | nearer the word selects, was not tried.        |
-|        | worst path runs from stage_i[5] through the stage select's   |                                                |
-|        | buffer tree (its last buffer drives 33 loads, with a wire of |                                                |
-|        | 74 ps) and the word select to lane_word_o[401]: 499.6 ps in  |                                                |
-|        | the 450 ps that the split path budget gives this part (input |                                                |
-|        | delay 400 ps, output delay 2,225 ps, 50 ps uncertainty).     |                                                |
+| K48    | sgb_feature_update.rest failed setup twice with the earlier  | The budget of the stage path was set from      |
+|        | flow settings (make pnr-unit UNIT=sgb_feature_update.rest).  | synthesis without wires, where this part took  |
+|        | The first stopped in pin placement: 3,981 pins on a die edge | 329 ps, and the stage select reached about     |
+|        | of 370.0 um that needs 382.2 um at 40 % utilization. The     | 2,000 word bits of the 16 lanes across a die   |
+|        | second, at 30 %, routed every net with 0 DRC violations and  | that its pins sized. The update now selects    |
+|        | hold slack 15.9 ps at BC, but kept setup slack -49.6 ps at   | its words on copies of the stage bits of its   |
+|        | WC (total -2,752.9 ps), with 34,591 cells, 3,779.1 um2 and   | own, one per state word, and its split path    |
+|        | 2,947 hold buffers. The worst path runs from stage_i[5]      | budgets were set again from the synthesized    |
+|        | through the stage select's buffer tree (its last buffer      | delays of both sides (README, Port delays and  |
+|        | drives 33 loads, with a wire of 74 ps) and the word select   | split paths). The piece has not been laid out  |
+|        | to lane_word_o[401]: 499.6 ps in the 450 ps that the split   | since.                                         |
+|        | path budget gives this part (input delay 400 ps, output      |                                                |
+|        | delay 2,225 ps, 50 ps uncertainty).                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K49    | sgb_feature_unit.rest fails after two attempts with the      | The piece is mostly wiring between the update, |
-|        | current SDC (make pnr-unit UNIT=sgb_feature_unit.rest). The  | the 16 multipliers and the 16 lanes, and its   |
-|        | first stopped in pin placement: 10,832 pins on a die edge of | pins alone size its die to 6 % cell            |
-|        | 359.9 um that need 1,039.9 um at 40 % utilization. The       | utilization, so its paths cross long wires     |
-|        | second, at 4 %, placed the piece on a die of 78,530 um2 and  | that synthesis did not see, and the router's   |
-|        | was killed by the out-of-memory killer in detailed routing   | memory grows with the die. Laying out the      |
-|        | at 24.3 GB, alone on the machine with eight threads, after 1 | feature unit with the multipliers inside this  |
-|        | h 38 min. After global routing it had setup slack -161.2 ps  | piece, or a die with pins on more layers, was  |
-|        | at WC (total -53,495 ps) and hold slack 20.0 ps at BC, with  | not tried.                                     |
-|        | 46,779 cells and 6,944 hold buffers. The worst path runs     |                                                |
-|        | from update_ctrl[66] through the operand select to           |                                                |
-|        | g_product_9_u_mul_a_i[15]: 636.2 ps in the 475 ps that the   |                                                |
-|        | split path budget gives this part (input delay 1,125 ps,     |                                                |
-|        | output delay 1,475 ps, 50 ps uncertainty), of which 177.3 ps |                                                |
-|        | are wire delays and about 300 ps buffers.                    |                                                |
+| K49    | sgb_feature_unit.rest has not passed with the current flow   | The pins on two layer pairs let the cells size |
+|        | settings (make pnr-unit UNIT=sgb_feature_unit.rest). Its     | the die, which took the worst path from -161.2 |
+|        | first attempt placed the piece at 40 % utilization on a core | ps to +0.1 ps, but the operand select part     |
+|        | of 7,714 um2, and passed global routing with setup slack 0.1 | keeps no room for the wires of detailed        |
+|        | ps at WC and hold slack 10.1 ps at BC (31,553 cells, 46.9 %  | routing. Its budget still comes from           |
+|        | utilization, 2,820 hold buffers). Detailed routing was down  | synthesis. Setting it again from the placed    |
+|        | to one violation at its 41st iteration, and it was stopped   | delays of the program tables and the           |
+|        | in its 52nd iteration after 15 minutes without output, at    | multipliers, and the one remaining routing     |
+|        | 12.3 GB. The worst setup path after global routing runs from | violation, were not looked at.                 |
+|        | update_ctrl[95] through the operand select to                |                                                |
+|        | g_product_13_u_mul_a_i[25]: 474.9 ps in the 475 ps that the  |                                                |
+|        | split path budget gives this part. With the earlier settings |                                                |
+|        | it failed twice, first in pin placement and then, at 4 %     |                                                |
+|        | utilization on a core of 78,530 um2, out of memory at 24.3   |                                                |
+|        | GB in detailed routing with setup slack -161.2 ps after      |                                                |
+|        | global routing.                                              |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K50    | CTS does not clock the RAM macros within the clock arrivals  | CTS gives the macros a tree of their own with  |
 |        | of the registers with the stock clock_tree_synthesis         | a few sinks spread over the die, and its       |

@@ -310,7 +310,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_feature_tables | | | | | | | | 8d0e85e | first attempt stopped in macro placement (MPL-0040) at 40 % utilization; the second, at 30 %, has not been run (K2) |
 | sgb_feature_update.rest | 34,591 | 3,779.1 | -49.6 ps | 15.9 ps | 2,947 | 0 | 0 | ff8e641 | fails setup after two attempts, the first stopped in pin placement (K48) |
 | sgb_feature_results | 5,526 | 506.2 | 140.6 ps | 18.4 ps | 147 | 0 | 0 | 1adae1f | pass |
-| sgb_feature_unit.rest | 46,779 after global routing | | -161.2 ps after global routing | 20.0 ps after global routing | 6,944 | | | 6b75aa8 | fails after two attempts, the first stopped in pin placement, the second by the out-of-memory killer in detailed routing at 24.3 GB (K49) |
+| sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 0fcb3f9 | first attempt with the current settings stopped in its 52nd detailed routing iteration with one violation left, after 15 minutes without output (K49) |
 | sgb_field_lane | 3,842 | 415.8 | 55.7 ps | 17.1 ps | 201 | 0 | 0 | 1adae1f | pass |
 | sgb_context_ring | | | | | | | | | not run with this SDC |
 | sgb_fp_mul_bf16 | 2,694 | 296.9 | 544.8 ps | 17.1 ps | 13 | 0 | 0 | 1adae1f | pass |
