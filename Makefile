@@ -142,6 +142,9 @@ pnr:
 # pins, and with a pin on every track its global routing ended with 23 overflowing
 # edges at 20%, all at the die edge beside the feature_i pins.
 routing_adjustment_sgb_tree_level := 0.05
+# sgb_tree_array.rest ended global routing at 25% with 10 overflowing edges, all in a
+# strip along the die edge beside the pins of the feature vectors it sends to the levels.
+routing_adjustment_sgb_tree_array.rest := 0.10
 # The cell library has no enable flop, so a register with an enable holds its value
 # through a mux from its own output, and that loop is shorter than the 50 ps hold
 # uncertainty. Most of sgb_regfile's registers are such counter and snapshot words
