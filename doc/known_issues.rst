@@ -24,39 +24,29 @@ failure, so it does not fail the run.
 |        | back, where 250 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make pnr has not laid out every unit and piece with the      | A layout takes 5 minutes to 2 hours here, and  |
-|        | current SDC (port delays referenced to a register of the     | at most two run at a time, because a layout of |
-|        | unit, split path budgets). sgb_feature_lane,                 | about 60,000 cells takes about 18 GB of the    |
-|        | sgb_fp_fma_bf16, sgb_tree_lane.rest, sgb_feature_results,    | machine's 24; sgb_leaf_reduce peaked at 21.9   |
-|        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         | GB in detailed routing with four threads.      |
-|        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     | sgb_context_mgr.rest needs the machine alone:  |
-|        | sgb_model_store, sgb_msg_framer, sgb_ingress_buffer and      | its die, sized by 13 RAM macros, took 21.3 GB  |
-|        | sgb_ram_1r1w pass (README, Layout), sgb_ingress_buffer at    | in detailed routing with six threads, and      |
-|        | its second attempt with a hold repair target of 30 ps, after | sgb_feature_unit.rest ran out of memory at     |
-|        | the first kept -2.3 ps at BC, and sgb_ram_1r1w at its second | 24.3 GB (K49). The rest are laid out one at a  |
-|        | with a target of 10 ps. sgb_tree_level misses setup and hold | time.                                          |
-|        | after three attempts (K43), and sgb_tree_array.rest (K46),   |                                                |
-|        | sgb_context_mgr.rest (K47), sgb_feature_update.rest (K48)    |                                                |
-|        | and sgb_feature_unit.rest (K49) fail after two. sgb_regfile  |                                                |
-|        | stopped in CTS in both attempts when the hold repair reached |                                                |
-|        | its buffer limit: the first at the default 20 % with 3,278   |                                                |
-|        | hold buffers and -6.2 ps left, the second at 40 % with 6,554 |                                                |
-|        | hold buffers and +13.8 ps, which is no negative slack but    |                                                |
-|        | short of the repair target HOLD_SLACK_MARGIN of 20 ps, so    |                                                |
-|        | the flow stopped; a smaller margin was not tried. The first  |                                                |
-|        | attempt at sgb_eval_queue.rest stopped in pin placement with |                                                |
-|        | 8,891 pins on a die edge for 4,276, and the second, at 9 %   |                                                |
-|        | utilization, had setup slack -60.8 ps at WC and hold slack   |                                                |
-|        | 20.3 ps at BC after global routing (44,340 cells, 4,586 hold |                                                |
-|        | buffers) and had not finished detailed routing at this       |                                                |
-|        | revision. The first attempt at sgb_ram_1r1w stopped in CTS   |                                                |
-|        | at the resizer's hold buffer limit (9,755 hold buffers,      |                                                |
-|        | 10,950 endpoints below the repair target of 20 ps, the worst |                                                |
-|        | at -8.2 ps before repair). The first attempt at              |                                                |
-|        | sgb_feature_tables stopped in macro placement (MPL-0040);    |                                                |
-|        | the second, at 30 % utilization, has not been run. Not laid  |                                                |
-|        | out with the current SDC: sgb_context_ring and               |                                                |
-|        | sgb_error_mgr.rest.                                          |                                                |
+| K2     | make pnr has not laid out every unit and piece with the      | A layout takes 10 minutes to 2 hours here, and |
+|        | current flow settings (pins on two layer pairs at every      | two run side by side only when their           |
+|        | track, 40 % utilization, CTS with the macro tree balanced    | synthesized cells add up to under 40,000,      |
+|        | against the register tree, a hold repair target of 10 ps,    | because a layout of about 60,000 cells takes   |
+|        | from revision 8f1cfe1). With them, sgb_regfile passes.       | about 18 GB of the machine's 24.               |
+|        | sgb_tree_level fails after two attempts (K43). The first     | sgb_context_mgr.rest needs the machine alone   |
+|        | attempts at sgb_context_mgr.rest (K47) and                   | (19.3 GB in detailed routing when it was       |
+|        | sgb_feature_unit.rest (K49) did not finish detailed routing, | killed). The new settings apply to every unit  |
+|        | and sgb_tree_array.rest's second attempt had not finished    | and piece, so each is to be laid out again,    |
+|        | (K46). Every unit and piece with macros fails the clock      | about ten hours of machine time.               |
+|        | arrival check of make pnr (K50). The other units and pieces  |                                                |
+|        | have been laid out only with the earlier settings. Of those, |                                                |
+|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_tree_lane.rest,       |                                                |
+|        | sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16,        |                                                |
+|        | sgb_ingress_parser, sgb_decision, sgb_leaf_reduce,           |                                                |
+|        | sgb_field_extractor.rest, sgb_model_store, sgb_msg_framer,   |                                                |
+|        | sgb_ingress_buffer and sgb_ram_1r1w passed,                  |                                                |
+|        | sgb_feature_update.rest failed (K48), sgb_eval_queue.rest    |                                                |
+|        | and sgb_feature_tables did not finish, and sgb_context_ring  |                                                |
+|        | and sgb_error_mgr.rest were not run. The split path budgets  |                                                |
+|        | of the feature lane, FMA and feature register pieces changed |                                                |
+|        | with the stage copies of the update and have not been laid   |                                                |
+|        | out.                                                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
