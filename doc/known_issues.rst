@@ -28,25 +28,26 @@ failure, so it does not fail the run.
 |        | current flow settings (pins on two layer pairs at every      | two run side by side only when their           |
 |        | track, 40 % utilization, CTS with the macro tree balanced    | synthesized cells add up to under 40,000,      |
 |        | against the register tree, a hold repair target of 10 ps,    | because a layout of about 60,000 cells takes   |
-|        | from revision 8f1cfe1). With them, sgb_regfile passes.       | about 18 GB of the machine's 24.               |
-|        | sgb_tree_level fails after two attempts (K43). The first     | sgb_context_mgr.rest needs the machine alone   |
-|        | attempts at sgb_context_mgr.rest (K47) and                   | (19.3 GB in detailed routing when it was       |
-|        | sgb_feature_unit.rest (K49) did not finish detailed routing, | killed). The new settings apply to every unit  |
-|        | and sgb_tree_array.rest's second attempt had not finished    | and piece, so each is to be laid out again,    |
-|        | (K46). Every unit and piece with macros fails the clock      | about ten hours of machine time.               |
-|        | arrival check of make pnr (K50). The other units and pieces  |                                                |
-|        | have been laid out only with the earlier settings. Of those, |                                                |
-|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_tree_lane.rest,       |                                                |
-|        | sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16,        |                                                |
-|        | sgb_ingress_parser, sgb_decision, sgb_leaf_reduce,           |                                                |
-|        | sgb_field_extractor.rest, sgb_model_store, sgb_msg_framer,   |                                                |
-|        | sgb_ingress_buffer and sgb_ram_1r1w passed,                  |                                                |
-|        | sgb_feature_update.rest failed (K48), sgb_eval_queue.rest    |                                                |
-|        | and sgb_feature_tables did not finish, and sgb_context_ring  |                                                |
-|        | and sgb_error_mgr.rest were not run. The split path budgets  |                                                |
-|        | of the feature lane, FMA and feature register pieces changed |                                                |
-|        | with the stage copies of the update and have not been laid   |                                                |
-|        | out.                                                         |                                                |
+|        | from revision 8f1cfe1). With them, sgb_regfile and           | about 18 GB of the machine's 24.               |
+|        | sgb_tree_array.rest pass, the second at its second attempt   | sgb_context_mgr.rest needs the machine alone   |
+|        | with a global routing derate of 10 %. sgb_tree_level fails   | (19.3 GB in detailed routing when it was       |
+|        | after two attempts (K43). The first attempts at              | killed). The new settings apply to every unit  |
+|        | sgb_context_mgr.rest (K47) and sgb_feature_unit.rest (K49)   | and piece, so each is to be laid out again,    |
+|        | did not finish detailed routing, and the first attempt at    | about ten hours of machine time.               |
+|        | sgb_eval_queue.rest had not finished. Every unit and piece   |                                                |
+|        | with macros fails the clock arrival check of make pnr (K50). |                                                |
+|        | The other units and pieces have been laid out only with the  |                                                |
+|        | earlier settings. Of those, sgb_feature_lane,                |                                                |
+|        | sgb_fp_fma_bf16, sgb_tree_lane.rest, sgb_feature_results,    |                                                |
+|        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         |                                                |
+|        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     |                                                |
+|        | sgb_model_store, sgb_msg_framer, sgb_ingress_buffer and      |                                                |
+|        | sgb_ram_1r1w passed, sgb_feature_update.rest failed (K48),   |                                                |
+|        | sgb_eval_queue.rest and sgb_feature_tables did not finish,   |                                                |
+|        | and sgb_context_ring and sgb_error_mgr.rest were not run.    |                                                |
+|        | The split path budgets of the feature lane, FMA and feature  |                                                |
+|        | register pieces changed with the stage copies of the update  |                                                |
+|        | and have not been laid out.                                  |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -88,20 +89,6 @@ failure, so it does not fail the run.
 |        | hit once in each of its three bursts of short packets, and   | at the ports. The tree_lane unit test reaches  |
 |        | variants with heartbeats or two held quote packets did not   | it 205 times and the proofs leaf_token and     |
 |        | reach it.                                                    | tree_token cover the credit rule.              |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K46    | sgb_tree_array.rest failed twice with the earlier flow       | Not measured: the run stopped before CTS wrote |
-|        | settings (make pnr-unit UNIT=sgb_tree_array.rest). The first | its skew report, so whether the hold           |
-|        | stopped in pin placement: 8,344 pins for the 3,924 places of | violations come from clock skew across the die |
-|        | a 382.8 um die perimeter at 40 % utilization. The second, at | that 8 % utilization makes, or from port       |
-|        | 8 % utilization, placed 35,206 instances with setup slack    | paths, was not found out. The current settings |
-|        | 13.8 ps and hold slack -18.5 ps, and stopped in CTS when the | place the pins on two layer pairs at 40 %      |
-|        | hold repair reached the resizer's limit of 20 % of the       | utilization, and the piece has not yet been    |
-|        | instances with 7,180 hold buffers. CTS had found hold        | laid out with them.                            |
-|        | violations at 5,136 endpoints (worst -116.5 ps, total        |                                                |
-|        | -30,687 ps), and -78.3 ps was left (total -2,854 ps) at the  |                                                |
-|        | fault candidate register u_faults/cand_q[118]; the worst     |                                                |
-|        | slack stayed at -79.5 ps from the repair's 50th iteration    |                                                |
-|        | on.                                                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K47    | sgb_context_mgr.rest has not been laid out to the end with   | The hold repair pads the port paths into the   |
 |        | the current flow settings (make pnr-unit                     | macros, which are clocked up to 70 ps after    |
