@@ -34,20 +34,23 @@ failure, so it does not fail the run.
 |        | after two attempts (K43). The first attempts at              | killed). The new settings apply to every unit  |
 |        | sgb_context_mgr.rest (K47) and sgb_feature_unit.rest (K49)   | and piece, so each is to be laid out again,    |
 |        | did not finish detailed routing, and the first attempt at    | about ten hours of machine time.               |
-|        | sgb_eval_queue.rest had not finished. Every unit and piece   |                                                |
-|        | with macros fails the clock arrival check of make pnr (K50). |                                                |
-|        | The other units and pieces have been laid out only with the  |                                                |
-|        | earlier settings. Of those, sgb_feature_lane,                |                                                |
-|        | sgb_fp_fma_bf16, sgb_tree_lane.rest, sgb_feature_results,    |                                                |
-|        | sgb_field_lane, sgb_fp_mul_bf16, sgb_ingress_parser,         |                                                |
-|        | sgb_decision, sgb_leaf_reduce, sgb_field_extractor.rest,     |                                                |
-|        | sgb_model_store, sgb_msg_framer, sgb_ingress_buffer and      |                                                |
-|        | sgb_ram_1r1w passed, sgb_feature_update.rest failed (K48),   |                                                |
-|        | sgb_eval_queue.rest and sgb_feature_tables did not finish,   |                                                |
-|        | and sgb_context_ring and sgb_error_mgr.rest were not run.    |                                                |
-|        | The split path budgets of the feature lane, FMA and feature  |                                                |
-|        | register pieces changed with the stage copies of the update  |                                                |
-|        | and have not been laid out.                                  |                                                |
+|        | sgb_eval_queue.rest passed global routing with setup slack   |                                                |
+|        | 110.5 ps and hold slack 10.4 ps (36,075 cells) and was       |                                                |
+|        | stopped in its 59th detailed routing iteration with two      |                                                |
+|        | violations left. Every unit and piece with macros fails the  |                                                |
+|        | clock arrival check of make pnr (K50). The other units and   |                                                |
+|        | pieces have been laid out only with the earlier settings. Of |                                                |
+|        | those, sgb_feature_lane, sgb_fp_fma_bf16,                    |                                                |
+|        | sgb_tree_lane.rest, sgb_feature_results, sgb_field_lane,     |                                                |
+|        | sgb_fp_mul_bf16, sgb_ingress_parser, sgb_decision,           |                                                |
+|        | sgb_leaf_reduce, sgb_field_extractor.rest, sgb_model_store,  |                                                |
+|        | sgb_msg_framer, sgb_ingress_buffer and sgb_ram_1r1w passed,  |                                                |
+|        | sgb_feature_update.rest failed (K48), sgb_eval_queue.rest    |                                                |
+|        | and sgb_feature_tables did not finish, and sgb_context_ring  |                                                |
+|        | and sgb_error_mgr.rest were not run. The split path budgets  |                                                |
+|        | of the feature lane, FMA and feature register pieces changed |                                                |
+|        | with the stage copies of the update and have not been laid   |                                                |
+|        | out.                                                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |

@@ -229,7 +229,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings sgb_regfile and sgb_tree_array.rest pass, sgb_tree_level fails after two attempts, the first attempts at sgb_context_mgr.rest and sgb_feature_unit.rest did not finish detailed routing, the first attempt at sgb_eval_queue.rest had not finished, and every unit and piece with macros fails the clock arrival check. With the earlier settings 14 of 24 units and pieces passed (Layout, below; Known Issues, K2, K43, K47, K48, K49 and K50) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings sgb_regfile and sgb_tree_array.rest pass, sgb_tree_level fails after two attempts, the first attempts at sgb_context_mgr.rest and sgb_feature_unit.rest did not finish detailed routing, sgb_eval_queue.rest was stopped in detailed routing with two violations left, and every unit and piece with macros fails the clock arrival check. With the earlier settings 14 of 24 units and pieces passed (Layout, below; Known Issues, K2, K43, K47, K48, K49 and K50) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -304,7 +304,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
 | sgb_fp_fma_bf16 | 6,022 | 669.6 | 116.2 ps | 18.7 ps | 230 | 0 | 0 | 212b18a | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
-| sgb_eval_queue.rest | 44,340 after global routing | | -60.8 ps after global routing | 20.3 ps after global routing | 4,586 | | | f9f93df | second attempt not finished in detailed routing at this revision, the first stopped in pin placement (K2) |
+| sgb_eval_queue.rest | 36,075 after global routing | | 110.5 ps after global routing | 10.4 ps after global routing | 2,352 | 2 when stopped | | 341a457 | first attempt with the current settings stopped in its 59th detailed routing iteration with two violations left (K2) |
 | sgb_tree_array.rest | 38,045 | 4,661.3 | 69.8 ps | 0.6 ps | 5,964 | 0 | 0 | 44337e4 | pass at the second attempt with the current settings, with a global routing derate of 10 %; the first, at 25 %, stopped in global routing with 10 overflowing edges beside the feature vector pins |
 | sgb_tree_lane.rest | 6,075 | 574.2 | 52.7 ps | 18.0 ps | 119 | 0 | 0 | 67667dc | pass |
 | sgb_ram_1r1w | 56,747 | 8,262.2 | 2.4 ps | 6.3 ps | 7,972 | 0 | 0 | aa35b00 | pass at the second attempt, with a hold repair target of 10 ps; the first, at 20 ps, stopped in CTS at the resizer's hold buffer limit with 9,755 hold buffers |
