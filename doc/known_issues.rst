@@ -93,19 +93,20 @@ failure, so it does not fail the run.
 |        | variants with heartbeats or two held quote packets did not   | it 205 times and the proofs leaf_token and     |
 |        | reach it.                                                    | tree_token cover the credit rule.              |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K47    | sgb_context_mgr.rest has not been laid out to the end with   | The hold repair pads the port paths into the   |
-|        | the current flow settings (make pnr-unit                     | macros, which are clocked up to 70 ps after    |
-|        | UNIT=sgb_context_mgr.rest). Its first attempt passed global  | the latest register at BC, and the padding     |
-|        | routing with setup slack -20.8 ps at WC and hold slack 9.6   | lands on the short part of the split path. A   |
-|        | ps at BC (56,080 cells, 41.5 % utilization, 1,798 hold       | second attempt alone takes about an hour, and  |
-|        | buffers) and was killed by the out-of-memory killer at 19.3  | its result fails the clock arrival check in    |
-|        | GB in detailed routing. It had been started beside the       | any case, so the machine time went to pieces   |
-|        | layout of sgb_tree_level, although it needs the machine      | without macros.                                |
-|        | alone. The worst setup path runs from the cut port           |                                                |
-|        | state_write_ctx[177] through five hold buffers (about 150    |                                                |
-|        | ps) and the ECC encoder to wd_in[194] of the first state RAM |                                                |
-|        | macro. Its macro clock pins lie outside the register clock   |                                                |
-|        | arrivals after CTS and after global routing (K50).           |                                                |
+| K47    | sgb_context_mgr.rest fails setup after two attempts with the | The hold repair pads the port paths into the   |
+|        | current flow settings (make pnr-unit                         | macros, whose clock pins are not balanced with |
+|        | UNIT=sgb_context_mgr.rest). The first was killed by the      | the registers (K50), and the padding lands on  |
+|        | out-of-memory killer in detailed routing beside another      | the short part of the split path. Both         |
+|        | layout, after global routing with setup slack -20.8 ps at    | attempts ran with the same settings, so the    |
+|        | WC. The second, alone on the machine at revision 6f558cc,    | fix is the clock decision of K50, not a third  |
+|        | routed every net with 0 DRC violations and hold slack 3.3 ps | attempt.                                       |
+|        | at BC, and kept setup slack -58.4 ps at WC (total -291.3     |                                                |
+|        | ps), with 56,080 cells, 41.5 % utilization and 1,798 hold    |                                                |
+|        | buffers; its peak was 22.5 GB. The worst path runs from the  |                                                |
+|        | cut port state_write_ctx[20] through eleven hold buffers     |                                                |
+|        | (about 330 ps) and the epoch ECC encoder to wd_in of a state |                                                |
+|        | RAM macro. Its macro clock pins lie outside the register     |                                                |
+|        | clock arrivals after CTS and after detailed routing (K50).   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K48    | sgb_feature_update.rest failed setup twice with the earlier  | The budget of the stage path was set from      |
 |        | flow settings (make pnr-unit UNIT=sgb_feature_update.rest).  | synthesis without wires, where this part took  |

@@ -300,7 +300,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 |---|---|---|---|---|---|---|---|---|---|
 | sgb_tree_level | 19,456 after global routing | | 0.7 ps after global routing | 9.9 ps after global routing | 581 | | | 7ea5499 | fails after two attempts with the current settings, the first stopped in global routing with 23 overflowing edges at a 20 % derate, the second stopped in detailed routing with 2 violations left; macro clocks outside the register arrivals (K43, K50) |
 | sgb_leaf_reduce | 79,014 | 51,748.9 | 111.9 ps | 8.8 ps | 8,485 | 0 | 0 | 77bfa5a | pass |
-| sgb_context_mgr.rest | 56,080 after global routing | | -20.8 ps after global routing | 9.6 ps after global routing | 1,798 | | | 8f1cfe1 | first attempt with the current settings killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50) |
+| sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50) |
 | sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
 | sgb_fp_fma_bf16 | 6,022 | 669.6 | 116.2 ps | 18.7 ps | 230 | 0 | 0 | 212b18a | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
@@ -335,7 +335,7 @@ sgb_context_ring, sgb_ingress_buffer and sgb_decision.
 | sgb_tree_level | CTS | 239.5 to 283.8 | 234.5 to 274.6 | 162.4 to 200.1 | 186.3 to 223.4 |
 | sgb_tree_level | global routing | 198.4 to 224.3 | 170.6 to 241.2 | 127.2 to 148.5 | 128.2 to 199.3 |
 | sgb_context_mgr.rest | CTS | 543.1 to 705.9 | 603.5 to 725.1 | 363.8 to 505.1 | 437.0 to 563.4 |
-| sgb_context_mgr.rest | global routing | 469.8 to 562.0 | 432.7 to 549.9 | 296.9 to 370.3 | 303.0 to 440.2 |
+| sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
 
 The stock options of clock_tree_synthesis did not put the macros inside the register
 arrivals of both pieces (Known Issues, K50). Without the balancing step the tree level's
