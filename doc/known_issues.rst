@@ -122,22 +122,27 @@ failure, so it does not fail the run.
 |        | path budget gives this part (input delay 400 ps, output      |                                                |
 |        | delay 2,225 ps, 50 ps uncertainty).                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K49    | sgb_feature_unit.rest has not passed with the current flow   | The pins on two layer pairs let the cells size |
-|        | settings (make pnr-unit UNIT=sgb_feature_unit.rest). Its     | the die, which took the worst path from -161.2 |
-|        | first attempt placed the piece at 40 % utilization on a core | ps to +0.1 ps, but the operand select part     |
-|        | of 7,714 um2, and passed global routing with setup slack 0.1 | keeps no room for the wires of detailed        |
-|        | ps at WC and hold slack 10.1 ps at BC (31,553 cells, 46.9 %  | routing. Its budget still comes from           |
-|        | utilization, 2,820 hold buffers). Detailed routing was down  | synthesis. Setting it again from the placed    |
-|        | to one violation at its 41st iteration, and it was stopped   | delays of the program tables and the           |
-|        | in its 52nd iteration after 15 minutes without output, at    | multipliers, and the one remaining routing     |
-|        | 12.3 GB. The worst setup path after global routing runs from | violation, were not looked at.                 |
-|        | update_ctrl[95] through the operand select to                |                                                |
-|        | g_product_13_u_mul_a_i[25]: 474.9 ps in the 475 ps that the  |                                                |
-|        | split path budget gives this part. With the earlier settings |                                                |
-|        | it failed twice, first in pin placement and then, at 4 %     |                                                |
-|        | utilization on a core of 78,530 um2, out of memory at 24.3   |                                                |
-|        | GB in detailed routing with setup slack -161.2 ps after      |                                                |
-|        | global routing.                                              |                                                |
+| K49    | sgb_feature_unit.rest fails after two attempts with the      | The pins sit on every track of M4 and of M6    |
+|        | current flow settings (make pnr-unit                         | along the left edge, so a wire that cannot     |
+|        | UNIT=sgb_feature_unit.rest). Both placed the piece at 40 %   | leave on its own M4 track crosses the M6 pin   |
+|        | utilization on a core of 7,714 um2 and passed global routing | tracks. fld_i[470] has its M4 pin 0.45 um      |
+|        | with setup slack 0.1 ps at WC and hold slack 10.1 ps at BC   | below the short. Pins two tracks apart would   |
+|        | (31,553 cells, 46.9 % utilization, 2,820 hold buffers). Both | size this piece's die by its pins again, and   |
+|        | were stopped in detailed routing with one violation left:    | fewer cut ports would need another piece       |
+|        | the first in its 52nd iteration, the second (revision        | boundary; neither was tried. The operand       |
+|        | 6f558cc, six threads) in its 53rd, each after 10 to 15       | select part keeps no room for the wires of     |
+|        | minutes on one thread without output. The DRC reports of the | detailed routing, and its budget still comes   |
+|        | second, every five iterations from the 15th to the 50th,     | from synthesis.                                |
+|        | give the same violation: a short on M6 between the wire of   |                                                |
+|        | fld_i[470] and that of a front_coef_q pin (bits 412, 406 or  |                                                |
+|        | 473), 0.2 um from the left die edge. The worst setup path    |                                                |
+|        | after global routing runs from update_ctrl[95] through the   |                                                |
+|        | operand select to g_product_13_u_mul_a_i[25]: 474.9 ps in    |                                                |
+|        | the 475 ps that the split path budget gives this part. With  |                                                |
+|        | the earlier settings it failed twice, first in pin placement |                                                |
+|        | and then, at 4 % utilization on a core of 78,530 um2, out of |                                                |
+|        | memory at 24.3 GB in detailed routing with setup slack       |                                                |
+|        | -161.2 ps after global routing.                              |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K50    | CTS does not clock the RAM macros within the clock arrivals  | CTS gives the macros a tree of their own with  |
 |        | of the registers with the stock clock_tree_synthesis         | a few sinks spread over the die, and its       |

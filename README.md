@@ -301,26 +301,26 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_tree_level | 19,456 after global routing | | 0.7 ps after global routing | 9.9 ps after global routing | 581 | | | 7ea5499 | fails after two attempts with the current settings, the first stopped in global routing with 23 overflowing edges at a 20 % derate, the second stopped in detailed routing with 2 violations left; macro clocks outside the register arrivals (K43, K50) |
 | sgb_leaf_reduce | 79,014 | 51,748.9 | 111.9 ps | 8.8 ps | 8,485 | 0 | 0 | 77bfa5a | pass |
 | sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50) |
-| sgb_feature_lane | 9,882 | 970.5 | 172.2 ps | 19.0 ps | 223 | 0 | 0 | 479c89d | pass |
-| sgb_fp_fma_bf16 | 6,022 | 669.6 | 116.2 ps | 18.7 ps | 230 | 0 | 0 | 212b18a | pass |
+| sgb_feature_lane | 9,819 | 967.3 | 229.4 ps | 6.1 ps | 144 | 0 | 0 | 6f558cc | pass |
+| sgb_fp_fma_bf16 | 5,935 | 663.8 | 112.6 ps | 7.8 ps | 138 | 0 | 0 | 6f558cc | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
 | sgb_eval_queue.rest | 36,075 after global routing | | 110.5 ps after global routing | 10.4 ps after global routing | 2,352 | 2 when stopped | | 341a457 | first attempt with the current settings stopped in its 59th detailed routing iteration with two violations left (K2) |
 | sgb_tree_array.rest | 38,045 | 4,661.3 | 69.8 ps | 0.6 ps | 5,964 | 0 | 0 | 44337e4 | pass at the second attempt with the current settings, with a global routing derate of 10 %; the first, at 25 %, stopped in global routing with 10 overflowing edges beside the feature vector pins |
-| sgb_tree_lane.rest | 6,075 | 574.2 | 52.7 ps | 18.0 ps | 119 | 0 | 0 | 67667dc | pass |
+| sgb_tree_lane.rest | 5,840 | 561.5 | 67.5 ps | 10.5 ps | 17 | 0 | 0 | 44a5a65 | pass |
 | sgb_ram_1r1w | 56,747 | 8,262.2 | 2.4 ps | 6.3 ps | 7,972 | 0 | 0 | aa35b00 | pass at the second attempt, with a hold repair target of 10 ps; the first, at 20 ps, stopped in CTS at the resizer's hold buffer limit with 9,755 hold buffers |
 | sgb_feature_tables | | | | | | | | 8d0e85e | first attempt stopped in macro placement (MPL-0040) at 40 % utilization; the second, at 30 %, has not been run (K2) |
 | sgb_feature_update.rest | 34,591 | 3,779.1 | -49.6 ps | 15.9 ps | 2,947 | 0 | 0 | ff8e641 | fails setup after two attempts, the first stopped in pin placement (K48) |
-| sgb_feature_results | 5,526 | 506.2 | 140.6 ps | 18.4 ps | 147 | 0 | 0 | 1adae1f | pass |
-| sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 0fcb3f9 | first attempt with the current settings stopped in its 52nd detailed routing iteration with one violation left, after 15 minutes without output (K49) |
-| sgb_field_lane | 3,842 | 415.8 | 55.7 ps | 17.1 ps | 201 | 0 | 0 | 1adae1f | pass |
+| sgb_feature_results | 5,377 | 495.5 | 135.5 ps | 7.3 ps | 6 | 0 | 0 | 44a5a65 | pass |
+| sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49) |
+| sgb_field_lane | 3,776 | 411.3 | 105.6 ps | 7.2 ps | 134 | 0 | 0 | 44a5a65 | pass |
 | sgb_context_ring | | | | | | | | | not run with this SDC |
-| sgb_fp_mul_bf16 | 2,694 | 296.9 | 544.8 ps | 17.1 ps | 13 | 0 | 0 | 1adae1f | pass |
+| sgb_fp_mul_bf16 | 2,688 | 296.8 | 562.6 ps | 12.1 ps | 7 | 0 | 0 | 44a5a65 | pass |
 | sgb_error_mgr.rest | | | | | | | | | not run with this SDC |
 | sgb_regfile | 20,685 | 2,608.6 | 980.7 ps | 4.9 ps | 4,330 | 0 | 0 | 16e3d20 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_msg_framer | 25,736 | 2,960.5 | 241.0 ps | 14.9 ps | 3,873 | 0 | 0 | ecc5f07 | pass |
 | sgb_ingress_parser | 25,205 | 3,115.1 | 45.3 ps | 15.0 ps | 3,371 | 0 | 0 | 02f9637 | pass |
 | sgb_ingress_buffer | 9,882 | 2,622.5 | 879.0 ps | 15.5 ps | 1,120 | 0 | 0 | d5ded55 | pass at the second attempt, with a hold repair target of 30 ps; the first, at 20 ps, kept -2.3 ps at BC |
-| sgb_model_store | 5,231 | 586.7 | 441.8 ps | 14.6 ps | 549 | 0 | 0 | 6867092 | pass |
+| sgb_model_store | 4,927 | 563.9 | 482.8 ps | 5.5 ps | 247 | 0 | 0 | 44a5a65 | pass |
 | sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
 
 The clock arrivals of the units and pieces with macros that have been laid out with the
