@@ -70,6 +70,14 @@ export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
+# Detailed routing stops after 40 iterations instead of 64. The eight layouts of revisions
+# 6f558cc and 44a5a65 that routed without violations did so within ten. With a pin on
+# every track, sgb_feature_unit.rest kept one short beside its edge pins from the 15th
+# iteration on and then spent more than ten minutes on one thread in the 53rd; with the
+# limit such a layout ends with its violations in the DRC report and its timing read
+# after routing.
+export DETAILED_ROUTE_END_ITERATION = 40
+
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 
