@@ -175,3 +175,20 @@ failure, so it does not fail the run.
 |        | 6,736 hold buffers, and -macro_clustering_size 1 stopped CTS |                                                |
 |        | with a segmentation fault.                                   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K51    | sgb_eval_queue.rest fails after two attempts with the        | With a pin on every track of M4 and M6 and of  |
+|        | current flow settings (make pnr-unit                         | M5 and M7, a wire that cannot leave a pin on   |
+|        | UNIT=sgb_eval_queue.rest) on router DRC violations alone.    | its own track has to cross the pin tracks of   |
+|        | The second, at revision 1b4b217 on six threads, ended        | the other layer of the pair, and the router    |
+|        | detailed routing at its 40-iteration limit with 3            | did not resolve this within 40 iterations (in  |
+|        | violations, every net routed, setup slack 101.3 ps at WC and | the DRC reports of every fifth iteration from  |
+|        | hold slack 8.6 ps at BC (36,075 cells, 4,672.9 um2, 44.8 %   | the 15th on, every violation lies within 0.5   |
+|        | utilization, 2,352 hold buffers, 52 minutes, 15.1 GB). All   | um of the die edge, and from the 30th on all   |
+|        | three are shorts within 0.25 um of the die edge:             | are shorts). Pins two tracks apart would size  |
+|        | eval_i[1040] with stored_code[1090] on M5 at the top edge,   | these pieces' dies by their pins again (about  |
+|        | read_code[383] with stored_code[414] on M6 at the right      | four times the core area), and fewer cut ports |
+|        | edge, and head_feature_o[1909] with drop_instrument_o[6] on  | would need other piece boundaries; neither was |
+|        | M6 at the left edge. The first attempt was stopped in its    | tried.                                         |
+|        | 59th iteration with 2 violations left. sgb_feature_unit.rest |                                                |
+|        | (K49) ends the same way, and sgb_tree_level (K43) was        |                                                |
+|        | stopped with 2 violations left that were not read.           |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+

@@ -278,7 +278,9 @@ Every unit and piece is laid out with the settings of syn/config.mk: a core util
 40 %, pins on M4 and M6 and on M5 and M7 with one track between pins, CTS with sink
 clustering and the tool's balancing of the macro clock tree against the register tree, and
 a hold repair target (HOLD_SLACK_MARGIN) of 10 ps, below the 12.5 ps of hold slack that a
-register fed from an input port can have. Five take settings of their own from the
+register fed from an input port can have. Detailed routing stops after 40 iterations (from
+revision 1b4b217 on; the layouts from revision 6f558cc on that routed without violations did
+so within ten, so the limit changes only how a failing one ends). Five take settings of their own from the
 Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
 instead of 25 %, because with a pin on every track their global routing overflowed beside
 the pins of the feature vectors;
@@ -304,7 +306,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_feature_lane | 9,819 | 967.3 | 229.4 ps | 6.1 ps | 144 | 0 | 0 | 6f558cc | pass |
 | sgb_fp_fma_bf16 | 5,935 | 663.8 | 112.6 ps | 7.8 ps | 138 | 0 | 0 | 6f558cc | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
-| sgb_eval_queue.rest | 36,075 after global routing | | 110.5 ps after global routing | 10.4 ps after global routing | 2,352 | 2 when stopped | | 341a457 | first attempt with the current settings stopped in its 59th detailed routing iteration with two violations left (K2) |
+| sgb_eval_queue.rest | 36,075 | 4,672.9 | 101.3 ps | 8.6 ps | 2,352 | 3 | 0 | 1b4b217 | fails after two attempts with the current settings on 3 shorts at the die edge pins left after the 40-iteration limit; the first was stopped in its 59th iteration with 2 violations left (K51) |
 | sgb_tree_array.rest | 38,045 | 4,661.3 | 69.8 ps | 0.6 ps | 5,964 | 0 | 0 | 44337e4 | pass at the second attempt with the current settings, with a global routing derate of 10 %; the first, at 25 %, stopped in global routing with 10 overflowing edges beside the feature vector pins |
 | sgb_tree_lane.rest | 5,840 | 561.5 | 67.5 ps | 10.5 ps | 17 | 0 | 0 | 44a5a65 | pass |
 | sgb_ram_1r1w | 56,747 | 8,262.2 | 2.4 ps | 6.3 ps | 7,972 | 0 | 0 | aa35b00 | pass at the second attempt, with a hold repair target of 10 ps; the first, at 20 ps, stopped in CTS at the resizer's hold buffer limit with 9,755 hold buffers |
@@ -319,7 +321,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_regfile | 20,685 | 2,608.6 | 980.7 ps | 4.9 ps | 4,330 | 0 | 0 | 16e3d20 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_msg_framer | 25,736 | 2,960.5 | 241.0 ps | 14.9 ps | 3,873 | 0 | 0 | ecc5f07 | pass |
 | sgb_ingress_parser | 25,205 | 3,115.1 | 45.3 ps | 15.0 ps | 3,371 | 0 | 0 | 02f9637 | pass |
-| sgb_ingress_buffer | 9,882 | 2,622.5 | 879.0 ps | 15.5 ps | 1,120 | 0 | 0 | d5ded55 | pass at the second attempt, with a hold repair target of 30 ps; the first, at 20 ps, kept -2.3 ps at BC |
+| sgb_ingress_buffer | 9,710 | 2,610.1 | 888.2 ps | 25.4 ps | 951 | 0 | 0 | 44a5a65 | every net routed with no negative slack, with a hold repair target of 30 ps; macro clocks outside the register arrivals (K50) |
 | sgb_model_store | 4,927 | 563.9 | 482.8 ps | 5.5 ps | 247 | 0 | 0 | 44a5a65 | pass |
 | sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
 
