@@ -24,33 +24,27 @@ failure, so it does not fail the run.
 |        | back, where 250 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | make pnr has not laid out every unit and piece with the      | A layout takes 10 minutes to 2 hours here, and |
+| K2     | make pnr has not laid out every unit and piece with the      | A layout takes 3 minutes to an hour here, and  |
 |        | current flow settings (pins on two layer pairs at every      | two run side by side only when their           |
 |        | track, 40 % utilization, CTS with the macro tree balanced    | synthesized cells add up to under 40,000,      |
-|        | against the register tree, a hold repair target of 10 ps,    | because a layout of about 60,000 cells takes   |
-|        | from revision 8f1cfe1). With them, sgb_regfile and           | about 18 GB of the machine's 24.               |
-|        | sgb_tree_array.rest pass, the second at its second attempt   | sgb_context_mgr.rest needs the machine alone   |
-|        | with a global routing derate of 10 %. sgb_tree_level fails   | (19.3 GB in detailed routing when it was       |
-|        | after two attempts (K43). The first attempts at              | killed). The new settings apply to every unit  |
-|        | sgb_context_mgr.rest (K47) and sgb_feature_unit.rest (K49)   | and piece, so each is to be laid out again,    |
-|        | did not finish detailed routing, and the first attempt at    | about ten hours of machine time.               |
-|        | sgb_eval_queue.rest passed global routing with setup slack   |                                                |
-|        | 110.5 ps and hold slack 10.4 ps (36,075 cells) and was       |                                                |
-|        | stopped in its 59th detailed routing iteration with two      |                                                |
-|        | violations left. Every unit and piece with macros fails the  |                                                |
-|        | clock arrival check of make pnr (K50). The other units and   |                                                |
-|        | pieces have been laid out only with the earlier settings. Of |                                                |
-|        | those, sgb_feature_lane, sgb_fp_fma_bf16,                    |                                                |
-|        | sgb_tree_lane.rest, sgb_feature_results, sgb_field_lane,     |                                                |
-|        | sgb_fp_mul_bf16, sgb_ingress_parser, sgb_decision,           |                                                |
-|        | sgb_leaf_reduce, sgb_field_extractor.rest, sgb_model_store,  |                                                |
-|        | sgb_msg_framer, sgb_ingress_buffer and sgb_ram_1r1w passed,  |                                                |
-|        | sgb_feature_update.rest failed (K48), sgb_eval_queue.rest    |                                                |
-|        | and sgb_feature_tables did not finish, and sgb_context_ring  |                                                |
-|        | and sgb_error_mgr.rest were not run. The split path budgets  |                                                |
-|        | of the feature lane, FMA and feature register pieces changed |                                                |
-|        | with the stage copies of the update and have not been laid   |                                                |
-|        | out.                                                         |                                                |
+|        | against the register tree and a hold repair target of 10 ps  | because a layout of about 60,000 cells takes   |
+|        | from revision 8f1cfe1 on, and detailed routing limited to 40 | about 18 GB of the machine's 24;               |
+|        | iterations from 1b4b217 on). With them, sgb_regfile,         | sgb_context_mgr.rest peaked at 22.5 GB alone.  |
+|        | sgb_tree_array.rest, sgb_feature_update.rest,                | The nine left take about six hours of machine  |
+|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results,      | time.                                          |
+|        | sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16 and      |                                                |
+|        | sgb_model_store pass. sgb_tree_level (K43),                  |                                                |
+|        | sgb_context_mgr.rest (K47), sgb_feature_unit.rest (K49) and  |                                                |
+|        | sgb_eval_queue.rest (K51) fail after two attempts.           |                                                |
+|        | sgb_ingress_buffer routes every net with no violation and no |                                                |
+|        | negative slack and fails only the clock arrival check, as    |                                                |
+|        | every unit with macros does (K50). Not laid out with the     |                                                |
+|        | current settings: sgb_feature_tables, sgb_context_ring,      |                                                |
+|        | sgb_error_mgr.rest, sgb_leaf_reduce,                         |                                                |
+|        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_msg_framer,      |                                                |
+|        | sgb_ingress_parser and sgb_decision. Of these, the last six  |                                                |
+|        | passed with the earlier settings, sgb_feature_tables did not |                                                |
+|        | finish and the other two were not run.                       |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -107,20 +101,6 @@ failure, so it does not fail the run.
 |        | (about 330 ps) and the epoch ECC encoder to wd_in of a state |                                                |
 |        | RAM macro. Its macro clock pins lie outside the register     |                                                |
 |        | clock arrivals after CTS and after detailed routing (K50).   |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K48    | sgb_feature_update.rest failed setup twice with the earlier  | The budget of the stage path was set from      |
-|        | flow settings (make pnr-unit UNIT=sgb_feature_update.rest).  | synthesis without wires, where this part took  |
-|        | The first stopped in pin placement: 3,981 pins on a die edge | 329 ps, and the stage select reached about     |
-|        | of 370.0 um that needs 382.2 um at 40 % utilization. The     | 2,000 word bits of the 16 lanes across a die   |
-|        | second, at 30 %, routed every net with 0 DRC violations and  | that its pins sized. The update now selects    |
-|        | hold slack 15.9 ps at BC, but kept setup slack -49.6 ps at   | its words on copies of the stage bits of its   |
-|        | WC (total -2,752.9 ps), with 34,591 cells, 3,779.1 um2 and   | own, one per state word, and its split path    |
-|        | 2,947 hold buffers. The worst path runs from stage_i[5]      | budgets were set again from the synthesized    |
-|        | through the stage select's buffer tree (its last buffer      | delays of both sides (README, Port delays and  |
-|        | drives 33 loads, with a wire of 74 ps) and the word select   | split paths). The piece has not been laid out  |
-|        | to lane_word_o[401]: 499.6 ps in the 450 ps that the split   | since.                                         |
-|        | path budget gives this part (input delay 400 ps, output      |                                                |
-|        | delay 2,225 ps, 50 ps uncertainty).                          |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K49    | sgb_feature_unit.rest fails after two attempts with the      | The pins sit on every track of M4 and of M6    |
 |        | current flow settings (make pnr-unit                         | along the left edge, so a wire that cannot     |

@@ -229,7 +229,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings sgb_regfile and sgb_tree_array.rest pass, sgb_tree_level fails after two attempts, the first attempts at sgb_context_mgr.rest and sgb_feature_unit.rest did not finish detailed routing, sgb_eval_queue.rest was stopped in detailed routing with two violations left, and every unit and piece with macros fails the clock arrival check. With the earlier settings 14 of 24 units and pieces passed (Layout, below; Known Issues, K2, K43, K47, K48, K49 and K50) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings 10 of 24 units and pieces pass (sgb_regfile, sgb_tree_array.rest, sgb_feature_update.rest, sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results, sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16, sgb_model_store); sgb_tree_level, sgb_context_mgr.rest, sgb_feature_unit.rest and sgb_eval_queue.rest fail after two attempts; sgb_ingress_buffer meets routing and timing and fails the clock arrival check, as every unit and piece with macros does; nine have not been laid out with the current settings (Layout, below; Known Issues, K2, K43, K47, K49, K50 and K51) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -311,7 +311,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_tree_lane.rest | 5,840 | 561.5 | 67.5 ps | 10.5 ps | 17 | 0 | 0 | 44a5a65 | pass |
 | sgb_ram_1r1w | 56,747 | 8,262.2 | 2.4 ps | 6.3 ps | 7,972 | 0 | 0 | aa35b00 | pass at the second attempt, with a hold repair target of 10 ps; the first, at 20 ps, stopped in CTS at the resizer's hold buffer limit with 9,755 hold buffers |
 | sgb_feature_tables | | | | | | | | 8d0e85e | first attempt stopped in macro placement (MPL-0040) at 40 % utilization; the second, at 30 %, has not been run (K2) |
-| sgb_feature_update.rest | 34,591 | 3,779.1 | -49.6 ps | 15.9 ps | 2,947 | 0 | 0 | ff8e641 | fails setup after two attempts, the first stopped in pin placement (K48) |
+| sgb_feature_update.rest | 33,592 | 3,676.2 | 9.5 ps | 7.3 ps | 1,577 | 0 | 0 | 1b4b217 | pass, with the stage copies of its own (with the earlier settings and the RTL before them it failed setup twice, at -49.6 ps) |
 | sgb_feature_results | 5,377 | 495.5 | 135.5 ps | 7.3 ps | 6 | 0 | 0 | 44a5a65 | pass |
 | sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49) |
 | sgb_field_lane | 3,776 | 411.3 | 105.6 ps | 7.2 ps | 134 | 0 | 0 | 44a5a65 | pass |
@@ -326,11 +326,11 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_decision | 16,530 | 3,672.2 | 922.3 ps | 10.7 ps | 2,781 | 0 | 0 | 46c8d20 | pass |
 
 The clock arrivals of the units and pieces with macros that have been laid out with the
-current settings are given in the following table, earliest to latest in ps. Neither layout
-reached the end of detailed routing, so the figures after CTS and after global routing are
-given. The units and pieces with macros that have not been laid out with the current
-settings are sgb_leaf_reduce, sgb_field_extractor.rest, sgb_feature_tables,
-sgb_context_ring, sgb_ingress_buffer and sgb_decision.
+current settings are given in the following table, earliest to latest in ps, after CTS and
+after the last routing stage reached (global routing for sgb_tree_level, which was stopped in
+detailed routing). The units and pieces with macros that have not been laid out with the
+current settings are sgb_leaf_reduce, sgb_field_extractor.rest, sgb_feature_tables,
+sgb_context_ring and sgb_decision.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
 |---|---|---|---|---|---|
@@ -338,9 +338,12 @@ sgb_context_ring, sgb_ingress_buffer and sgb_decision.
 | sgb_tree_level | global routing | 198.4 to 224.3 | 170.6 to 241.2 | 127.2 to 148.5 | 128.2 to 199.3 |
 | sgb_context_mgr.rest | CTS | 543.1 to 705.9 | 603.5 to 725.1 | 363.8 to 505.1 | 437.0 to 563.4 |
 | sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
+| sgb_ingress_buffer | CTS | 183.5 to 208.7 | 191.6 to 210.2 | 117.0 to 137.3 | 130.7 to 146.8 |
+| sgb_ingress_buffer | detailed routing | 143.1 to 164.8 | 139.6 to 165.3 | 82.2 to 97.6 | 83.9 to 111.5 |
 
 The stock options of clock_tree_synthesis did not put the macros inside the register
-arrivals of both pieces (Known Issues, K50). Without the balancing step the tree level's
+arrivals of any of them (Known Issues, K50); sgb_ingress_buffer misses by at most 13.9 ps (BC,
+after detailed routing). Without the balancing step the tree level's
 macros fell inside only because its register arrivals spread over 124.5 ps, and the context
 manager piece's macros came up to 177.5 ps after its latest register.
 
