@@ -89,6 +89,9 @@ split_budget sgb_tree_lane.rest g_level_*_position output $level_address
 # unit port, unless that leaves the logic behind it less than 1.5 times its
 # delay or the port is the start of a path through a further cut. Each row
 # gives the time by which the signal must cross the cut, then the parts.
+# A row marked placed was set again where a piece missed on the cut: its parts
+# are the data delays and the clock skew of both sides on the routed layouts of
+# make pnr-unit at WC with extracted parasitics, shared by the same rules.
 
 # Tree array, evaluation queue and queue storage
 split_budget sgb_eval_queue.rest head_valid_o       output 2200 ;# by 875: queue 428, then array 140 to head_pop
@@ -239,6 +242,7 @@ split_budget sgb_context_mgr.rest drain_fault        input  2475 ;# by 2475: rin
 split_budget sgb_context_mgr.rest drain_ce_count     input  2475 ;# by 2475: ring 1,057, manager 259
 split_budget sgb_context_mgr.rest drain_ue_count     input  2475 ;# by 2475: ring 1,083, manager 240
 split_budget sgb_context_mgr.rest host_clear_done    input  2900 ;# by 2900: ring 85 after state_write_grant_i, manager 53
+split_budget sgb_context_mgr.rest drain_done         input  2400 ;# by 2400: ring 152 after state_write_grant_i, manager 166 (placed)
 split_budget sgb_context_mgr.rest epoch_partition    output 2700 ;# by 375: manager 159, then ring 315 to epoch_o
 split_budget sgb_context_mgr.rest epoch              input  1075 ;# by 1075: ring 315 after epoch_partition_i, manager 422
 split_budget sgb_context_mgr.rest init_done          output 2575 ;# by 500: manager 213, ring 21 to token_ready_o
@@ -253,7 +257,7 @@ split_budget sgb_context_mgr.rest scb_ue             input  1975 ;# by 1975: rin
 split_budget sgb_context_mgr.rest scb_read_ce_count  input  2500 ;# by 2500: ring 1,257, manager 258
 split_budget sgb_context_mgr.rest scb_read_ue_count  input  2525 ;# by 2525: ring 1,318, manager 239
 split_budget sgb_context_mgr.rest state_write_index  input  2250 ;# by 2250: ring 756, manager 379
-split_budget sgb_context_mgr.rest state_write_ctx    input  2025 ;# by 2025: ring 814, manager 489
+split_budget sgb_context_mgr.rest state_write_ctx    input  1700 ;# by 1700: ring 1,368, manager 1,108 (placed, shared 1.24 times each)
 split_budget sgb_context_mgr.rest state_write_poison input  2325 ;# by 2325: ring 659, manager 345
 split_budget sgb_context_mgr.rest ring_busy          input  2025 ;# by 2025: ring 721, manager 28 to busy_o
 split_budget sgb_context_ring probe_i              input  1175 ;# by 1175: manager 896 from the map RAM, ring 647, manager 793 (shared 1.32 times each)
@@ -270,6 +274,7 @@ split_budget sgb_context_ring drain_fault_o        output  600 ;# by 2475: ring 
 split_budget sgb_context_ring drain_ce_count_o     output  600 ;# by 2475: ring 1,057, manager 259
 split_budget sgb_context_ring drain_ue_count_o     output  600 ;# by 2475: ring 1,083, manager 240
 split_budget sgb_context_ring host_clear_done_o    output  175 ;# by 2900: ring 85 after state_write_grant_i, manager 53
+split_budget sgb_context_ring drain_done_o         output  675 ;# by 2400: ring 152 after state_write_grant_i, manager 166 (placed)
 split_budget sgb_context_ring epoch_partition_i    input   375 ;# by 375: manager 159, then ring 315 to epoch_o
 split_budget sgb_context_ring epoch_o              output 2000 ;# by 1075: ring 315 after epoch_partition_i, manager 422
 split_budget sgb_context_ring init_done_i          input   500 ;# by 500: manager 213, ring 21 to token_ready_o
@@ -284,7 +289,7 @@ split_budget sgb_context_ring read_ue_o            output 1100 ;# by 1975: ring 
 split_budget sgb_context_ring read_ce_count_o      output  575 ;# by 2500: ring 1,257, manager 258
 split_budget sgb_context_ring read_ue_count_o      output  550 ;# by 2525: ring 1,318, manager 239
 split_budget sgb_context_ring state_write_index_o  output  825 ;# by 2250: ring 756, manager 379
-split_budget sgb_context_ring state_write_ctx_o    output 1050 ;# by 2025: ring 814, manager 489
+split_budget sgb_context_ring state_write_ctx_o    output 1375 ;# by 1700: ring 1,368, manager 1,108 (placed, shared 1.24 times each)
 split_budget sgb_context_ring state_write_poison_o output  750 ;# by 2325: ring 659, manager 345
 split_budget sgb_context_ring busy_o               output 1050 ;# by 2025: ring 721, manager 28 to busy_o
 
