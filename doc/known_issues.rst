@@ -30,21 +30,24 @@ failure, so it does not fail the run.
 |        | against the register tree and a hold repair target of 10 ps  | because a layout of about 60,000 cells takes   |
 |        | from revision 8f1cfe1 on, and detailed routing limited to 40 | about 18 GB of the machine's 24;               |
 |        | iterations from 1b4b217 on). With them, sgb_regfile,         | sgb_context_mgr.rest peaked at 22.5 GB alone.  |
-|        | sgb_tree_array.rest, sgb_feature_update.rest,                | The nine left take about six hours of machine  |
-|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results,      | time.                                          |
-|        | sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16 and      |                                                |
+|        | sgb_tree_array.rest, sgb_feature_update.rest,                | The eight left and the second attempts at the  |
+|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results,      | context pieces take about six hours of machine |
+|        | sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16 and      | time.                                          |
 |        | sgb_model_store pass. sgb_tree_level (K43),                  |                                                |
 |        | sgb_context_mgr.rest (K47), sgb_feature_unit.rest (K49) and  |                                                |
-|        | sgb_eval_queue.rest (K51) fail after two attempts.           |                                                |
-|        | sgb_ingress_buffer routes every net with no violation and no |                                                |
-|        | negative slack and fails only the clock arrival check, as    |                                                |
-|        | every unit with macros does (K50). Not laid out with the     |                                                |
-|        | current settings: sgb_feature_tables, sgb_context_ring,      |                                                |
-|        | sgb_error_mgr.rest, sgb_leaf_reduce,                         |                                                |
+|        | sgb_eval_queue.rest (K51) fail after two attempts, and       |                                                |
+|        | sgb_context_ring (K52) failed its first. sgb_ingress_buffer  |                                                |
+|        | routes every net with no violation and no negative slack and |                                                |
+|        | fails only the clock arrival check, as every unit with       |                                                |
+|        | macros does (K50). Not laid out with the current settings:   |                                                |
+|        | sgb_feature_tables, sgb_error_mgr.rest, sgb_leaf_reduce,     |                                                |
 |        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_msg_framer,      |                                                |
 |        | sgb_ingress_parser and sgb_decision. Of these, the last six  |                                                |
 |        | passed with the earlier settings, sgb_feature_tables did not |                                                |
-|        | finish and the other two were not run.                       |                                                |
+|        | finish and sgb_error_mgr.rest was not run. The split path    |                                                |
+|        | rows of the context pieces' drain_done and state_write_ctx   |                                                |
+|        | were set from their routed layouts at revision 119f92d,      |                                                |
+|        | after both were laid out.                                    |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -90,13 +93,13 @@ failure, so it does not fail the run.
 | K47    | sgb_context_mgr.rest fails setup after two attempts with the | The hold repair pads the port paths into the   |
 |        | current flow settings (make pnr-unit                         | macros, whose clock pins are not balanced with |
 |        | UNIT=sgb_context_mgr.rest). The first was killed by the      | the registers (K50), and the padding lands on  |
-|        | out-of-memory killer in detailed routing beside another      | the short part of the split path. Both         |
-|        | layout, after global routing with setup slack -20.8 ps at    | attempts ran with the same settings, so the    |
-|        | WC. The second, alone on the machine at revision 6f558cc,    | fix is the clock decision of K50, not a third  |
-|        | routed every net with 0 DRC violations and hold slack 3.3 ps | attempt.                                       |
-|        | at BC, and kept setup slack -58.4 ps at WC (total -291.3     |                                                |
-|        | ps), with 56,080 cells, 41.5 % utilization and 1,798 hold    |                                                |
-|        | buffers; its peak was 22.5 GB. The worst path runs from the  |                                                |
+|        | out-of-memory killer in detailed routing beside another      | the short part of the split path. On the       |
+|        | layout, after global routing with setup slack -20.8 ps at    | routed layouts the ring's part of this path    |
+|        | WC. The second, alone on the machine at revision 6f558cc,    | takes 1,368 ps and the manager's 1,108 ps with |
+|        | routed every net with 0 DRC violations and hold slack 3.3 ps | its macro skew, so the split path row of       |
+|        | at BC, and kept setup slack -58.4 ps at WC (total -291.3     | state_write_ctx was set again from them (ring  |
+|        | ps), with 56,080 cells, 41.5 % utilization and 1,798 hold    | 1,700 ps, manager 1,375 ps, revision 119f92d). |
+|        | buffers; its peak was 22.5 GB. The worst path runs from the  | The piece has not been laid out with it.       |
 |        | cut port state_write_ctx[20] through eleven hold buffers     |                                                |
 |        | (about 330 ps) and the epoch ECC encoder to wd_in of a state |                                                |
 |        | RAM macro. Its macro clock pins lie outside the register     |                                                |
@@ -171,4 +174,16 @@ failure, so it does not fail the run.
 |        | 59th iteration with 2 violations left. sgb_feature_unit.rest |                                                |
 |        | (K49) ends the same way, and sgb_tree_level (K43) was        |                                                |
 |        | stopped with 2 violations left that were not read.           |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K52    | sgb_context_ring fails setup at its first attempt with the   | drain_done_o had no split path row and kept    |
+|        | current flow settings (make pnr-unit UNIT=sgb_context_ring,  | the 937.5 ps of a unit port, while             |
+|        | revision 07ed53c, five threads): every net routed with 0 DRC | state_write_grant_i arrives at 2,025 ps, so    |
+|        | violations and hold slack 6.1 ps at BC, and setup slack      | the ring's part was 112.5 ps. It now has a row |
+|        | -39.5 ps at WC (total -219.5 ps), with 52,021 cells, 9,157.7 | from the routed layouts of both pieces (ring   |
+|        | um2, 43.9 % utilization, 3,828 hold buffers, 36 minutes and  | 375 ps, manager 675 ps), with which OpenSTA    |
+|        | 15.9 GB. The worst path runs from the cut port               | gives this path +223.0 ps on the same routed   |
+|        | state_write_grant_i through the drain's grant gate (152 ps)  | layout. A second attempt has not been run.     |
+|        | to the cut port drain_done_o. Its macro clock pins lie       |                                                |
+|        | outside the register clock arrivals after CTS and after      |                                                |
+|        | detailed routing (K50).                                      |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

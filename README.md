@@ -125,6 +125,9 @@ less the uncertainty (3,075 ps). The parts are shared by the delays that OpenSTA
 the slow corner on the netlists of make synth-unit at reduced size. A short part gets twice
 its delay plus 50 ps, and the longest part keeps the rest. Where that would leave the
 longest part less than 1.5 times its delay, every part gets the same multiple of its own.
+Where a piece missed on a cut port, the rows of that path were set again by the same rules
+from the delays and clock skew of both sides on their routed layouts at WC (rows marked
+placed in the SDC; so far the context ring's drain_done_o and state_write_ctx_o).
 A connection made by an expression (the operand select of the multipliers, for example) is
 cut on a net named after the instance pin, such as g_product_0_u_mul_a_i. The split paths
 are given in the following table, in which a unit port counts as a part of 937.5 ps where a
@@ -147,9 +150,10 @@ path starts or ends there.
 | Program table fault and lane result (bad_o, value_o of the lane) | tables 2,650, unit 425, or lane 2,800, results 275 | 3,075 |
 | Message plan through a field lane and back (the plan bits of the lanes, raw_o, launch, value_o of the lane) | extractor 1,375, lane 975, extractor 725, or extractor 2,875, lane 200, or lane 1,950, extractor 187.5, unit port 937.5 | 3,075 |
 | Context probe through the ring (probe, probe_slot, newest_spec_o, newest_com_o, older_com_o, alloc) | manager 1,175, ring 850 or 975, manager 1,050 or 925, or manager 325 to alloc and ring 725 | 3,075 |
-| State write grant through the ring (state_write_grant, drain_fault_o, drain_ce_count_o, drain_ue_count_o, host_clear_done_o, tokens_done_o) | unit port 937.5 (wb_i), manager 1,087.5, ring 450, manager 600, or ring 300, manager 1,725, ring 1,050 | 3,075 |
+| State write grant through the ring (state_write_grant, drain_fault_o, drain_ce_count_o, drain_ue_count_o, host_clear_done_o, drain_done_o, tokens_done_o) | unit port 937.5 (wb_i), manager 1,087.5, ring 450, manager 600, or ring 375 and manager 675 by drain_done_o (from the routed layouts), or ring 300, manager 1,725, ring 1,050 | 3,075 |
 | Epoch select (epoch_partition, epoch_o) | manager 375, ring 700, manager 2,000 | 3,075 |
-| Other ring and manager signals (init_done, alloc_clear, alloc_lost, alloc_pkt_id, scb_read, full_o, drained_o, read_ctx_o, read_poison_o, read_ce_o, read_ue_o, read_ce_count_o, read_ue_count_o, state_write_index_o, state_write_ctx_o, state_write_poison_o, busy_o) | cut at 425 to 2,775 by the same rule | 3,075 |
+| Other ring and manager signals (init_done, alloc_clear, alloc_lost, alloc_pkt_id, scb_read, full_o, drained_o, read_ctx_o, read_poison_o, read_ce_o, read_ue_o, read_ce_count_o, read_ue_count_o, state_write_index_o, state_write_poison_o, busy_o) | cut at 425 to 2,775 by the same rule | 3,075 |
+| State write word from the ring's drain to the state RAM (state_write_ctx_o) | ring 1,700, manager 1,375, from the routed layouts (ring 1,368 ps, manager 1,108 ps with its macro clock skew, each 1.24 times) | 3,075 |
 
 The other cut ports meet only a register or a macro pin on the other side and keep the
 30 % of a unit port. In the tree array these are the head entry and token of the
@@ -163,7 +167,7 @@ feature programs of the result registers, take_item toward the tables and the mu
 programs, the update's after words and instrument, the results, the lane's valid, pass and
 missing flag, and the products. In the field extractor they are the two-beat window and
 the fraction width of a field lane, and in the context manager the allocated slot, read
-entry, tail index, clear pending, state write, drain done and injection done. The split
+entry, tail index, clear pending, state write and injection done. The split
 paths with the least room are the context probe through the ring (1.32 times the
 synthesized delay of each part), the program select of a feature lane (1.42 times) and the
 registers of the update through to a lane (1.43 times).
@@ -229,7 +233,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings 10 of 24 units and pieces pass (sgb_regfile, sgb_tree_array.rest, sgb_feature_update.rest, sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results, sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16, sgb_model_store); sgb_tree_level, sgb_context_mgr.rest, sgb_feature_unit.rest and sgb_eval_queue.rest fail after two attempts; sgb_ingress_buffer meets routing and timing and fails the clock arrival check, as every unit and piece with macros does; nine have not been laid out with the current settings (Layout, below; Known Issues, K2, K43, K47, K49, K50 and K51) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings 10 of 24 units and pieces pass (sgb_regfile, sgb_tree_array.rest, sgb_feature_update.rest, sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results, sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16, sgb_model_store); sgb_tree_level, sgb_context_mgr.rest, sgb_feature_unit.rest and sgb_eval_queue.rest fail after two attempts; sgb_context_ring fails setup at its first attempt on a cut port whose split path row was missing, since added; sgb_ingress_buffer meets routing and timing and fails the clock arrival check, as every unit and piece with macros does; eight have not been laid out with the current settings (Layout, below; Known Issues, K2, K43, K47, K49, K50, K51 and K52) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -302,7 +306,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 |---|---|---|---|---|---|---|---|---|---|
 | sgb_tree_level | 19,456 after global routing | | 0.7 ps after global routing | 9.9 ps after global routing | 581 | | | 7ea5499 | fails after two attempts with the current settings, the first stopped in global routing with 23 overflowing edges at a 20 % derate, the second stopped in detailed routing with 2 violations left; macro clocks outside the register arrivals (K43, K50) |
 | sgb_leaf_reduce | 79,014 | 51,748.9 | 111.9 ps | 8.8 ps | 8,485 | 0 | 0 | 77bfa5a | pass |
-| sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50) |
+| sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50); the state_write_ctx row has since been set from the routed layouts and the piece has not been laid out with it |
 | sgb_feature_lane | 9,819 | 967.3 | 229.4 ps | 6.1 ps | 144 | 0 | 0 | 6f558cc | pass |
 | sgb_fp_fma_bf16 | 5,935 | 663.8 | 112.6 ps | 7.8 ps | 138 | 0 | 0 | 6f558cc | pass |
 | sgb_field_extractor.rest | 53,049 | 6,836.2 | 9.1 ps | 12.0 ps | 8,934 | 0 | 0 | e4091e4 | pass |
@@ -315,7 +319,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_feature_results | 5,377 | 495.5 | 135.5 ps | 7.3 ps | 6 | 0 | 0 | 44a5a65 | pass |
 | sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49) |
 | sgb_field_lane | 3,776 | 411.3 | 105.6 ps | 7.2 ps | 134 | 0 | 0 | 44a5a65 | pass |
-| sgb_context_ring | | | | | | | | | not run with this SDC |
+| sgb_context_ring | 52,021 | 9,157.7 | -39.5 ps | 6.1 ps | 3,828 | 0 | 0 | 07ed53c | fails setup at the first attempt with the current settings, on state_write_grant_i to drain_done_o, which then had no split path row; with the rows set from this layout OpenSTA gives that path +223.0 ps on the same routed layout, which has not been made again; macro clocks outside the register arrivals (K52, K50) |
 | sgb_fp_mul_bf16 | 2,688 | 296.8 | 562.6 ps | 12.1 ps | 7 | 0 | 0 | 44a5a65 | pass |
 | sgb_error_mgr.rest | | | | | | | | | not run with this SDC |
 | sgb_regfile | 20,685 | 2,608.6 | 980.7 ps | 4.9 ps | 4,330 | 0 | 0 | 16e3d20 | pass, with a hold buffer limit of 40 % of the instances |
@@ -329,8 +333,8 @@ The clock arrivals of the units and pieces with macros that have been laid out w
 current settings are given in the following table, earliest to latest in ps, after CTS and
 after the last routing stage reached (global routing for sgb_tree_level, which was stopped in
 detailed routing). The units and pieces with macros that have not been laid out with the
-current settings are sgb_leaf_reduce, sgb_field_extractor.rest, sgb_feature_tables,
-sgb_context_ring and sgb_decision.
+current settings are sgb_leaf_reduce, sgb_field_extractor.rest, sgb_feature_tables and
+sgb_decision.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
 |---|---|---|---|---|---|
@@ -340,6 +344,8 @@ sgb_context_ring and sgb_decision.
 | sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
 | sgb_ingress_buffer | CTS | 183.5 to 208.7 | 191.6 to 210.2 | 117.0 to 137.3 | 130.7 to 146.8 |
 | sgb_ingress_buffer | detailed routing | 143.1 to 164.8 | 139.6 to 165.3 | 82.2 to 97.6 | 83.9 to 111.5 |
+| sgb_context_ring | CTS | 388.5 to 438.1 | 338.4 to 396.2 | 257.4 to 298.1 | 235.6 to 284.3 |
+| sgb_context_ring | detailed routing | 294.9 to 328.6 | 237.5 to 283.7 | 175.9 to 199.2 | 144.4 to 181.7 |
 
 The stock options of clock_tree_synthesis did not put the macros inside the register
 arrivals of any of them (Known Issues, K50); sgb_ingress_buffer misses by at most 13.9 ps (BC,
