@@ -282,10 +282,11 @@ Every unit and piece is laid out with the settings of syn/config.mk: a core util
 40 %, pins on M4 and M6 and on M5 and M7 with one track between pins, CTS with sink
 clustering and the tool's balancing of the macro clock tree against the register tree, and
 a hold repair target (HOLD_SLACK_MARGIN) of 10 ps, below the 12.5 ps of hold slack that a
-register fed from an input port can have. Detailed routing stops after 40 iterations (from
-revision 1b4b217 on; the layouts from revision 6f558cc on that routed without violations did
-so within ten, so the limit changes only how a failing one ends). Five take settings of their own from the
-Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
+register fed from an input port can have. Detailed routing stops after 40 iterations, from
+revision 1b4b217 on. The layouts from revision 6f558cc on that routed without violations did
+so within ten iterations, so for them the limit changes nothing; the iteration counts of the
+two earlier passes with the current settings, sgb_regfile and sgb_tree_array.rest, were not
+kept. Five units and pieces take settings of their own from the Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
 instead of 25 %, because with a pin on every track their global routing overflowed beside
 the pins of the feature vectors;
 sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
