@@ -233,7 +233,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings 11 of 24 units and pieces pass (sgb_regfile, sgb_tree_array.rest, sgb_feature_update.rest, sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results, sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16, sgb_model_store, sgb_msg_framer); sgb_tree_level, sgb_context_mgr.rest, sgb_feature_unit.rest and sgb_eval_queue.rest fail after two attempts; sgb_context_ring fails setup at its first attempt on a cut port whose split path row was missing, since added; sgb_ingress_buffer and sgb_decision meet routing and timing and fail the clock arrival check, as every unit and piece with macros does; six have not been laid out with the current settings (Layout, below; Known Issues, K2, K43, K47, K49, K50, K51 and K52) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current flow settings 12 of 24 units and pieces pass (sgb_regfile, sgb_tree_array.rest, sgb_feature_update.rest, sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results, sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16, sgb_model_store, sgb_msg_framer, sgb_ingress_parser); sgb_tree_level, sgb_context_mgr.rest, sgb_feature_unit.rest and sgb_eval_queue.rest fail after two attempts; sgb_context_ring fails setup at its first attempt on a cut port whose split path row was missing, since added; sgb_ingress_buffer and sgb_decision meet routing and timing and fail the clock arrival check, as every unit and piece with macros does; five have not been laid out with the current settings (Layout, below; Known Issues, K2, K43, K47, K49, K50, K51 and K52) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -325,7 +325,7 @@ buffers of timing repair, hold buffers those of both hold repairs.
 | sgb_error_mgr.rest | | | | | | | | | not run with this SDC |
 | sgb_regfile | 20,685 | 2,608.6 | 980.7 ps | 4.9 ps | 4,330 | 0 | 0 | 16e3d20 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_msg_framer | 23,634 | 2,809.5 | 168.3 ps | 6.2 ps | 1,782 | 0 | 0 | a599eab | pass |
-| sgb_ingress_parser | 25,205 | 3,115.1 | 45.3 ps | 15.0 ps | 3,371 | 0 | 0 | 02f9637 | pass |
+| sgb_ingress_parser | 23,537 | 2,991.3 | 45.5 ps | 5.0 ps | 1,725 | 0 | 0 | 6bd2d1a | pass |
 | sgb_ingress_buffer | 9,710 | 2,610.1 | 888.2 ps | 25.4 ps | 951 | 0 | 0 | 44a5a65 | every net routed with no negative slack, with a hold repair target of 30 ps; macro clocks outside the register arrivals (K50) |
 | sgb_model_store | 4,927 | 563.9 | 482.8 ps | 5.5 ps | 247 | 0 | 0 | 44a5a65 | pass |
 | sgb_decision | 15,484 | 3,592.8 | 905.8 ps | 0.7 ps | 1,737 | 0 | 0 | a599eab | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
@@ -354,10 +354,6 @@ arrivals of any of them (Known Issues, K50); sgb_ingress_buffer misses by at mos
 after detailed routing). Without the balancing step the tree level's
 macros fell inside only because its register arrivals spread over 124.5 ps, and the context
 manager piece's macros came up to 177.5 ps after its latest register.
-
-The layouts in the table pass or fail as stated. sgb_ingress_parser ran before the hold
-buffer limit returned to the resizer's default of 20 % of the instances and before the split
-path budgets, which do not apply to a whole unit, and it stayed below 20 %.
 
 The reference register changes what a port path is charged at each corner. On the layout
 of sgb_decision at revision 46c8d20 (earlier settings), the worst hold path from an input at BC (prefetch_i[35] to the
