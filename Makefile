@@ -151,6 +151,9 @@ routing_adjustment_sgb_tree_array.rest := 0.10
 # (1,280 snapshot and 768 counter bits below the 10 ps target before CTS),
 # and CTS reached the default limit with 3,272 hold buffers and +1.7 ps.
 hold_percent_sgb_regfile := 40
+# sgb_ingress_buffer reached the default limit in CTS, with input and reset paths to be
+# padded to the 50 ps uncertainty and the write data of its queue RAM behind them.
+hold_percent_sgb_ingress_buffer := 40
 
 # A unit whose hold slack at BC fell below zero in detailed routing with the repair
 # target HOLD_SLACK_MARGIN of syn/config.mk takes a larger target of its own

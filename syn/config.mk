@@ -82,9 +82,7 @@ export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.55
 
 # Hold is repaired after CTS and again after global routing, to this target (ps).
-# A register fed straight from an input port has at most 12.5 ps of hold slack (the
-# 2 % input delay less the 50 ps uncertainty), so any target above that puts a hold
-# buffer on every such register. The checks of make pnr are the SDC's.
+# The checks of make pnr are the SDC's.
 export HOLD_SLACK_MARGIN       = 10
 export SGB_HOLD_BUFFER_PERCENT ?=
 export SGB_ROUTING_ADJUSTMENT  ?=

@@ -5,9 +5,13 @@
 set clock_period  3125
 set uncertainty   50
 set input_max     [expr {$clock_period * 0.30}]
-set input_min     [expr {$clock_period * 0.02}]
 set output_max    [expr {$clock_period * 0.30}]
-set output_min    [expr {$clock_period * 0.02}]
+
+# Hold across a port is closed by the receiving unit. An input can change at the
+# reference clock edge, and an output must not change before it, which its
+# minimum delay of one uncertainty asks of the driving unit.
+set input_min     0
+set output_min    $uncertainty
 
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 set_clock_uncertainty $uncertainty [get_clocks core_clock]
@@ -99,8 +103,6 @@ split_budget sgb_eval_queue.rest head_after_token_o output 2175 ;# by 900: queue
 split_budget sgb_eval_queue.rest token_valid_o      output 2225 ;# by 850: queue 418, then array 142 to head_pop
 split_budget sgb_eval_queue.rest head_pop_i         input  1200 ;# by 1200: array 142 after the queue head, then queue 504 to the stored word
 split_budget sgb_eval_queue.rest token_pop_i        input  2550 ;# by 2550: array 31 after the queue head, queue 232
-split_budget sgb_eval_queue.rest accept_o           output  525 ;# by 2550: queue 199 after head_pop_i, array 236
-split_budget sgb_eval_queue.rest accept_slot_o      output  525 ;# by 2550: a unit input passed on, array 235
 split_budget sgb_eval_queue.rest busy_o             output 1150 ;# by 1925: queue 302, array 71 to busy_o
 split_budget sgb_eval_queue.rest ram_write          output  600 ;# by 2475: queue 216 after head_pop_i, RAM 268 to the word enables
 split_budget sgb_eval_queue.rest ram_read           output  550 ;# by 2525: queue 189 after head_pop_i, RAM 247 to the read register enables
@@ -109,8 +111,6 @@ split_budget sgb_tree_array.rest head_after_token  input   900 ;# by 900: queue 
 split_budget sgb_tree_array.rest queue_token_valid input   850 ;# by 850: queue 418, then array 142 to head_pop
 split_budget sgb_tree_array.rest head_pop          output 1875 ;# by 1200: array 142 after the queue head, then queue 504 to the stored word
 split_budget sgb_tree_array.rest token_pop         output  525 ;# by 2550: array 31 after the queue head, queue 232
-split_budget sgb_tree_array.rest accept            input  2550 ;# by 2550: queue 199 after head_pop_i, array 236
-split_budget sgb_tree_array.rest accept_slot       input  2550 ;# by 2550: a unit input passed on, array 235
 split_budget sgb_tree_array.rest queue_busy        input  1925 ;# by 1925: queue 302, array 71 to busy_o
 split_budget sgb_tree_array.rest maint_lane_req    output  600 ;# by 2475: array 585 after node_req_i, level 272
 split_budget sgb_tree_array.rest maint_we          output  450 ;# by 2625: array 507 after node_req_i, level 190
@@ -297,9 +297,10 @@ split_budget sgb_context_ring busy_o               output 1050 ;# by 2025: ring 
 # Port delays
 # =============================================================================
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
-set_input_delay  -clock core_clock -reference_pin $reference_pin -max $input_max  $data_inputs
-set_input_delay  -clock core_clock -reference_pin $reference_pin -min $input_min  $data_inputs
+# A unit's rst_ni is the block's synchronized reset, released at a clock edge, so
+# it is timed like data and its recovery and removal are checked.
+set_input_delay  -clock core_clock -reference_pin $reference_pin -max $input_max  [all_inputs -no_clocks]
+set_input_delay  -clock core_clock -reference_pin $reference_pin -min $input_min  [all_inputs -no_clocks]
 set_output_delay -clock core_clock -reference_pin $reference_pin -max $output_max [all_outputs]
 set_output_delay -clock core_clock -reference_pin $reference_pin -min $output_min [all_outputs]
 
@@ -321,5 +322,7 @@ if {[dict exists $budgets $piece]} {
   }
 }
 
-# The asynchronous reset is synchronized inside the block, so its assertion is not timed.
-set_false_path -from [get_ports rst_ni]
+# The top's asynchronous reset enters the reset synchronizer, whose release alone is timed
+if {[current_design] eq "sgb_top"} {
+  set_false_path -from [get_ports rst_ni]
+}

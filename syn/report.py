@@ -94,6 +94,9 @@ def main():
             fail(f"paths.txt: slack '{slack}' of {endpoint}")
         print(f"{slack_value:>10.1f}{int(depth):>7}  {unit_of(endpoint):<20}{endpoint} ({start})")
 
+    if summary["worst_slack"] < 0:
+        fail(f"negative setup slack {summary['worst_slack']:.1f} ps")
+
 
 if __name__ == "__main__":
     main()
