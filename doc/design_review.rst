@@ -632,6 +632,93 @@ The design departs from the plan in the ways listed in the following table.
 |     | instrument of the     |          |                             |                                          |
 |     | later argument.       |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D24 | A MODEL_CMD WRITE to  | lost     | The model store counts the  | test_model_write_after_swap (fails on    |
+|     | the slot that a swap  | signal   | packets of each slot from   | the previous RTL, passes), model_store   |
+|     | has just made         |          | the parser's first payload  | unit test (fails on the previous RTL,    |
+|     | inactive was accepted |          | beat of a packet until its  | passes), test_slot_release_packet_ends   |
+|     | while a packet that   |          | end token leaves the tree   | (every kind of packet end releases its   |
+|     | started on it still   |          | array, or until the framer  | slot, passes), assertions on the count   |
+|     | had an evaluation     |          | discards it as a duplicate, | in sgb_model_store and sgb_top           |
+|     | upstream of the       |          | and refuses WRITE and       |                                          |
+|     | evaluation queue,     |          | VERIFY of a slot with       |                                          |
+|     | because the slot's    |          | packets in flight           |                                          |
+|     | count of evaluations  |          | (specification, sections    |                                          |
+|     | in flight started at  |          | 13.3 and 13.4). The count   |                                          |
+|     | the queue. The WRITE  |          | of evaluations in the tree  |                                          |
+|     | cleared VERIFIED, the |          | array is removed, because a |                                          |
+|     | evaluation was        |          | token leaves only behind    |                                          |
+|     | suppressed and its    |          | its packet's evaluations.   |                                          |
+|     | signal was lost.      |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D25 | A MODEL_CMD VERIFY of | lost     | VERIFY is refused with      | test_model_verify_after_swap (fails on   |
+|     | the slot that a swap  | signal   | SLVERR while the inactive   | the previous RTL, passes), model_store   |
+|     | has just made         |          | slot has packets in flight, | unit test (fails on the previous RTL,    |
+|     | inactive cleared      |          | by the count of D24.        | passes)                                  |
+|     | VERIFIED while the    |          |                             |                                          |
+|     | previous packet's     |          |                             |                                          |
+|     | evaluations still     |          |                             |                                          |
+|     | waited, and they were |          |                             |                                          |
+|     | suppressed.           |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D26 | While a verify walk   | response | Only a WRITE or READ that   | test_model_command_timing_in_verify      |
+|     | ran, a MODEL_CMD      | time     | reaches a bank and a VERIFY | (fails on the previous RTL, passes),     |
+|     | write that needs no   |          | that starts a walk wait for | model_store unit test (fails on the      |
+|     | bank (ACTIVATE,       |          | the engine. A walk starts   | previous RTL, passes)                    |
+|     | REVERT, a refused     |          | only on an idle engine, so  |                                          |
+|     | command or an unknown |          | a read of a cancelled walk  |                                          |
+|     | code) waited for the  |          | never enters the next one.  |                                          |
+|     | walk's reads and was  |          |                             |                                          |
+|     | answered up to 11     |          |                             |                                          |
+|     | cycles after its      |          |                             |                                          |
+|     | handshake, against 4  |          |                             |                                          |
+|     | (specification,       |          |                             |                                          |
+|     | section 2.5).         |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D27 | An uncorrectable      | hang     | The slot is stored five     | test_slot_buffer_double_error (fails on  |
+|     | ingress buffer word   |          | times in the buffer word    | the previous RTL, passes),               |
+|     | could flip the model  |          | and taken by majority, as   | test_packet_id_buffer_double_error       |
+|     | slot of a packet's    |          | the packet boundary is      | (fails, K53)                             |
+|     | first beat. The       |          | (specification, section     |                                          |
+|     | packet's evaluations  |          | 14.4). The packet ID of the |                                          |
+|     | then used the other   |          | word is still stored once   |                                          |
+|     | slot, and its end     |          | (Known Issues, K53).        |                                          |
+|     | token released the    |          |                             |                                          |
+|     | count of D24 on the   |          |                             |                                          |
+|     | wrong slot, so the    |          |                             |                                          |
+|     | slot it had taken     |          |                             |                                          |
+|     | stayed in flight.     |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D28 | Hold across a unit    | timing   | An input has a minimum      | OpenSTA on the two-unit case with the    |
+|     | port was assumed on   |          | delay of 0 and an output of | ASAP7 BC libraries (joined -18.1 ps with |
+|     | both sides and        |          | 50 ps, so the receiving     | the earlier SDC, the receiving unit      |
+|     | checked on neither.   |          | unit closes hold across the | alone -55.7 ps with the current one,     |
+|     | An input's minimum    |          | port (README, Port delays   | which its layout repairs), make pnr-unit |
+|     | delay of 62.5 ps was  |          | and split paths).           | (README, Layout)                         |
+|     | not asked of the      |          |                             |                                          |
+|     | driving unit, so two  |          |                             |                                          |
+|     | units that each met   |          |                             |                                          |
+|     | hold failed it when   |          |                             |                                          |
+|     | joined (18.1 ps at BC |          |                             |                                          |
+|     | for a flop and an     |          |                             |                                          |
+|     | inverter on each      |          |                             |                                          |
+|     | side).                |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D29 | The units' rst_ni was | timing   | A unit's rst_ni is timed    | OpenSTA on a one-flop unit (recovery and |
+|     | a false path, so no   |          | like a data input, and only | removal reported at both corners with    |
+|     | layout timed the      |          | sgb_top's rst_ni, which     | the current SDC, none with the earlier   |
+|     | recovery and removal  |          | enters the synchronizer, is | one), make pnr-unit (README, Layout)     |
+|     | of the synchronized   |          | a false path.               |                                          |
+|     | reset, and a flop     |          |                             |                                          |
+|     | behind the            |          |                             |                                          |
+|     | synchronizer could    |          |                             |                                          |
+|     | miss removal (27.3 ps |          |                             |                                          |
+|     | at BC in a small      |          |                             |                                          |
+|     | case).                |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D30 | make synth printed a  | sign-off | syn/report.py fails on a    | syn/report.py on a timing folder with a  |
+|     | negative worst setup  |          | negative worst setup slack  | worst slack of -120.0 ps (exits 1) and   |
+|     | slack and exited 0.   |          | after printing its report.  | one of +35.5 ps (exits 0)                |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces
 ==========================================
@@ -732,8 +819,8 @@ and an evaluation path would add a cycle to the latency of a signal record.
 | sgb_tree_lane.rest       | next_position        | g_level_k_position | wires                | position register  | Feed-through without   |
 |                          |                      |                    |                      | of the next level  | logic.                 |
 +--------------------------+----------------------+--------------------+----------------------+--------------------+------------------------+
-| sgb_model_store          | slot_inflight_i      | cmd_open_o         | write permission of  | register file,     | Same cycle. The answer |
-|                          |                      |                    | the target slot      | answer to a        | follows the slot in    |
+| sgb_model_store          | packet_accept_i,     | cmd_open_o         | write permission of  | register file,     | Same cycle. The answer |
+|                          | packet_accept_slot_i |                    | the target slot      | answer to a        | follows the slot in    |
 |                          |                      |                    |                      | MODEL_CMD write    | the cycle of the       |
 |                          |                      |                    |                      |                    | write.                 |
 +--------------------------+----------------------+--------------------+----------------------+--------------------+------------------------+
@@ -764,11 +851,9 @@ and an evaluation path would add a cycle to the latency of a signal record.
 |                          | host_op_valid_i      | host_op_ready_o    | operation slot       | register file      |                        |
 +--------------------------+----------------------+--------------------+----------------------+--------------------+------------------------+
 | sgb_eval_queue.rest      | eval_i,              | eval_ready_o,      | push and pop, SECDED | tree array, queue  | Handshake and          |
-|                          | eval_valid_i,        | accept_o,          | encode and flip      | storage (flops,    | evaluation path. A     |
-|                          | head_pop_i,          | accept_slot_o,     |                      | sgb_ram_1r1w)      | register adds a cycle. |
-|                          | ecc_inject_i         | drop_o,            |                      |                    |                        |
-|                          |                      | drop_instrument_o, |                      |                    |                        |
-|                          |                      | drop_pkt_id_o,     |                      |                    |                        |
+|                          | eval_valid_i,        | drop_o,            | encode and flip      | storage (flops,    | evaluation path. A     |
+|                          | head_pop_i,          | drop_instrument_o, |                      | sgb_ram_1r1w)      | register adds a cycle. |
+|                          | ecc_inject_i         | drop_pkt_id_o,     |                      |                    |                        |
 |                          |                      | ram_write,         |                      |                    |                        |
 |                          |                      | ram_read,          |                      |                    |                        |
 |                          |                      | stored_code        |                      |                    |                        |

@@ -151,6 +151,7 @@ module sgb_top
   logic                                               frame_start;
   logic                                               frame_slot;
   logic                                               buffer_overrun;
+  logic                                               packet_accept;
 
   pay_beat_t                                          buffer_beat;
   logic                                               buffer_beat_valid;
@@ -159,6 +160,8 @@ module sgb_top
   frm_item_t                                          framer_item;
   logic                                               framer_item_valid;
   logic                                               framer_item_ready;
+  logic                                               packet_discard;
+  logic                                               packet_discard_slot;
 
   sym_req_t                                           sym_req;
   logic                                               sym_valid;
@@ -188,6 +191,7 @@ module sgb_top
   leaf_slot_t                                         leaf_slot;
   logic           [        LANES-1:0][LEAF_IDX_W-1:0] leaf_idx;
   token_t                                             tree_token;
+  logic                                               tree_token_slot;
   logic                                               tree_token_valid;
   logic                                               tree_token_free;
 
@@ -202,7 +206,7 @@ module sgb_top
   logic                                               leaf_req_ready;
   logic                                               leaf_wait;
   leaf_bank_rsp_t                                     leaf_rsp;
-  logic           [              1:0]                 slot_inflight;
+  logic           [              1:0]                 slot_busy;
   logic                                               node_ue_event;
   logic                                               node_ue_slot;
   pkt_id_t                                            node_ue_pkt_id;
@@ -281,30 +285,36 @@ module sgb_top
   sgb_model_store #(
     .LANES(LANES)
   ) u_model_store (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .reg_req_i       (reg_req[REG_CLIENT_MODEL]),
-    .reg_rsp_o       (reg_rsp[REG_CLIENT_MODEL]),
-    .cmd_open_o      (model_cmd_open),
-    .frame_start_i   (frame_start),
-    .frame_slot_o    (frame_slot),
-    .slot_usable_o   (slot_usable),
-    .node_req_o      (node_req),
-    .node_req_ready_i(node_req_ready),
-    .node_rsp_i      (node_rsp),
-    .leaf_req_o      (leaf_req),
-    .leaf_req_ready_i(leaf_req_ready),
-    .leaf_rsp_i      (leaf_rsp),
-    .slot_inflight_i (slot_inflight),
-    .node_ue_event_i (node_ue_event),
-    .node_ue_slot_i  (node_ue_slot),
-    .node_ue_pkt_id_i(node_ue_pkt_id),
-    .leaf_ue_event_i (leaf_ue_event),
-    .leaf_ue_slot_i  (leaf_ue_slot),
-    .leaf_ue_pkt_id_i(leaf_ue_pkt_id),
-    .retired_event_o (retired_event),
-    .verify_done_o   (verify_done_event),
-    .fault_o         (fault[FSRC_MODEL])
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .reg_req_i            (reg_req[REG_CLIENT_MODEL]),
+    .reg_rsp_o            (reg_rsp[REG_CLIENT_MODEL]),
+    .cmd_open_o           (model_cmd_open),
+    .frame_start_i        (frame_start),
+    .frame_slot_o         (frame_slot),
+    .slot_usable_o        (slot_usable),
+    .node_req_o           (node_req),
+    .node_req_ready_i     (node_req_ready),
+    .node_rsp_i           (node_rsp),
+    .leaf_req_o           (leaf_req),
+    .leaf_req_ready_i     (leaf_req_ready),
+    .leaf_rsp_i           (leaf_rsp),
+    .packet_accept_i      (packet_accept),
+    .packet_accept_slot_i (parser_beat.model_slot),
+    .packet_discard_i     (packet_discard),
+    .packet_discard_slot_i(packet_discard_slot),
+    .packet_end_i         (tree_token_valid),
+    .packet_end_slot_i    (tree_token_slot),
+    .slot_busy_o          (slot_busy),
+    .node_ue_event_i      (node_ue_event),
+    .node_ue_slot_i       (node_ue_slot),
+    .node_ue_pkt_id_i     (node_ue_pkt_id),
+    .leaf_ue_event_i      (leaf_ue_event),
+    .leaf_ue_slot_i       (leaf_ue_slot),
+    .leaf_ue_pkt_id_i     (leaf_ue_pkt_id),
+    .retired_event_o      (retired_event),
+    .verify_done_o        (verify_done_event),
+    .fault_o              (fault[FSRC_MODEL])
   );
 
   // ===========================================================================
@@ -342,6 +352,9 @@ module sgb_top
     .scrub_wrap_o    (scrub_wrap_parser)
   );
 
+  // The first payload beat of an accepted packet
+  assign packet_accept = parser_beat_valid && parser_beat.sop;
+
   sgb_ingress_buffer u_ingress_buffer (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -360,24 +373,26 @@ module sgb_top
   );
 
   sgb_msg_framer u_msg_framer (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .beat_i         (buffer_beat),
-    .beat_valid_i   (buffer_beat_valid),
-    .beat_ready_o   (buffer_beat_ready),
-    .host_op_i      (host_op),
-    .host_op_valid_i(host_op_valid),
-    .host_op_ready_o(host_op_ready),
-    .item_o         (framer_item),
-    .item_valid_o   (framer_item_valid),
-    .item_ready_i   (framer_item_ready),
-    .gap_declare_i  (gap_declare),
-    .gap_event_o    (gap_event),
-    .busy_o         (busy_framer),
-    .reg_req_i      (reg_req[REG_CLIENT_FRAMER]),
-    .reg_rsp_o      (reg_rsp[REG_CLIENT_FRAMER]),
-    .count_inc_o    (count_framer),
-    .fault_o        (fault[FSRC_FRAMER])
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .beat_i               (buffer_beat),
+    .beat_valid_i         (buffer_beat_valid),
+    .beat_ready_o         (buffer_beat_ready),
+    .host_op_i            (host_op),
+    .host_op_valid_i      (host_op_valid),
+    .host_op_ready_o      (host_op_ready),
+    .item_o               (framer_item),
+    .item_valid_o         (framer_item_valid),
+    .item_ready_i         (framer_item_ready),
+    .gap_declare_i        (gap_declare),
+    .gap_event_o          (gap_event),
+    .packet_discard_o     (packet_discard),
+    .packet_discard_slot_o(packet_discard_slot),
+    .busy_o               (busy_framer),
+    .reg_req_i            (reg_req[REG_CLIENT_FRAMER]),
+    .reg_rsp_o            (reg_rsp[REG_CLIENT_FRAMER]),
+    .count_inc_o          (count_framer),
+    .fault_o              (fault[FSRC_FRAMER])
   );
 
   // The framer holds no array
@@ -491,13 +506,13 @@ module sgb_top
     .leaf_slot_o     (leaf_slot),
     .leaf_idx_o      (leaf_idx),
     .token_o         (tree_token),
+    .token_slot_o    (tree_token_slot),
     .token_valid_o   (tree_token_valid),
     .token_free_i    (tree_token_free),
     .node_req_i      (node_req),
     .node_req_ready_o(node_req_ready),
     .leaf_wait_i     (leaf_wait),
     .node_rsp_o      (node_rsp),
-    .slot_inflight_o (slot_inflight),
     .ue_event_o      (node_ue_event),
     .ue_slot_o       (node_ue_slot),
     .ue_pkt_id_o     (node_ue_pkt_id),
@@ -667,6 +682,15 @@ module sgb_top
   `SGB_ASSERT(axil_r_after_request, s_axil_rvalid_o |-> (ar_pending_q != '0))
   `SGB_ASSERT(axil_one_write_at_a_time, (aw_pending_q <= 2'd1) && (w_pending_q <= 2'd1))
   `SGB_ASSERT(axil_one_read_at_a_time, ar_pending_q <= 2'd1)
+
+  // Model slots in flight
+  logic eval_entering;
+
+  assign eval_entering = eval_valid && eval_ready && !eval_item.is_token;
+
+  `SGB_ASSERT(idle_slots_free, !pipeline_busy |-> slot_busy == '0)
+  `SGB_ASSERT(evaluation_slot_busy, eval_entering |-> slot_busy[eval_item.etag.tag.model_slot])
+  `SGB_ASSERT(leaf_slot_busy, leaf_slot.valid |-> slot_busy[leaf_slot.model_slot])
 `endif
 
 endmodule

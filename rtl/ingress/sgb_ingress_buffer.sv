@@ -152,6 +152,7 @@ module sgb_ingress_buffer
 
   always_comb begin
     write_entry              = '0;
+    write_entry.slot_copy    = {BOUNDARY_COPIES{candidate.model_slot}};
     write_entry.eop_copy     = {BOUNDARY_COPIES{candidate.eop}};
     write_entry.sop_copy     = {BOUNDARY_COPIES{candidate.sop}};
     write_entry.data         = candidate.data;
@@ -227,7 +228,7 @@ module sgb_ingress_buffer
     land_beat.sop                 = majority({read_entry.sop_copy, read_entry.sop});
     land_beat.eop                 = majority({read_entry.eop_copy, read_entry.eop});
     land_beat.pkt_id              = read_entry.pkt_id;
-    land_beat.model_slot          = read_entry.model_slot;
+    land_beat.model_slot          = majority({read_entry.slot_copy, read_entry.model_slot});
     land_beat.length              = read_entry.length;
     land_beat.status.tuser_error  = read_entry.tuser_error;
     land_beat.status.length_error = read_entry.length_error;

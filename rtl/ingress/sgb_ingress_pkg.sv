@@ -29,11 +29,13 @@ package sgb_ingress_pkg;
 
   localparam int unsigned BOUNDARY_COPIES = 4;
 
-  // sop and eop are stored five times, so a double-bit error that the code
-  // cannot correct still leaves the packet boundary known by majority. The
-  // decoder passes an uncorrectable word through unchanged, and the packet
-  // goes on with it as read. The beat bytes sit at the bottom of the word.
+  // sop, eop and the model slot are stored five times, so a double-bit error
+  // that the code cannot correct still leaves the packet boundary and the slot
+  // count of the model store right by majority. The decoder passes an
+  // uncorrectable word through unchanged, and the packet goes on with it as
+  // read. The beat bytes sit at the bottom of the word.
   typedef struct packed {
+    logic [BOUNDARY_COPIES-1:0] slot_copy;
     logic [BOUNDARY_COPIES-1:0] eop_copy;
     logic [BOUNDARY_COPIES-1:0] sop_copy;
     logic [KEEP_W-1:0]          keep;

@@ -23,6 +23,8 @@ module sgb_msg_framer
 
   input  gap_declare_t gap_declare_i,
   output logic         gap_event_o,
+  output logic         packet_discard_o,
+  output logic         packet_discard_slot_o,
   output logic         busy_o,
 
   input  reg_req_t   reg_req_i,
@@ -668,17 +670,25 @@ module sgb_msg_framer
   // ===========================================================================
 
   logic       token_out;
+  logic       discard;
   count_inc_t count_q;
   fault_t     fault_q;
   logic       gap_q;
+  logic       discard_q;
+  logic       discard_slot_q;
 
   assign token_out = item_load && (item_sel == FRAMER_SEL_TOKEN);
 
+  // A duplicate ends at its last beat without a token
+  assign discard   = beat_done && is_eop && classified_q && dup_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      fault_q <= '0;
-      gap_q   <= 1'b0;
+      count_q        <= '0;
+      fault_q        <= '0;
+      gap_q          <= 1'b0;
+      discard_q      <= 1'b0;
+      discard_slot_q <= 1'b0;
     end else begin
       count_q                            <= '0;
       count_q[CNT_PKT_TUSER_ERROR]       <= token_out && stage_status.tuser_error;
@@ -690,6 +700,8 @@ module sgb_msg_framer
       count_q[CNT_MESSAGES]              <= beat_done && head_new && !skipped;
 
       gap_q                              <= gap.valid;
+      discard_q                          <= discard;
+      discard_slot_q                     <= slot_q;
 
       fault_q                            <= '0;
       if (format_set) begin
@@ -706,10 +718,15 @@ module sgb_msg_framer
     end
   end
 
-  assign count_inc_o = count_q;
-  assign fault_o     = fault_q;
-  assign gap_event_o = gap_q;
-  assign busy_o      = in_pkt || stage_valid || item_valid_q || tracker_busy;
+  assign count_inc_o           = count_q;
+  assign fault_o               = fault_q;
+  assign gap_event_o           = gap_q;
+
+  assign packet_discard_o      = discard_q;
+  assign packet_discard_slot_o = discard_slot_q;
+
+  // Busy until the model store has taken the discard
+  assign busy_o                = in_pkt || stage_valid || item_valid_q || tracker_busy || discard_q;
 
   // ===========================================================================
   // Assertions
@@ -735,6 +752,7 @@ module sgb_msg_framer
   `SGB_COVER(duplicate, classify_now && class_dup)
   `SGB_COVER(host_item, item_load && item_sel == FRAMER_SEL_HOST)
   `SGB_ASSERT(commit_of_new_packet, seq_commit |-> classified_q && !dup_q)
+  `SGB_ASSERT(packet_end_reported, beat_done && is_eop |-> token_out != discard)
   `SGB_ASSERT(skip_only_partial, (skip_q != '0) |-> classified_q && !dup_q)
   `SGB_ASSERT_KNOWN(item_valid_known, item_valid_o)
 

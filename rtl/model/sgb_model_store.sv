@@ -25,13 +25,20 @@ module sgb_model_store
   input  logic           leaf_req_ready_i,
   input  leaf_bank_rsp_t leaf_rsp_i,
 
-  input logic    [1:0] slot_inflight_i,
-  input logic          node_ue_event_i,
-  input logic          node_ue_slot_i,
-  input pkt_id_t       node_ue_pkt_id_i,
-  input logic          leaf_ue_event_i,
-  input logic          leaf_ue_slot_i,
-  input pkt_id_t       leaf_ue_pkt_id_i,
+  input  logic       packet_accept_i,
+  input  logic       packet_accept_slot_i,
+  input  logic       packet_discard_i,
+  input  logic       packet_discard_slot_i,
+  input  logic       packet_end_i,
+  input  logic       packet_end_slot_i,
+  output logic [1:0] slot_busy_o,
+
+  input logic    node_ue_event_i,
+  input logic    node_ue_slot_i,
+  input pkt_id_t node_ue_pkt_id_i,
+  input logic    leaf_ue_event_i,
+  input logic    leaf_ue_slot_i,
+  input pkt_id_t leaf_ue_pkt_id_i,
 
   output logic   retired_event_o,
   output logic   verify_done_o,
@@ -136,6 +143,51 @@ module sgb_model_store
   assign slot_usable_o = verified_q;
 
   // ===========================================================================
+  // Packets in flight
+  // ===========================================================================
+
+  // A packet takes its slot at its first beat but is counted from its first
+  // payload beat out of the parser, after the accept. The slot stays active in
+  // between, because a swap needs a frame start and the parser decides before
+  // the frame ends. A packet leaves the count when its end token leaves the tree
+  // array, after its last evaluation, or when the framer discards it as a
+  // duplicate, which sends no token.
+  //
+  // A packet in flight holds a beat of the ingress buffer or one of fewer than
+  // 32 beat and token places around the buffer and behind the framer.
+  localparam int unsigned PACKETS_MAX = INGRESS_BEATS + 32;
+  localparam int unsigned PACKET_W = $clog2(PACKETS_MAX + 1);
+
+  logic [1:0][PACKET_W-1:0] packets_q;
+  logic [1:0]               packet_in;
+  logic [1:0]               packet_out;
+  logic [1:0]               token_out;
+  logic [1:0]               slot_busy;
+
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      packet_in[m]  = packet_accept_i && (packet_accept_slot_i == 1'(m));
+      packet_out[m] = packet_discard_i && (packet_discard_slot_i == 1'(m));
+      token_out[m]  = packet_end_i && (packet_end_slot_i == 1'(m));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packets_q <= '0;
+    end else begin
+      for (int m = 0; m < 2; m++) begin
+        packets_q[m] <= packets_q[m] + PACKET_W'(packet_in[m]) - PACKET_W'(packet_out[m])
+                        - PACKET_W'(token_out[m]);
+      end
+    end
+  end
+
+  // A packet accepted in this cycle counts at once
+  assign slot_busy   = packet_in | {packets_q[1] != '0, packets_q[0] != '0};
+  assign slot_busy_o = slot_busy;
+
+  // ===========================================================================
   // Register decode
   // ===========================================================================
 
@@ -170,18 +222,33 @@ module sgb_model_store
   // MODEL_DATA0 and MODEL_DATA1 as the node that a WRITE stores
   assign host_node    = node_t'({data1_q[8], data1_q[FEATURE_W-1:0], data0_q});
 
-  // Commands wait for an idle engine and for a cycle without a slot swap, so
-  // the slot checks below see settled state.
+  // Commands wait out a cycle with a swap, so that the slot checks below see
+  // settled state. Only a bank access and a VERIFY that starts a walk wait for
+  // an idle engine, the rest are answered at once. A walk starts on an idle
+  // engine only, so that a read of a walk that has just been cancelled never
+  // enters the new one.
   logic cmd_request;
+  logic cmd_engine;
   logic cmd_ready;
   logic cmd_write_ok;
   logic cmd_accept;
+  logic swap_cycle;
 
   assign request_new  = reg_req_i.valid && !rsp_q.ready && !host_op_q;
   assign cmd_request  = request_new && reg_req_i.write && (offset == OFF_CMD);
-  assign cmd_ready    = (engine_q == MODEL_IDLE) && !frame_start_i;
-  assign cmd_write_ok = (target_slot != active_q) && !slot_inflight_i[target_slot] && !bad_index;
+  assign cmd_write_ok = (target_slot != active_q) && !slot_busy[target_slot] && !bad_index;
+  assign swap_cycle   = frame_start_i && pending_q;
+  assign cmd_ready    = !swap_cycle && (!cmd_engine || (engine_q == MODEL_IDLE));
   assign cmd_accept   = cmd_request && cmd_ready;
+
+  always_comb begin
+    unique case (command)
+      CMD_WRITE:  cmd_engine = cmd_write_ok;
+      CMD_READ:   cmd_engine = !bad_index;
+      CMD_VERIFY: cmd_engine = cmd_open_o.verify;
+      default:    cmd_engine = 1'b0;
+    endcase
+  end
 
   // ===========================================================================
   // Engine and verify walk
@@ -235,7 +302,7 @@ module sgb_model_store
   // The register file holds these commands until initialization is done
   assign cmd_open_o.write  = cmd_write_ok;
   assign cmd_open_o.read   = !bad_index;
-  assign cmd_open_o.verify = !walk_active_q && !pending_q;
+  assign cmd_open_o.verify = !walk_active_q && !pending_q && !slot_busy[inactive];
 
   // Walk step: 0 the root, 1..31 the node pairs in heap order, 32..63 the
   // leaf pairs, then the next tree.
@@ -660,7 +727,7 @@ module sgb_model_store
                       || (leaf_req_o.valid && leaf_req_o.write);
 
   `SGB_ASSERT(never_write_active, bank_write |-> eng_slot_q != active_q)
-  `SGB_ASSERT(write_slot_drained, bank_write |-> !slot_inflight_i[eng_slot_q])
+  `SGB_ASSERT(write_slot_drained, bank_write |-> !slot_busy[eng_slot_q])
   `SGB_ASSERT(node_request_held,
               node_req_o.valid && !node_req_ready_i |=> node_req_o.valid && $stable(node_req_o))
   `SGB_ASSERT(leaf_request_held,
@@ -671,7 +738,16 @@ module sgb_model_store
   `SGB_ASSERT(retired_not_verified, retired_q |-> !verified_q[active_q])
   `SGB_ASSERT(verify_fault_not_lost, verify_fault_q |-> !retire && !walk_failed)
   `SGB_ASSERT(response_one_cycle, rsp_q.ready |=> !rsp_q.ready)
+  `SGB_ASSERT(accept_on_active_slot, packet_accept_i |-> packet_accept_slot_i == active_q)
+  `SGB_ASSERT(walk_slot_drained, walk_active_q |-> !slot_busy[walk_slot_q])
   `SGB_ASSERT_KNOWN(frame_start_known, frame_start_i)
   `SGB_ASSERT_KNOWN(reg_valid_known, reg_req_i.valid)
+  `SGB_ASSERT_KNOWN(packet_events_known, {packet_accept_i, packet_discard_i, packet_end_i})
+
+  for (genvar m = 0; m < 2; m++) begin : g_packet_checks
+    `SGB_ASSERT(no_underflow,
+                32'(packets_q[m]) + 32'(packet_in[m]) >= 32'(packet_out[m]) + 32'(token_out[m]))
+    `SGB_ASSERT(bounded, packets_q[m] <= PACKET_W'(PACKETS_MAX))
+  end
 
 endmodule

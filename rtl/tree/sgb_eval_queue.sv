@@ -20,7 +20,6 @@ module sgb_eval_queue
   output eval_tag_t                                          head_etag_o,
   output logic      [                FEATURES-1:0]           head_missing_o,
   output logic      [                FEATURES-1:0][FP_W-1:0] head_feature_o,
-  output logic                                               head_model_slot_o,
   output logic                                               head_ce_o,
   output logic                                               head_ue_o,
   output logic      [$clog2(EVAL_QUEUE_DEPTH)-1:0]           head_entry_o,
@@ -29,11 +28,10 @@ module sgb_eval_queue
   // Token at the front of the order
   output logic   token_valid_o,
   output token_t token_o,
+  output logic   token_slot_o,
   input  logic   token_pop_i,
 
   // Accounting
-  output logic    accept_o,
-  output logic    accept_slot_o,
   output logic    drop_o,
   output instr_t  drop_instrument_o,
   output pkt_id_t drop_pkt_id_o,
@@ -91,8 +89,6 @@ module sgb_eval_queue
   // Read only when the head is sure to be free once the word arrives
   assign ram_read = (ram_count_q != '0) && !read_pending_q && (!head_full_q || head_pop_i);
 
-  assign accept_o = accept;
-  assign accept_slot_o = eval_i.etag.tag.model_slot;
   assign drop_o = is_eval && !accept;
   assign drop_instrument_o = eval_i.etag.instrument;
   assign drop_pkt_id_o = eval_i.etag.tag.pkt_id;
@@ -101,16 +97,15 @@ module sgb_eval_queue
   // Storage
   // ===========================================================================
 
-  eval_word_t               in_word;
-  logic       [ CODE_W-1:0] in_code;
-  logic       [ CODE_W-1:0] stored_code;
-  logic       [ CODE_W-1:0] read_code;
-  eval_word_t               read_word;
-  logic                     read_ce;
-  logic                     read_ue;
-  logic       [  PTR_W-1:0] write_ptr_q;
-  logic       [  PTR_W-1:0] read_ptr_q;
-  logic       [ENTRIES-1:0] slot_shadow_q;
+  eval_word_t              in_word;
+  logic       [CODE_W-1:0] in_code;
+  logic       [CODE_W-1:0] stored_code;
+  logic       [CODE_W-1:0] read_code;
+  eval_word_t              read_word;
+  logic                    read_ce;
+  logic                    read_ue;
+  logic       [ PTR_W-1:0] write_ptr_q;
+  logic       [ PTR_W-1:0] read_ptr_q;
 
   assign in_word = '{etag: eval_i.etag, missing: eval_i.missing, feature: eval_i.feature};
 
@@ -164,13 +159,9 @@ module sgb_eval_queue
   eval_word_t             head_q;
   logic                   head_ce_q;
   logic                   head_ue_q;
-  logic                   head_slot_q;
-  logic                   read_slot_q;
   logic       [PTR_W-1:0] head_entry_q;
   logic       [PTR_W-1:0] read_entry_q;
 
-  // The model slot of every entry is also kept outside the codeword, so that an
-  // uncorrectable entry still releases the in-flight count of its slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q    <= '0;
@@ -180,19 +171,14 @@ module sgb_eval_queue
       head_full_q    <= 1'b0;
       head_ce_q      <= 1'b0;
       head_ue_q      <= 1'b0;
-      head_slot_q    <= 1'b0;
-      read_slot_q    <= 1'b0;
       read_entry_q   <= '0;
       head_entry_q   <= '0;
-      slot_shadow_q  <= '0;
     end else begin
       if (ram_write) begin
-        write_ptr_q                <= write_ptr_q + 1'b1;
-        slot_shadow_q[write_ptr_q] <= eval_i.etag.tag.model_slot;
+        write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (ram_read) begin
         read_ptr_q   <= read_ptr_q + 1'b1;
-        read_slot_q  <= slot_shadow_q[read_ptr_q];
         read_entry_q <= read_ptr_q;
       end
       ram_count_q    <= ram_count_q + COUNT_W'(ram_write) - COUNT_W'(ram_read);
@@ -202,13 +188,11 @@ module sgb_eval_queue
         head_full_q  <= 1'b1;
         head_ce_q    <= read_ce;
         head_ue_q    <= read_ue;
-        head_slot_q  <= read_slot_q;
         head_entry_q <= read_entry_q;
       end else if (bypass) begin
         head_full_q <= 1'b1;
         head_ce_q   <= 1'b0;
         head_ue_q   <= 1'b0;
-        head_slot_q <= eval_i.etag.tag.model_slot;
       end else if (head_pop_i) begin
         head_full_q <= 1'b0;
       end
@@ -242,7 +226,7 @@ module sgb_eval_queue
   ) u_tokens (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_i       ({accept_seq_q, eval_i.token}),
+    .in_i       ({accept_seq_q, eval_i.etag.tag.model_slot, eval_i.token}),
     .in_valid_i (eval_valid_i && eval_i.is_token),
     .in_ready_o (token_in_ready),
     .out_o      (token_head),
@@ -268,6 +252,7 @@ module sgb_eval_queue
   assign token_front = token_head_valid && (token_head.seq == pop_seq_q);
   assign token_valid_o = token_front;
   assign token_o = token_head.token;
+  assign token_slot_o = token_head.model_slot;
 
   // ===========================================================================
   // Head outputs
@@ -278,7 +263,6 @@ module sgb_eval_queue
   assign head_etag_o = head_q.etag;
   assign head_missing_o = head_q.missing;
   assign head_feature_o = head_q.feature;
-  assign head_model_slot_o = head_slot_q;
   assign head_ce_o = head_ce_q;
   assign head_ue_o = head_ue_q;
   assign head_entry_o = head_entry_q;

@@ -21,17 +21,17 @@ module sgb_tree_array
   output leaf_slot_t                                leaf_slot_o,
   output logic          [LANES-1:0][LEAF_IDX_W-1:0] leaf_idx_o,
   output token_t                                    token_o,
+  output logic                                      token_slot_o,
   output logic                                      token_valid_o,
   input  logic                                      token_free_i,
 
-  input  node_bank_req_t       node_req_i,
-  output logic                 node_req_ready_o,
-  input  logic                 leaf_wait_i,
-  output node_bank_rsp_t       node_rsp_o,
-  output logic           [1:0] slot_inflight_o,
-  output logic                 ue_event_o,
-  output logic                 ue_slot_o,
-  output pkt_id_t              ue_pkt_id_o,
+  input  node_bank_req_t node_req_i,
+  output logic           node_req_ready_o,
+  input  logic           leaf_wait_i,
+  output node_bank_rsp_t node_rsp_o,
+  output logic           ue_event_o,
+  output logic           ue_slot_o,
+  output pkt_id_t        ue_pkt_id_o,
 
   output logic                     busy_o,
   output count_inc_t               count_inc_o,
@@ -57,7 +57,6 @@ module sgb_tree_array
   localparam int unsigned MAINT_W = SLOT_W + DEPTH - 2;
   localparam int unsigned CODE_W = NODE_PAIR_W + secded_check_w(NODE_PAIR_W);
   localparam int unsigned LEAF_LATENCY = LEVELS + 2;
-  localparam int unsigned INFLIGHT_W = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(EVAL_QUEUE_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(LEAF_TOKEN_DEPTH + 1);
 
@@ -88,9 +87,8 @@ module sgb_tree_array
   logic                                  head_pop;
   logic                                  queue_token_valid;
   token_t                                queue_token;
+  logic                                  queue_token_slot;
   logic                                  token_pop;
-  logic                                  accept;
-  logic                                  accept_slot;
   logic                                  drop;
   instr_t                                drop_instrument;
   pkt_id_t                               drop_pkt_id;
@@ -108,16 +106,14 @@ module sgb_tree_array
     .head_etag_o       (head_etag),
     .head_missing_o    (head_missing),
     .head_feature_o    (head_feature),
-    .head_model_slot_o (head_model_slot),
     .head_ce_o         (head_ce),
     .head_ue_o         (head_ue),
     .head_entry_o      (head_entry),
     .head_pop_i        (head_pop),
     .token_valid_o     (queue_token_valid),
     .token_o           (queue_token),
+    .token_slot_o      (queue_token_slot),
     .token_pop_i       (token_pop),
-    .accept_o          (accept),
-    .accept_slot_o     (accept_slot),
     .drop_o            (drop),
     .drop_instrument_o (drop_instrument),
     .drop_pkt_id_o     (drop_pkt_id),
@@ -125,6 +121,8 @@ module sgb_tree_array
     .ecc_inject_i      (ecc_inject_i),
     .inject_done_o     (queue_inject_done)
   );
+
+  assign head_model_slot = head_etag.tag.model_slot;
 
   // ===========================================================================
   // Issue
@@ -218,7 +216,11 @@ module sgb_tree_array
         pipe_q[k+2].node_ue <= pipe_q[k+1].node_ue || eval_ue_any[k];
       end
 
-      token_pipe_q[0] <= '{valid: launch_token, token: queue_token};
+      token_pipe_q[0] <= '{
+        valid: launch_token,
+        model_slot: queue_token_slot,
+        token: queue_token
+      };
       for (int j = 0; j < LEAF_LATENCY; j++) begin
         token_pipe_q[j+1] <= token_pipe_q[j];
       end
@@ -276,6 +278,7 @@ module sgb_tree_array
 
   assign token_valid_o = token_pipe_q[LEAF_LATENCY].valid;
   assign token_o       = token_pipe_q[LEAF_LATENCY].token;
+  assign token_slot_o  = token_pipe_q[LEAF_LATENCY].model_slot;
 
   // ===========================================================================
   // Lanes
@@ -439,34 +442,6 @@ module sgb_tree_array
   end
 
   // ===========================================================================
-  // Slot occupancy
-  // ===========================================================================
-
-  logic [1:0][INFLIGHT_W-1:0] inflight_q;
-  logic                       retire;
-
-  assign retire = pipe_q[LEAF_LATENCY].valid && pipe_q[LEAF_LATENCY].last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-    end else begin
-      for (int m = 0; m < 2; m++) begin
-        inflight_q[m] <= inflight_q[m]
-                         + INFLIGHT_W'(accept && (accept_slot == 1'(m)))
-                         - INFLIGHT_W'(suppress && (head_model_slot == 1'(m)))
-                         - INFLIGHT_W'(retire && (pipe_q[LEAF_LATENCY].model_slot == 1'(m)));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int m = 0; m < 2; m++) begin
-      slot_inflight_o[m] = inflight_q[m] != '0;
-    end
-  end
-
-  // ===========================================================================
   // Faults, events and counters
   // ===========================================================================
 
@@ -547,6 +522,12 @@ module sgb_tree_array
 
   `SGB_ASSERT(token_after_last_slot, token_valid_o |-> !leaf_mid_evaluation)
 
+  // The model store counts a packet's slot in flight until its token leaves
+  // here, so the last slot of the evaluation ahead must have left before. Only
+  // an evaluation that started beside the token can sit in the leaf stage.
+  `SGB_ASSERT(token_after_evaluations,
+              token_valid_o && pipe_q[LEAF_LATENCY].valid |-> pipe_q[LEAF_LATENCY].slot == '0)
+
   // Tokens between launch and the leaf unit, all covered by credit
   logic [CREDIT_W-1:0] tokens_in_pipe;
 
@@ -559,7 +540,6 @@ module sgb_tree_array
 
   `SGB_ASSERT(tokens_in_pipe_counted, tokens_in_pipe <= tokens_out_q)
 `endif
-  `SGB_ASSERT(inflight_no_underflow, inflight_q[0] != '1 && inflight_q[1] != '1)
   `SGB_ASSERT_KNOWN(leaf_valid_known, leaf_slot_o.valid)
   `SGB_ASSERT_KNOWN(token_valid_known, token_valid_o)
   `SGB_ASSERT(no_issue_during_init, init_active |-> !issue.valid && !launch_token)
@@ -567,6 +547,5 @@ module sgb_tree_array
   `SGB_ASSERT(token_free_owed, token_free_i |-> tokens_out_q != '0)
   `SGB_COVER(token_waits_for_credit,
              queue_token_valid && !token_room && !cur_active_q && !init_active)
-  `SGB_ASSERT(inflight_bounded, 32'(inflight_q[0]) + 32'(inflight_q[1]) <= EVAL_QUEUE_DEPTH + 3)
 
 endmodule

@@ -19,7 +19,8 @@ package sgb_tree_pkg;
   localparam int unsigned EVAL_ORDER_W = $clog2(EVAL_QUEUE_DEPTH) + 1;
 
   typedef struct packed {
-    logic [EVAL_ORDER_W-1:0] seq;    // evaluations accepted ahead of the token
+    logic [EVAL_ORDER_W-1:0] seq;         // evaluations accepted ahead of the token
+    logic                    model_slot;  // slot of the packet that the token ends
     token_t                  token;
   } eval_token_entry_t;
 
@@ -29,6 +30,7 @@ package sgb_tree_pkg;
 
   typedef struct packed {
     logic   valid;
+    logic   model_slot;
     token_t token;
   } token_stage_t;
 

@@ -64,7 +64,13 @@ module tb_model_store;
   leaf_bank_req_t leaf_req;
   logic           leaf_req_ready;
   leaf_bank_rsp_t leaf_rsp;
-  logic [1:0]     slot_inflight = '0;
+  logic           packet_accept = 1'b0;
+  logic           packet_accept_slot = 1'b0;
+  logic           packet_discard = 1'b0;
+  logic           packet_discard_slot = 1'b0;
+  logic           packet_end = 1'b0;
+  logic           packet_end_slot = 1'b0;
+  logic [1:0]     slot_busy;
   logic           node_ue_event;
   logic           node_ue_slot;
   logic           leaf_ue_event;
@@ -102,7 +108,13 @@ module tb_model_store;
     .leaf_req_o      (leaf_req),
     .leaf_req_ready_i(leaf_req_ready),
     .leaf_rsp_i      (leaf_rsp),
-    .slot_inflight_i (slot_inflight),
+    .packet_accept_i      (packet_accept),
+    .packet_accept_slot_i (packet_accept_slot),
+    .packet_discard_i     (packet_discard),
+    .packet_discard_slot_i(packet_discard_slot),
+    .packet_end_i         (packet_end),
+    .packet_end_slot_i    (packet_end_slot),
+    .slot_busy_o          (slot_busy),
     .node_ue_event_i (node_ue_event),
     .node_ue_slot_i  (node_ue_slot),
     .node_ue_pkt_id_i(node_ue_pkt_id),
@@ -418,6 +430,76 @@ module tb_model_store;
     @(negedge clk);
   endtask
 
+  // Packet events as the parser, the framer and the tree array report them,
+  // one cycle each. A packet is accepted on the active slot, and it ends
+  // either with its end token leaving the tree array or as a discarded
+  // duplicate.
+  typedef enum {
+    PACKET_ACCEPT,
+    PACKET_DISCARD,
+    PACKET_END
+  } packet_event_e;
+
+  task automatic packet_event(input packet_event_e kind, input logic slot);
+    if (clk) @(negedge clk);
+    unique case (kind)
+      PACKET_ACCEPT: begin
+        packet_accept      = 1'b1;
+        packet_accept_slot = slot;
+      end
+      PACKET_DISCARD: begin
+        packet_discard      = 1'b1;
+        packet_discard_slot = slot;
+      end
+      default: begin
+        packet_end      = 1'b1;
+        packet_end_slot = slot;
+      end
+    endcase
+    @(negedge clk);
+    packet_accept  = 1'b0;
+    packet_discard = 1'b0;
+    packet_end     = 1'b0;
+  endtask
+
+  // A MODEL_CMD write presented in the cycle of a packet event
+  task automatic command_with_event(input logic [31:0] command, input packet_event_e kind,
+                                    input logic slot, input logic expect_error,
+                                    input string what);
+    @(negedge clk);
+    fork
+      reg_write(MODEL_CMD, command, expect_error, what);
+      packet_event(kind, slot);
+    join
+  endtask
+
+  // An access answered at once gets its response at most 4 cycles after the
+  // host port takes it (Interface Specification, section 2.5). The register
+  // file spends 2 of them, so the store must answer in the second cycle after
+  // the request at the latest.
+  localparam int unsigned AT_ONCE_CYCLES = 2;
+
+  task automatic command_at_once(input logic [31:0] command, input logic expect_error,
+                                 input string what);
+    int unsigned waited;
+    if (clk) @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = MODEL_CMD;
+    reg_req.wdata = command;
+    waited        = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!reg_rsp.ready && waited < 100);
+    check(reg_rsp.ready && (reg_rsp.error == expect_error),
+          $sformatf("%s: response %0d error %0d", what, reg_rsp.ready, reg_rsp.error));
+    check(waited <= AT_ONCE_CYCLES, $sformatf("%s: answered after %0d cycles", what, waited));
+    @(posedge clk);
+    reg_req <= '0;
+    @(negedge clk);
+  endtask
+
   // ===========================================================================
   // Image
   // ===========================================================================
@@ -473,12 +555,6 @@ module tb_model_store;
     check(!cmd_open.write && !cmd_open.read && cmd_open.verify, "WRITE and READ closed for node 63");
     reg_write(MODEL_ADDR, address_of(1'b1, 1'b1, 3, 63), 1'b0, "leaf index 63");
     check(cmd_open.write && cmd_open.read, "WRITE and READ open for leaf 63");
-    slot_inflight = 2'b10;
-    @(negedge clk);
-    check(!cmd_open.write && cmd_open.read, "WRITE closed while the slot is in flight");
-    slot_inflight = 2'b00;
-    @(negedge clk);
-    check(cmd_open.write, "WRITE open again");
   endtask
 
   task automatic test_write_refusals();
@@ -487,9 +563,6 @@ module tb_model_store;
     model_write(1'b0, 1'b0, 3, 4, 32'h1, 32'h1, 1'b1, "write to the active slot");
     model_write(1'b1, 1'b0, 3, 63, 32'h1, 32'h1, 1'b1, "node index 63");
     reg_write(MODEL_CMD, CMD_READ, 1'b1, "read of node index 63");
-    slot_inflight = 2'b10;
-    model_write(1'b1, 1'b1, 3, 4, 32'h1, 32'h1, 1'b1, "write to a slot in flight");
-    slot_inflight = 2'b00;
     check(node_writes + leaf_writes == writes_before, "refused writes reach no bank");
   endtask
 
@@ -608,16 +681,20 @@ module tb_model_store;
     status_expect(ST_PENDING, 1'b1, "still pending");
     repeat (50) @(negedge clk);
     status_expect(ST_ACTIVE, 1'b0, "no swap without a frame start");
+    packet_event(PACKET_ACCEPT, 1'b0);
+    check(slot_busy == 2'b01, "a packet accepted on slot 0");
     pulse_frame_start();
     status(value);
     check(value[ST_ACTIVE] && !value[ST_PENDING] && value[ST_VERIFIED1], "slot 1 active");
     check(frame_slot == 1'b1, "slot 1 drives evaluation");
 
-    // The old slot is writable once drained
-    slot_inflight = 2'b01;
+    // The old slot is writable once its packet has left the tree array
+    reg_write(MODEL_ADDR, address_of(1'b0, 1'b1, 0, 0), 1'b0, "address in the old slot");
+    check(!cmd_open.write && cmd_open.read, "WRITE closed while the old slot is in flight");
     model_write(1'b0, 1'b1, 0, 0, 32'h5, 32'h0, 1'b1, "old slot still in flight");
-    slot_inflight = 2'b00;
     model_write(1'b1, 1'b1, 0, 0, 32'h5, 32'h0, 1'b1, "write to the new active slot");
+    packet_event(PACKET_END, 1'b0);
+    check(slot_busy == 2'b00, "no packet in flight");
     model_write(1'b0, 1'b1, 0, 0, 32'h0, 32'h0, 1'b0, "old slot written after draining");
 
     // ACTIVATE of an unverified slot
@@ -872,6 +949,111 @@ module tb_model_store;
     expect_no_fault("verify after the errors");
   endtask
 
+  // WRITE and VERIFY of the slot just swapped out wait for the packets that
+  // started on it, whether they are still before the tree array, in it, or
+  // discarded as duplicates. Slot 0 is active and both slots verified.
+  task automatic test_commands_in_flight();
+    logic [31:0] value;
+    status(value);
+    check(!value[ST_ACTIVE] && value[ST_VERIFIED0] && value[ST_VERIFIED1],
+          "slot 0 active, both verified");
+    packet_event(PACKET_ACCEPT, 1'b0);
+    packet_event(PACKET_ACCEPT, 1'b0);
+    reg_write(MODEL_CMD, CMD_ACTIVATE, 1'b0, "ACTIVATE slot 1");
+    pulse_frame_start();
+    status_expect(ST_ACTIVE, 1'b1, "slot 1 active");
+
+    // Two packets of slot 0 in flight
+    reg_write(MODEL_ADDR, address_of(1'b0, 1'b0, 7, 9), 1'b0, "address in slot 0");
+    check(!cmd_open.write && !cmd_open.verify, "WRITE and VERIFY closed while slot 0 is in flight");
+    model_write(1'b0, 1'b0, 7, 9, 32'h4000_0000, 32'h2, 1'b1, "WRITE while two packets fly");
+    start_verify(crcs[CRC_ZERO], 1'b1, "VERIFY while two packets fly");
+    status(value);
+    check(value[ST_VERIFIED0] && !value[ST_BUSY], "refused VERIFY keeps VERIFIED0");
+    check(slot_usable == 2'b11, "slot 0 still usable for its packets");
+
+    // One leaves the tree array, the other is discarded as a duplicate. A
+    // command in the cycle of the last end is still refused.
+    packet_event(PACKET_END, 1'b0);
+    model_write(1'b0, 1'b0, 7, 9, 32'h4000_0000, 32'h2, 1'b1, "WRITE while one packet flies");
+    start_verify(crcs[CRC_ZERO], 1'b1, "VERIFY while one packet flies");
+    command_with_event(CMD_VERIFY, PACKET_DISCARD, 1'b0, 1'b1, "VERIFY beside the last end");
+    status_expect(ST_VERIFIED0, 1'b1, "VERIFIED0 kept");
+    check(cmd_open.verify && cmd_open.write, "WRITE and VERIFY open once slot 0 has drained");
+    start_verify(crcs[CRC_ZERO], 1'b0, "VERIFY after the last end");
+    wait_verify("slot 0 after draining");
+    status_expect(ST_VERIFIED0, 1'b1, "slot 0 verified again");
+
+    // Back to slot 0, with a packet of slot 1 ending in a WRITE's cycle
+    packet_event(PACKET_ACCEPT, 1'b1);
+    reg_write(MODEL_CMD, CMD_REVERT, 1'b0, "REVERT to slot 0");
+    pulse_frame_start();
+    status_expect(ST_ACTIVE, 1'b0, "slot 0 active again");
+    reg_write(MODEL_ADDR, address_of(1'b1, 1'b1, 2, 3), 1'b0, "address in slot 1");
+    reg_write(MODEL_DATA0, 32'h3F80_0000, 1'b0, "data for slot 1");
+    command_with_event(CMD_WRITE, PACKET_END, 1'b1, 1'b1, "WRITE beside the last end");
+    status(value);
+    check(value[ST_VERIFIED0] && value[ST_VERIFIED1] && slot_busy == 2'b00,
+          "both slots verified, none in flight");
+    expect_no_fault("commands in flight");
+  endtask
+
+  // Commands that need no bank are answered at once while a walk runs, and a
+  // walk cancelled while its read is still out leaves nothing to the next one
+  task automatic test_commands_during_walk();
+    logic [31:0] value;
+    status(value);
+    check(!value[ST_ACTIVE] && value[ST_VERIFIED1], "slot 1 inactive and verified");
+    start_verify(crcs[CRC_WRITTEN], 1'b0, "walk for the commands");
+    for (int unsigned i = 0; i < 60; i++) begin
+      repeat ($urandom_range(0, 6)) @(negedge clk);
+      unique case (i % 7)
+        0: command_at_once(CMD_VERIFY, 1'b1, "VERIFY while a walk runs");
+        1: command_at_once(CMD_ACTIVATE, 1'b0, "ACTIVATE while a walk runs");
+        2: command_at_once(CMD_REVERT, 1'b0, "REVERT while a walk runs");
+        3: command_at_once(32'd6, 1'b1, "unknown command while a walk runs");
+        4: begin
+          reg_write(MODEL_ADDR, address_of(1'b1, 1'b0, 9, 63), 1'b0, "node 63 of the walked slot");
+          command_at_once(CMD_READ, 1'b1, "READ of node 63 while a walk runs");
+        end
+        5: begin
+          reg_write(MODEL_ADDR, address_of(1'b1, 1'b0, 9, 63), 1'b0, "node 63 of the walked slot");
+          command_at_once(CMD_WRITE, 1'b1, "WRITE of node 63 while a walk runs");
+        end
+        default: begin
+          reg_write(MODEL_ADDR, address_of(1'b0, 1'b0, 9, 4), 1'b0, "address in the active slot");
+          command_at_once(CMD_WRITE, 1'b1, "WRITE to the active slot while a walk runs");
+        end
+      endcase
+    end
+    status(value);
+    check(value[ST_BUSY] && value[ST_REFUSED] && !value[ST_PENDING],
+          "walk still running, activations refused");
+    wait_verify("walk beside the commands");
+    status(value);
+    check(value[ST_PASS] && value[ST_VERIFIED1], "walk passed beside the commands");
+    read_expect(MODEL_CRC_RESULT, crcs[CRC_WRITTEN], "CRC beside the commands");
+    expect_no_fault("commands during a walk");
+
+    // A scrub find cancels the walk with its read out, and VERIFY follows at once
+    for (int unsigned i = 0; i < 8; i++) begin
+      start_verify(crcs[CRC_WRITTEN], 1'b0, "walk to cancel");
+      repeat (200 + $urandom_range(0, 7)) @(negedge clk);
+      eval_node_slot = 1'b1;
+      eval_node_pkt_id = '0;
+      eval_node_ue = 1'b1;
+      @(negedge clk);
+      eval_node_ue = 1'b0;
+      reg_write(MODEL_CMD, CMD_VERIFY, 1'b0, "VERIFY right after the cancel");
+      wait_verify("walk after a cancel");
+      status(value);
+      check(value[ST_PASS] && value[ST_VERIFIED1], "walk after a cancel passes");
+      read_expect(MODEL_CRC_RESULT, crcs[CRC_WRITTEN], "CRC of the walk after a cancel");
+      expect_fault(FAULT_VERIFY_FAILED, 1, "cancelled walk");
+      expect_no_fault("walk after a cancel");
+    end
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -894,6 +1076,8 @@ module tb_model_store;
     test_write_during_verify();
     test_activate();
     test_write_during_activation();
+    test_commands_in_flight();
+    test_commands_during_walk();
     test_retire();
     test_write_into_uncorrectable();
     test_reset_mid_walk();

@@ -35,7 +35,6 @@ module tb_tree_env #(
   logic                                        node_req_ready;
   logic                                        leaf_wait;
   node_bank_rsp_t                              node_rsp;
-  logic           [       1:0]                 slot_inflight;
   logic                                        ue_event;
   logic                                        ue_slot;
   logic                                        busy;
@@ -67,7 +66,6 @@ module tb_tree_env #(
     .node_req_ready_o(node_req_ready),
     .leaf_wait_i     (leaf_wait),
     .node_rsp_o      (node_rsp),
-    .slot_inflight_o (slot_inflight),
     .ue_event_o      (ue_event),
     .ue_slot_o       (ue_slot),
     .busy_o          (busy),
