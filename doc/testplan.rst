@@ -23,12 +23,12 @@ corrupt ones included.
 
 Each test is a scenario in dv/model/sgb_model/tests.py or one of the test modules it imports
 (error_tests.py, random_tests.py, cross_tests.py, inject_tests.py, edge_tests.py,
-packet_end_tests.py and register_tests.py). A scenario drives the model and, in step with it,
-writes the host program and the frames that the testbench replays, so an expected value is
-always the model's value at the point in the host program where the testbench reads it. The
-model follows the output FIFO only where the test fixes the sink timing: with the sink ready
-or randomly stalled the tests keep the FIFO far from full, and the tests that drop records
-keep the sink stalled while the FIFO fills.
+packet_end_tests.py, register_tests.py and slot_tests.py). A scenario drives the model and, in
+step with it, writes the host program and the frames that the testbench replays, so an expected
+value is always the model's value at the point in the host program where the testbench reads
+it. The model follows the output FIFO only where the test fixes the sink timing: with the sink
+ready or randomly stalled the tests keep the FIFO far from full, and the tests that drop
+records keep the sink stalled while the FIFO fills.
 
 The model also holds the register table of the specification in regs.py, with the access
 type, reset value and defined bits of every register. test_register_fields takes its
@@ -121,8 +121,8 @@ directory.
 |              | to be above 0, or above 0 and below a given count), registers held to the bound   |
 |              | of section 1.5, the scrub pass watch with its scaling and limit, fault read-outs  |
 |              | matched in any order, checks of the irq_o level, accesses timed against a bound,  |
-|              | a write left waiting while the program goes on and the check of its response, and |
-|              | the end                                                                           |
+|              | a write left waiting while the program goes on and the check of its response, a   |
+|              | write repeated while it gets SLVERR, and the end                                  |
 +--------------+-----------------------------------------------------------------------------------+
 | records.txt  | expected records per reset phase, with the beat that carried the handover byte    |
 |              | and the latency group                                                             |
@@ -228,13 +228,15 @@ built in the three configurations of the following table.
 |            |       |             | test_format_with_length_error, test_version_in_flight,       |
 |            |       |             | test_message_cut_by_frame_end, test_register_fields,         |
 |            |       |             | test_state_word_invalid, test_lookup_meets_drain,            |
-|            |       |             | test_token_burst_flood, test_token_burst_backlog and         |
-|            |       |             | test_token_credit_limit                                      |
+|            |       |             | test_token_burst_flood, test_token_burst_backlog,            |
+|            |       |             | test_token_credit_limit, test_slot_release_packet_ends,      |
+|            |       |             | test_slot_buffer_double_error and                            |
+|            |       |             | test_packet_id_buffer_double_error                           |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate                                         |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 140 runs of 130 tests. full_lanes has the tree array, and with it the node and
+The list holds 146 runs of 136 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load in a shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
@@ -317,6 +319,41 @@ state and committed state as in section 1.2, and in addition the points in the f
 | test_model_write_during_verify       | A model write during VERIFY fails it, ACTIVATE is         |
 |                                      | refused, evaluations are suppressed, a wrong CRC fails,   |
 |                                      | and the right one passes.                                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_model_write_after_swap          | Slots 1 (active) and 0 verified and all zeros, with every |
+|                                      | score signaling. In each of eight rounds, ACTIVATE after  |
+|                                      | beat 4 of a packet of 15 24-byte trades, the next frame   |
+|                                      | at line rate, and a WRITE of the slot swapped out 0 to 12 |
+|                                      | cycles after its first beat, repeated until it gets OKAY. |
+|                                      | The first round evaluates the even trades, and the later  |
+|                                      | rounds trades 0, 2, 4, 6, 8 and 14 alone, so that the     |
+|                                      | last evaluation is still on its way to the tree array     |
+|                                      | when the earlier ones have left it. The other trades name |
+|                                      | a symbol of another partition. The first attempt must get |
+|                                      | SLVERR, every evaluation of the packet must signal with   |
+|                                      | the old slot unchanged, EVAL_SUPPRESSED_MODEL must stay   |
+|                                      | 0, and a READ must return the leaf written. The slot is   |
+|                                      | verified again for the next round.                        |
++--------------------------------------+-----------------------------------------------------------+
+| test_model_verify_after_swap         | The same slots. ACTIVATE after beat 4 of a packet of 15   |
+|                                      | 16-byte evaluating messages, the next frame at line rate, |
+|                                      | and at its first beat a VERIFY of slot 1, repeated until  |
+|                                      | it gets OKAY. The first attempt must get SLVERR and the   |
+|                                      | walk must pass. Every evaluation of the packet must       |
+|                                      | signal or be dropped for a full queue (a loose group,     |
+|                                      | with EVAL_DROPPED equal to the signals missing), and      |
+|                                      | EVAL_SUPPRESSED_MODEL must stay 0. A REVERT to slot 1 and |
+|                                      | a packet on it follow.                                    |
++--------------------------------------+-----------------------------------------------------------+
+| test_model_command_timing_in_verify  | MODEL_CMD VERIFY, ACTIVATE, REVERT, code 7, READ of node  |
+|                                      | 63 and WRITE of the active slot, one at a time in random  |
+|                                      | order and 1 to 900 cycles apart, during a verify walk,    |
+|                                      | during a second walk started as soon as the first has     |
+|                                      | ended, and with no walk running and an activation         |
+|                                      | pending. Each response must come at most 4 cycles after   |
+|                                      | the access was taken, timed as in                         |
+|                                      | test_no_array_access_timing. BUSY must still be 1 after   |
+|                                      | the last command of each walk, and both walks must pass.  |
 +--------------------------------------+-----------------------------------------------------------+
 | test_node_double_error               | A single-bit error written into the root of tree 0        |
 |                                      | becomes a double-bit error through the write-back of the  |
@@ -943,7 +980,8 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | must enter ECC_CORRECTED with ARRAY 0, INDEX 0 and the    |
 |                                      | PACKET_ID of that packet, which its signal and confirm    |
 |                                      | records carry. The entry that a dropped frame's lookup    |
-|                                      | queues is compared without its PACKET_ID.                 |
+|                                      | queues must carry the PACKET_ID of the next accepted      |
+|                                      | packet.                                                   |
 +--------------------------------------+-----------------------------------------------------------+
 | test_edge_gaps_back_to_back          | Reduced configuration, scrub stopped, one signaling       |
 |                                      | instrument in each of partitions 0 to 3. Short packets at |
@@ -983,6 +1021,26 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | and not checked, because the Interface Specification lets |
 |                                      | the operation fall on either side of the packet in flight |
 |                                      | (section 8.5).                                            |
++--------------------------------------+-----------------------------------------------------------+
+| test_slot_release_packet_ends        | Reduced configuration, scrub stopped. Slot 1 is active    |
+|                                      | and slot 0 is verified with another image. For each way a |
+|                                      | packet can end, a packet of that kind on the active slot  |
+|                                      | is followed by an ACTIVATE and one packet that swaps to   |
+|                                      | the other slot: a good packet, a tuser error on the last  |
+|                                      | beat, a frame shorter than its IPv4 total length, a       |
+|                                      | message LENGTH of 15, a whole duplicate, a partial        |
+|                                      | duplicate, a duplicate with a tuser error, a heartbeat, a |
+|                                      | frame dropped by the filter, a double-bit error in the    |
+|                                      | first ingress buffer beat, a corrupt feature program      |
+|                                      | word, and an ingress buffer overrun by frames at one beat |
+|                                      | per cycle. Once STATUS.IDLE is 1, the slot swapped out    |
+|                                      | must take a MODEL_CMD WRITE at the first attempt and a    |
+|                                      | VERIFY that passes, so no packet end may leave the slot   |
+|                                      | counted in flight. The overrun traffic is not modelled,   |
+|                                      | so none of its messages signals and only PKT_OVERRUN      |
+|                                      | above 0 is checked of it. A reset then falls on           |
+|                                      | evaluations of slot 1, and after INIT_DONE a WRITE of     |
+|                                      | slot 1 must get OKAY and one of slot 0 SLVERR.            |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
@@ -1058,8 +1116,9 @@ fault entry through FAULT_LO and FAULT_HI, FAULT_FLAGS, IRQ_STATUS and the level
 besides the records and the state of section 1.2. The testbench matches the fault entries of
 one read-out in any order, because faults of different units arrive in an order that depends on
 pipeline timing. A field that the specification leaves to the implementation (the beat or entry
-position of INGRESS_BUF and EVAL_QUEUE, and the PACKET_ID of a dropped frame's FILTER fault) is
-masked. The Interface Specification leaves the order of the first lookup of an instrument in a packet
+position of INGRESS_BUF and EVAL_QUEUE) is masked. A FILTER fault found by a dropped frame is
+compared in full, with the PACKET_ID that the next accepted packet takes.
+The Interface Specification leaves the order of the first lookup of an instrument in a packet
 and the commit drain of the previous packet's entry of it free (section 16). The model takes
 the drain as finished once the next packet has ended, the input has been idle or the block has
 reported STATUS.IDLE. Before that, the next packet's first lookup of the instrument can read a
@@ -1138,6 +1197,32 @@ The tests are listed in the following table.
 | test_err_ingress_buf           | A double-bit error in the next buffer beat aborts its packet      |
 |                                | (PKT_BUFFER_ECC, retract) without moving the sequence, and a      |
 |                                | single-bit error is corrected.                                    |
++--------------------------------+-------------------------------------------------------------------+
+| test_slot_buffer_double_error  | Slot 1 is active and slot 0 is verified with an image of other    |
+|                                | scores, scrub stopped. A double flip is armed for the first       |
+|                                | buffer beat of each packet: bit 48, in a reserved byte of the     |
+|                                | packet header, with each of bits 64 to 255, and every pair of     |
+|                                | adjacent bits from 64 up. The Interface Specification does not    |
+|                                | place the control bits above bit 63 or give the codeword's width, |
+|                                | so every position that ECC_INJECT can name is swept, and the      |
+|                                | packets whose pair may not lie wholly inside the 72 bits known to |
+|                                | be stored get a tuser error so that they abort whatever the       |
+|                                | width. Every signal sent must carry the packet's own PACKET_ID,   |
+|                                | MODEL_SLOT 1 and the score of slot 1, and every packet must       |
+|                                | retract them. The words as read may end the payload early, so the |
+|                                | packets form a loose group, and the counts of messages,           |
+|                                | evaluations, format errors and PKT_BUFFER_ECC are printed. The    |
+|                                | packets inside the 72 bits have no tuser error, so they must      |
+|                                | abort for the buffer error alone (PKT_ABORTED) and queue          |
+|                                | ECC_UNCORRECTED. The others must queue ECC_CORRECTED or           |
+|                                | ECC_UNCORRECTED, or nothing where both positions may lie beyond   |
+|                                | the codeword. A FORMAT entry of any packet is allowed. The pairs  |
+|                                | that touch the packet ID of the buffer word (bits 79 to 110) are  |
+|                                | left to test_packet_id_buffer_double_error.                       |
++--------------------------------+-------------------------------------------------------------------+
+| test_packet_id_buffer_double_e | The sweep of test_slot_buffer_double_error over the pairs that    |
+| rror                           | touch bits 79 to 110, with the same checks. It fails (Known       |
+|                                | Issues, K53).                                                     |
 +--------------------------------+-------------------------------------------------------------------+
 | test_err_symbol                | An uncorrectable symbol entry skips its message                   |
 |                                | (MSG_UNKNOWN_SYMBOL) and reads back invalid, and a correctable    |
@@ -1961,6 +2046,17 @@ is checked instead.
 |                                          | to the model (reads_after_swap of the frame), which   |
 |                                          | then takes the swap first.                            |
 +------------------------------------------+-------------------------------------------------------+
+| When a WRITE or VERIFY of the slot that  | The command is refused until the last evaluation of   |
+| a swap has just made inactive is         | the packet before the swap has left the tree array,   |
+| accepted                                 | which depends on pipeline timing.                     |
+|                                          | test_model_write_after_swap and                       |
+|                                          | test_model_verify_after_swap repeat it until it gets  |
+|                                          | OKAY and require only that the first attempt is       |
+|                                          | refused, since the packet's last message arrived a    |
+|                                          | few cycles earlier. The model applies the command     |
+|                                          | once, and the records and counters do not depend on   |
+|                                          | when.                                                 |
++------------------------------------------+-------------------------------------------------------+
 | The side of a host operation that a      | The Interface Specification, section 8.5, orders an   |
 | packet still arriving at the command     | operation only against the packets framed when the    |
 | falls on                                 | command is written and those that start after BUSY    |
@@ -1992,7 +2088,9 @@ is checked instead.
 +------------------------------------------+-------------------------------------------------------+
 | The 4-cycle response bound of the        | test_no_array_access_timing times a selection of      |
 | Interface Specification, section 2.5,    | these accesses, one at a time, before and after       |
-| for every access answered at once        | INIT_DONE. The bound with an access of the other      |
+| for every access answered at once        | INIT_DONE, and test_model_command_timing_in_verify    |
+|                                          | times the MODEL_CMD writes among them while a verify  |
+|                                          | walk runs. The bound with an access of the other      |
 |                                          | direction being performed is checked in the regfile   |
 |                                          | unit test with client models that answer in one       |
 |                                          | cycle, and the axil proof bounds the responses by 8   |

@@ -547,6 +547,38 @@ module tb_top #(
     end
   endtask
 
+  // A write repeated while it gets SLVERR, for a refusal that lasts as long as some
+  // internal work. It must be refused at least the given number of times, then get OKAY.
+  task automatic reg_write_retry(input logic [15:0] addr, input logic [31:0] data,
+                                 input int least, input longint timeout, input string label);
+    logic [1:0] resp;
+    longint     start;
+    int         refusals;
+    start    = mac.cycle;
+    refusals = 0;
+    forever begin
+      host.write(addr, data, 4'hF, resp);
+      if (resp !== 2'd2) begin
+        break;
+      end
+      refusals++;
+      if (mac.cycle - start > timeout) begin
+        $fatal(1, "write %04h (%s) still refused after %0d cycles and %0d attempts", addr,
+               label, timeout, refusals);
+      end
+    end
+    $display("write %04h (%s): response %0d after %0d refusals and %0d cycles", addr, label,
+             resp, refusals, mac.cycle - start);
+    if (resp !== 2'd0) begin
+      fail($sformatf("write %04h (%s): response %0d, expected SLVERR or OKAY", addr, label,
+                     resp));
+    end
+    if (refusals < least) begin
+      fail($sformatf("write %04h (%s): %0d refusals before OKAY, expected at least %0d", addr,
+                     label, refusals, least));
+    end
+  endtask
+
   task automatic reg_poll(input logic [15:0] addr, input logic [31:0] mask,
                           input logic [31:0] value, input longint timeout, input string label);
     logic [31:0] data;
@@ -1127,6 +1159,10 @@ module tb_top #(
           void'($sscanf(line, "L %s %h %h %h %h %d %d %s", kind, addr, data, mask, strb, resp,
                         timeout, label));
           timed_access(kind, addr[15:0], data, mask, strb[3:0], resp, timeout, label);
+        end
+        "U": begin
+          void'($sscanf(line, "U %h %h %d %d %s", addr, data, a, timeout, label));
+          reg_write_retry(addr[15:0], data, a, timeout, label);
         end
         "Z": begin
           void'($sscanf(line, "Z %d %h %h %h %d %h %d %h %d", timeout, mask, passes_addr,

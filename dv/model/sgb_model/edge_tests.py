@@ -1890,8 +1890,8 @@ def test_edge_filter_fault_packet_id(sc):
     """Scrub stopped. A correctable FILTER word found by the filter lookup of a frame
     that the filter accepts enters ECC_CORRECTED with the PACKET_ID of that packet, for
     an address word and for a port word, and the signal and confirm records of the
-    packet carry the same ID. The entry of a dropped frame has no packet, so its
-    PACKET_ID is not compared."""
+    packet carry the same ID. The entry of a dropped frame carries the ID that the
+    next accepted packet takes."""
     rng = random.Random(526)
     items = same_partition(sc, 2)
     a = items[0]
@@ -1915,7 +1915,7 @@ def test_edge_filter_fault_packet_id(sc):
     sc.send([feed.frame(0, [pf.quote(a, rng)], dst="10.99.0.1", advance=False)])
     sc.idle(100)
     check_ecc(sc, label)
-    drain_faults(sc, label, {regs.F_ECC_CORRECTED: (FULL, 0)})
+    drain_faults(sc, label)
     sc.send([feed.frame(0, [pf.quote(a, rng)])])
     finish(sc, items)
 

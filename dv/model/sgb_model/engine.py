@@ -948,9 +948,8 @@ class Engine(errors.ErrorPaths):
             return "DROP_LENGTH"
         dst = struct.unpack(">I", ip[16:20])[0]
         port = struct.unpack(">H", data[l2 + 22:l2 + 24])[0]
-        for i in range(16):
-            entry = self.filter_port[i]
-        # every frame that reaches the filter reads all 32 words
+        # Every frame that reaches the filter reads all 32 words. A fault found here
+        # carries the ID that the frame takes if accepted, even when it is dropped.
         words = [(regs.ARR_FILTER, (i, half), i) for i in range(16) for half in (0, 4)]
         missing = {key[0] for _, key in self.read_group(words, self.next_pkt_id)}
         for i in range(16):

@@ -129,8 +129,7 @@ def test_err_filter(sc):
     sc.wait_records()
     check_ecc(sc, "corrupt filter entry")
     check_irq(sc, "corrupt filter entry")
-    # a dropped frame takes no packet ID, so PACKET_ID is not checked
-    drain_faults(sc, "corrupt filter entry", {regs.F_TABLE_CORRUPT: (FULL, 0)})
+    drain_faults(sc, "corrupt filter entry")
     sc.comment("the host rewrite restores the entry")
     sc.write(regs.filter_port(0), pf.FILTERS[0][1] | 1 << 31)
     sc.send([feed.frame(0, [pf.quote(a, rng)])])

@@ -94,6 +94,19 @@ class Scenario:
                          f"{label}")
         self.budget += 20
 
+    def write_retried(self, addr, data, label, least=0, timeout=20000):
+        """A write that the block refuses with SLVERR for a time that the model does not
+        follow. The testbench repeats it until it gets OKAY, which must follow at least
+        `least` refusals, and the model applies it once."""
+        resp = self.engine.write(addr, data & 0xFFFFFFFF)
+        if resp != regs.OKAY:
+            raise AssertionError(f"{self.name}: write 0x{addr:04x} model gives {resp}, "
+                                 f"a retried write must end with OKAY")
+        label = label.replace(" ", "_")
+        self.host.append(f"U {addr:04x} {data & 0xFFFFFFFF:08x} {least} {timeout} {label}")
+        self.budget += timeout
+        return resp
+
     def read_rise(self, addr, label, low, high):
         """Reads a counter whose rise since its last read_rise, or since reset, must lie
         between low and high."""

@@ -634,6 +634,167 @@ def test_model_write_during_verify(sc):
     close(sc, items, partitions=(0,))
 
 
+def zero_slots(sc, items, feed, rng):
+    """Slot 1 active and slot 0 inactive, both verified and all zeros, so every score is
+    +0, and every instrument signals every finite score."""
+    sc.wait_init()
+    pf.configure(sc, items)
+    for item in items:
+        thresholds(sc, item, ALWAYS_HIGH)
+    sc.verify(True)
+    sc.activate()
+    sc.set_enable(True)
+    sc.send([feed.frame(items[0].partition, [pf.quote(items[0], rng)])])
+    sc.verify(True)
+
+
+def swap_at_next_frame(sc, packet, after):
+    """ACTIVATE after beat 4 of packet, with the frame after it following at line rate,
+    so that the swap takes place while the packet's evaluations are still in flight.
+    Returns once the first beat of that frame has been taken."""
+    sc.send([packet], wait=False)
+    sc.wait_beat(packet, 4)
+    sc.activate()
+    sc.spacing = False
+    sc.send([after], wait=False)
+    sc.spacing = True
+    sc.wait_beat(after, 0)
+
+
+@test
+def test_model_write_after_swap(sc):
+    """A WRITE to the slot that a swap has just made inactive, a few cycles after the
+    first beat of the frame that swapped. The last evaluation of the packet before is then
+    still on its way to the tree array, so the WRITE must be refused until it has left,
+    and every evaluation of the packet must use the old slot unchanged. Evaluations on
+    every even message, then on messages 0, 2, 4, 6, 8 and 14 alone, so that the earlier
+    ones have left the trees before the last reaches them, with the WRITE 0 to 12 cycles
+    after the swap. The slot written is verified again for the next round."""
+    rng = random.Random(157)
+    items = pf.instruments(3, sc.instruments)
+    a, other = items[0], items[1]
+    feed = pf.Feed()
+    zero_slots(sc, items, feed, rng)
+    rounds = [(range(0, 15, 2), 2)]
+    rounds += [((0, 2, 4, 6, 8, 14), delay) for delay in range(0, 13, 2)]
+    for evaluating, delay in rounds:
+        old = sc.engine.active_slot
+        sc.comment(f"trades {' '.join(str(k) for k in evaluating)} of 15 evaluate, WRITE of "
+                   f"slot {old} {delay} cycles after the swap")
+        sc.write(regs.MODEL_ADDR, regs.encode_model_addr(old, 0, 63, True))
+        sc.write(regs.MODEL_DATA0, fp.from_float(1.0))
+        packet = feed.frame(0, [pf.trade(a if k in evaluating else other, rng)
+                                for k in range(15)])
+        after = feed.frame(0, [pf.trade(a, rng), pf.trade(a, rng)])
+        swap_at_next_frame(sc, packet, after)
+        if delay:
+            sc.idle(delay)
+        sc.write_retried(regs.MODEL_CMD, regs.MCMD_WRITE,
+                         f"MODEL_CMD WRITE of slot {old} {delay} cycles after the swap", least=1)
+        sc.wait_records()
+        sc.read(regs.MODEL_STATUS, f"MODEL_STATUS after the WRITE of slot {old}",
+                mask=regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1)
+        sc.model_command(regs.MCMD_READ)
+        sc.read(regs.MODEL_DATA0, f"leaf 63 of tree 0 in slot {old}")
+        sc.verify(True)
+    close(sc, [a, other], partitions=(0, 1))
+
+
+@test
+def test_model_verify_after_swap(sc):
+    """A VERIFY of the slot that a swap has just made inactive, at the first beat of the
+    frame that swapped, while up to 15 evaluations of the packet before still wait for the
+    trees. The VERIFY must be refused until they have left, and every one of them must be
+    compared with its thresholds or dropped for a full evaluation queue."""
+    rng = random.Random(158)
+    items = same_partition(sc, 2)
+    a, b = items
+    feed = pf.Feed()
+    zero_slots(sc, items, feed, rng)
+    sc.write(regs.MODEL_CRC, sc.engine.slots[1].image.crc())
+
+    sc.comment("group 1: 15 16-byte evaluating messages, then a frame at once")
+    sc.loose_groups.add(1)
+    packet = feed.frame(0, [pf.tick(items[k % 2], rng) for k in range(15)], group=1)
+    after = feed.frame(0, [pf.status(a, rng)])
+    swap_at_next_frame(sc, packet, after)
+    sc.write_retried(regs.MODEL_CMD, regs.MCMD_VERIFY, "MODEL_CMD VERIFY of the slot swapped out",
+                     least=1)
+    sc.verify_wait(True)
+    sc.wait_records()
+
+    sc.comment("REVERT to the verified slot 1")
+    sc.model_command(regs.MCMD_REVERT)
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after REVERT",
+            mask=regs.MST_ACTIVATE_PENDING | regs.MST_ACTIVATE_REFUSED)
+    sc.send([feed.frame(0, [pf.tick(a, rng), pf.tick(b, rng)])])
+    sc.wait_records()
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the revert",
+            mask=regs.MST_ACTIVE_SLOT | regs.MST_VERIFIED0 | regs.MST_VERIFIED1)
+    sc.set_enable(False)
+    sc.check_counters(reported=("EVAL_DROPPED", "SIGNALS"))
+    sc.report(regs.counter_addr("EVAL_DROPPED"), "EVAL_DROPPED", check=2)
+    sc.check_sequence((0,))
+    for item in items:
+        sc.check_state(item.symbol, f"state of symbol {item.symbol}", settle=0)
+    sc.finish()
+
+
+def timed_commands(sc, rng, rounds, commands):
+    """Each command once per round in random order, at random times, timed from its
+    handshake."""
+    for _ in range(rounds):
+        for label, addr, code in rng.sample(commands, len(commands)):
+            if addr is not None:
+                sc.write(regs.MODEL_ADDR, addr)
+            sc.idle(rng.randint(1, 900))
+            sc.timed_write(regs.MODEL_CMD, code, HOST_RESPONSE_CYCLES, f"MODEL_CMD {label}")
+
+
+@test
+def test_model_command_timing_in_verify(sc):
+    """MODEL_CMD writes that need no bank, while a verify walk runs and with none running.
+    MODEL_STATUS.BUSY must still be 1 after the last command of each walk, so that every
+    one of them met the walk."""
+    rng = random.Random(159)
+    sc.wait_init()
+    active = sc.engine.active_slot
+    inactive = 1 - active
+    commands = [
+        ("VERIFY", None, regs.MCMD_VERIFY),
+        ("ACTIVATE", None, regs.MCMD_ACTIVATE),
+        ("REVERT", None, regs.MCMD_REVERT),
+        ("code 7", None, 7),
+        ("READ of node 63", regs.encode_model_addr(inactive, 5, 63, False), regs.MCMD_READ),
+        ("WRITE of the active slot", regs.encode_model_addr(active, 5, 9, True),
+         regs.MCMD_WRITE),
+    ]
+    every_bit = 0x3FF
+
+    sc.comment("three rounds during a walk")
+    sc.verify(wait=False)
+    timed_commands(sc, rng, 3, commands)
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the commands, walk running", mask=every_bit,
+            value=sc.engine.model_status() | regs.MST_BUSY)
+
+    sc.comment("a second walk started as soon as the first has ended")
+    sc.engine.finish_verify()
+    sc.poll(regs.MODEL_STATUS, regs.MST_VERIFY_DONE | regs.MST_BUSY, regs.MST_VERIFY_DONE,
+            200000, "MODEL_STATUS.VERIFY_DONE")
+    sc.model_command(regs.MCMD_VERIFY)
+    timed_commands(sc, rng, 2, commands)
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the commands, second walk running",
+            mask=every_bit, value=sc.engine.model_status() | regs.MST_BUSY)
+    sc.verify_wait(True)
+
+    sc.comment("two rounds with no walk running and an activation pending")
+    sc.activate()
+    timed_commands(sc, rng, 2, commands)
+    sc.read(regs.MODEL_STATUS, "MODEL_STATUS after the commands, no walk", mask=every_bit)
+    sc.check_counters()
+    sc.finish()
+
+
 # -----------------------------------------------------------------------------
 # Errors
 # -----------------------------------------------------------------------------
@@ -1135,6 +1296,7 @@ from . import inject_tests  # noqa: E402,F401
 from . import edge_tests  # noqa: E402,F401
 from . import packet_end_tests  # noqa: E402,F401
 from . import register_tests  # noqa: E402,F401
+from . import slot_tests  # noqa: E402,F401
 
 
 def build(name, lanes, instruments):
