@@ -203,8 +203,9 @@ bytes after the IPv4 total length are ignored. s_axis_tuser_i is read only on th
 The input cannot be stalled. s_axis_tready_o is a status output that the MAC never waits for,
 and the block takes one beat in every cycle in which s_axis_tvalid_i is 1 and it is out of
 reset. Beats presented while s_axis_tready_o is 0 are lost. The performance figures of
-section 17 assume that frames arrive at no more than 10GbE line rate (one beat in about 2.05
-cycles, with the preamble and inter-frame gap of 20 byte times between frames).
+section 17 assume that frames arrive at no more than 10GbE line rate. Line rate is 0.256 cycle
+for every delivered byte (one beat in about 2.05 cycles), the FCS counted only when it is
+delivered, and 20 byte times between frames for the preamble and inter-frame gap.
 
 A frame is the sequence of accepted beats up to and including the next beat with tlast=1.
 
@@ -257,8 +258,13 @@ An access that reaches an array is held without a response until STATUS.INIT_DON
 it is then performed and answered. These accesses are the reads and writes of the used
 addresses of the filter, type, field, update program and feature program windows, of
 SYMBOL_ENTRY and of THR_INSTR, the MODEL_CMD commands WRITE, READ and VERIFY, and the COMMAND
-codes HOST_CLEAR and HOST_READ. A model READ of the active slot can also wait for free bank
-cycles (section 13.3).
+codes HOST_CLEAR and HOST_READ. Each of them is answered within 64 cycles of the later of its
+handshake, STATUS.INIT_DONE and the response to an access of the other direction that is being
+performed, with two exceptions. A model READ can also wait for free bank cycles of a slot that
+evaluations read, which is the active slot (section 13.3) and, after a swap, the inactive slot
+while packets that started before the swap are in flight. A read of an UPDATE register can also
+wait for the next message or host state operation to enter the feature unit, and a message
+enters it only once its handover byte or the end of its frame has arrived (section 7.3).
 
 Every other access is answered at once, before INIT_DONE as after it, with the response of the
 table above. This includes the unused addresses of every window (0x0280 to 0x02FF of the
@@ -402,8 +408,12 @@ PKT_ABORTED. The length error and the format errors of the payload are one cause
 that has several of them counts once in PKT_FORMAT_ERROR and queues one FORMAT fault. A packet
 also aborts while a program table is corrupt (section 14.4), counted in PKT_ABORTED only. If
 it has none of the causes in the table and is not a duplicate, it also declares a gap
-(section 6.2). Every other packet commits (PKT_COMMITTED), except a packet
-discarded as a duplicate, which counts PKT_DUPLICATE only.
+(section 6.2). Every other packet commits (PKT_COMMITTED), except a packet discarded as a
+duplicate. A duplicate counts PKT_DUPLICATE, whatever its last beat and length, and neither
+PKT_TUSER_ERROR, PKT_FORMAT_ERROR nor PKT_ABORTED, and it queues no FORMAT fault. The ingress
+buffer counts its own causes before the packet is classified, so a duplicate that lost beats
+to an overrun or read an uncorrectable buffer word also counts PKT_OVERRUN or PKT_BUFFER_ECC
+and queues OVERRUN or ECC_UNCORRECTED.
 
 5. Packet and message format
 ============================
@@ -498,7 +508,8 @@ number, and classifies the packet by the first matching row of the following tab
 A duplicate is discarded whole. It processes no message, produces no record and changes
 nothing, and PKT_DUPLICATE counts it. A partial duplicate skips its first -d messages (each
 counted in MSG_DUPLICATE), processes the rest and counts PKT_PARTIAL_DUPLICATE. The skipped
-messages keep their indices, so the first processed message has index -d. A duplicate is
+messages keep their indices, so the first processed message has index -d. A skipped message
+whose LENGTH fails a check of section 5.3 is not counted in MSG_DUPLICATE. A duplicate is
 discarded at its header, so its messages are not checked. A heartbeat (N = 0)
 follows the same rules, so it is in order, a gap (which moves E[p]) or a duplicate.
 d = -2^63 counts as negative.
@@ -744,8 +755,8 @@ the operation is done. Every packet that was completely framed when the command 
 comes before the operation, and every packet whose first beat arrives after BUSY falls comes
 after it. Packets between these two points may fall on either side. A packet whose last beat
 arrived 1,000 cycles or more before the command was written has always been framed by then.
-Host operations are performed whether or not ENABLE is set. HOST_OPS counts every operation
-performed.
+Host operations are performed whether or not ENABLE is set. HOST_OPS counts every HOST_CLEAR
+and HOST_READ that is performed, unknown symbols included.
 
 8.6 Speculation, commit and abort
 ---------------------------------
@@ -1123,10 +1134,13 @@ The model commands are written to MODEL_CMD. Their effects are given in the foll
 | 2     | READ     | reads the node or leaf at MODEL_ADDR into           | a node index is 63                |
 |       |          | MODEL_DATA0 and MODEL_DATA1 before the write        |                                   |
 |       |          | response, and sets READ_UE when the word was        |                                   |
-|       |          | uncorrectable                                       |                                   |
+|       |          | uncorrectable. A READ of a leaf sets MODEL_DATA1    |                                   |
+|       |          | to 0.                                               |                                   |
 +-------+----------+-----------------------------------------------------+-----------------------------------+
 | 3     | VERIFY   | clears VERIFIED, VERIFY_DONE and VERIFY_PASS of the | a verify is running, or an        |
-|       |          | inactive slot and starts the walk (BUSY = 1)        | activation is pending             |
+|       |          | inactive slot and starts the walk (BUSY = 1)        | activation is pending, or the     |
+|       |          |                                                     | inactive slot still has           |
+|       |          |                                                     | evaluations in flight             |
 +-------+----------+-----------------------------------------------------+-----------------------------------+
 | 4     | ACTIVATE | the inactive slot becomes active at the next frame  | never (see below)                 |
 |       |          | start, if it is verified                            |                                   |
@@ -1144,8 +1158,8 @@ matches MODEL_CRC. A walk that finds an uncorrectable word, or that a write to t
 ends at once with VERIFY_DONE = 1, VERIFY_PASS = 0 and MODEL_CRC_RESULT = 0. A failed verify
 queues the fault VERIFY_FAILED.
 
-An uncorrectable word of the slot that another reader finds while the walk runs (a READ, an
-evaluation reading nodes or leaves, or the scrub) ends the walk in the same way. The walk reads
+An uncorrectable word of the slot that another reader finds while the walk runs (a READ or
+the scrub) ends the walk in the same way. The walk reads
 no word after it ends, so a word that it has not reached is counted once in ECC_UNCORRECTABLE
 and enters one ECC_UNCORRECTED fault, both from the reader that found it. The failed walk adds
 VERIFY_FAILED, and the two entries can enter the fault queue in either order. VERIFIED stays
@@ -1175,9 +1189,12 @@ the new slot. VERIFIED is checked again at that moment. If the slot has lost it,
 not take place, ACTIVATE_PENDING clears and ACTIVATE_REFUSED is set. A successful swap clears
 ACTIVATE_PENDING and RETIRED.
 
-The slot that was active keeps its VERIFIED flag and becomes the inactive slot. It can be
-written once its last evaluation has left the tree array, which software observes as a WRITE
-that no longer gets SLVERR. Packets already in flight keep the slot they started with.
+The slot that was active keeps its VERIFIED flag and becomes the inactive slot. Packets already
+in flight keep the slot they started with. A slot has evaluations in flight from the first beat
+of a packet that uses it until the end of that packet has passed the tree array, behind the
+packet's last evaluation, or until the packet is discarded as a duplicate. This holds for a
+packet without evaluations as well. WRITE and VERIFY of the slot are refused until then, and
+software observes the end as a WRITE or VERIFY that no longer gets SLVERR.
 
 13.5 Retire
 -----------
@@ -1262,7 +1279,9 @@ A lookup reads the instrument's MAP word and STATE row together.
 -------------------------
 
 Each scrubbed array is read in the background, one word every SCRUB_INTERVAL cycles (64 after
-reset), using cycles in which its port is free. SCRUB_INTERVAL = 0 stops the scrub.
+reset), using cycles in which its port is free. SCRUB_INTERVAL = 0 stops the scrub. The UPDATE
+array is read at most one word every 2 cycles, because the cycle after each read is kept for
+its write-back.
 
 The NODE and LEAF arrays are read in steps that cover every lane at once. A NODE step reads
 pair word i of the six node banks of one slot in every lane, level k in the k-th cycle after
@@ -1291,10 +1310,11 @@ waits at most 512 + 128 / LANES + 16 cycles for its bank unless a write-back of 
 waits beside it.
 
 With every issue cycle wanted and SCRUB_INTERVAL = S, a step of the active slot starts at most
-S + 128 / LANES + 530 cycles after the one before it, and a step of the inactive slot about S
-cycles after it. A pass of the LEAF array, the longer one, therefore takes at most the number
-of cycles in the following table, which is below 10 ms at both sizes. Each host read and
-write-back of the active slot's banks can add one step time.
+S + 128 / LANES + 530 cycles after the one before it. A LEAF step of the inactive slot starts S
+cycles after the one before it and a NODE step max(S, 8) cycles after it, while no other access
+of the array waits and no evaluation reads the slot. A pass of the LEAF array, the longer one,
+therefore takes at most the number of cycles in the following table, which is below 10 ms at
+both sizes. Each host read and write-back of the active slot's banks can add one step time.
 
 +--------------------------------------+----------------------+----------------------+
 | Longest NODE or LEAF pass            | LANES = 16           | LANES = 4            |
@@ -1337,15 +1357,17 @@ fault queue. The table gives the action for each.
 | FILTER entry     |                                                                    |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the table is corrupt until the host rewrites that word: every      | TABLE_CORRUPT      |
-| TYPE, FIELD,     | packet aborts and every evaluation is suppressed                   |                    |
-| UPDATE or        |                                                                    |                    |
+| TYPE, FIELD,     | packet aborts and every evaluation is suppressed. A message that   |                    |
+| UPDATE or        | reads the uncorrectable word uses it as read.                      |                    |
 | FEATURE word     |                                                                    |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the packet goes on from the words as read and aborts at its end    | ECC_UNCORRECTED    |
-| INGRESS_BUF word | (PKT_BUFFER_ECC), so its signals are retracted                     |                    |
+| INGRESS_BUF word | (PKT_BUFFER_ECC), so its signals are retracted. The start and end  |                    |
+|                  | of the packet and its model slot are stored five times and taken   |                    |
+|                  | by majority, so a double-bit error never changes them              |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
-| Uncorrectable    | the entry is rewritten invalid, the message is skipped             | ECC_UNCORRECTED    |
-| SYMBOL entry     | (MSG_UNKNOWN_SYMBOL)                                               |                    |
+| Uncorrectable    | the entry is rewritten with its empty value 0, the message is      | ECC_UNCORRECTED    |
+| SYMBOL entry     | skipped (MSG_UNKNOWN_SYMBOL)                                       |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the version reads as every word invalid with a stored epoch equal  | ECC_UNCORRECTED    |
 | STATE row or SCB | to the complement of the reader's effective epoch, so the          |                    |
@@ -1543,13 +1565,14 @@ The fault codes are listed in the following table.
 | 0x0A | TABLE_CORRUPT   | word (below)                                  | as ECC_CORRECTED                  |
 +------+-----------------+-----------------------------------------------+-----------------------------------+
 
-For memory faults INDEX names the word. It holds the entry for FILTER, TYPE and FEATURE, 16 times the
-type plus the field for FIELD, 16 times the type plus the word for UPDATE, the symbol for
-SYMBOL, the instrument for STATE, SCB, MAP and THRESHOLD, and the entry or beat position for
-INGRESS_BUF, EVAL_QUEUE, OUT_FIFO and FAULT_QUEUE. The position of a FAULT_QUEUE entry is the
-number of faults taken into the queue before it since reset, modulo 64. For NODE and LEAF,
-INDEX has the layout of MODEL_ADDR (section 15.10) for the first node or leaf of the word,
-because each word holds two siblings.
+For memory faults INDEX names the word. It holds the filter entry (0 to 15) for FILTER, the
+entry for TYPE and FEATURE, 16 times the type plus the field for FIELD, 16 times the type plus
+the word for UPDATE, the symbol for SYMBOL, the instrument for STATE, SCB, MAP and THRESHOLD,
+and the entry or beat position for INGRESS_BUF, EVAL_QUEUE, OUT_FIFO and FAULT_QUEUE. The
+position of a FAULT_QUEUE entry is the number of faults taken into the queue before it since
+reset, modulo 64. For NODE and LEAF, INDEX has the layout of MODEL_ADDR (section 15.10) for the
+first node or leaf of the word, because each word holds two siblings. A FILTER fault found by a
+frame's lookup carries the packet ID that the frame takes if it is accepted.
 
 14.6 Error injection
 --------------------
@@ -1799,7 +1822,7 @@ following table.
 +----+------------------------+------------------------------------------------------------------------------+
 | 14 | PKT_FORMAT_ERROR       | aborted packets with a format or length error                                |
 +----+------------------------+------------------------------------------------------------------------------+
-| 15 | PKT_OVERRUN            | aborted packets that lost beats to an ingress buffer overrun                 |
+| 15 | PKT_OVERRUN            | packets that lost beats to an ingress buffer overrun (section 4.3)           |
 +----+------------------------+------------------------------------------------------------------------------+
 | 16 | PKT_DUPLICATE          | packets discarded as duplicates                                              |
 +----+------------------------+------------------------------------------------------------------------------+
@@ -1840,9 +1863,9 @@ following table.
 +----+------------------------+------------------------------------------------------------------------------+
 | 34 | STATE_WRITES           | state writes, section 8.7                                                    |
 +----+------------------------+------------------------------------------------------------------------------+
-| 35 | PKT_BUFFER_ECC         | aborted packets with an uncorrectable ingress buffer word                    |
+| 35 | PKT_BUFFER_ECC         | packets with an uncorrectable ingress buffer word (section 4.3)              |
 +----+------------------------+------------------------------------------------------------------------------+
-| 36 | HOST_OPS               | HOST_CLEAR and HOST_READ operations performed                                |
+| 36 | HOST_OPS               | HOST_CLEAR and HOST_READ operations performed, section 8.5                   |
 +----+------------------------+------------------------------------------------------------------------------+
 | 37 | EVAL_SUPPRESSED_MODEL  | evaluations not issued to the trees (no usable model slot, uncorrectable     |
 |    |                        | evaluation queue entry)                                                      |
@@ -2157,8 +2180,9 @@ resource, or states that their order is free.
 | A state command and a model command      | They are independent. The host issues one write at a time, so   |
 |                                          | they never arrive in the same cycle.                            |
 +------------------------------------------+-----------------------------------------------------------------+
-| VERIFY while a verify is running or an   | SLVERR, the running operation continues.                        |
-| activation is pending                    |                                                                 |
+| VERIFY while a verify is running, an     | SLVERR. A running walk or a pending activation continues, and   |
+| activation is pending or the inactive    | the packets in flight keep their slot verified.                 |
+| slot has evaluations in flight           |                                                                 |
 +------------------------------------------+-----------------------------------------------------------------+
 | Two writes on the host port              | Performed in issue order, each before its response.             |
 +------------------------------------------+-----------------------------------------------------------------+
