@@ -154,6 +154,11 @@ hold_percent_sgb_regfile := 40
 # sgb_ingress_buffer reached the default limit in CTS, with input and reset paths to be
 # padded to the 50 ps uncertainty and the write data of its queue RAM behind them.
 hold_percent_sgb_ingress_buffer := 40
+# sgb_tree_array.rest and sgb_eval_queue.rest reached the default limit in CTS with 6,392 and
+# 7,660 hold buffers, most of them on wide registers loaded straight from input ports (the
+# queue head and token entries, and the tree array's feature vector registers).
+hold_percent_sgb_tree_array.rest := 40
+hold_percent_sgb_eval_queue.rest := 40
 
 # A unit whose hold slack at BC fell below zero in detailed routing with the repair
 # target HOLD_SLACK_MARGIN of syn/config.mk takes a larger target of its own

@@ -18,7 +18,8 @@ are part of the Sutherlin-GBDT Interface Specification.
 Each table gives the failing case, its severity, the fix or the reason for none, and the test
 or run that covers it. Top-level tests are named test_<name>, a unit test by its folder in
 dv/unit, and a proof by its harness in make formal. Every test named here, unit or top-level,
-passed in the latest CI run, whose make coverage runs every test of make test, and the proofs
+passed in the latest CI run, whose make coverage runs every test of make test, except the known
+failure test_packet_id_buffer_double_error (Sutherlin-GBDT Known Issues, K53), and the proofs
 named passed in its make formal. The scrub find of the model_store unit test (S5) was added
 after that run and has passed when run alone with dv/run_tests.py. The synthesis and layout
 runs named here were made on earlier revisions of the RTL and have not been repeated since its

@@ -24,28 +24,28 @@ failure, so it does not fail the run.
 |        | back, where 250 of the 546 evaluations are dropped           |                                                |
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K2     | Not every unit and piece passes make pnr. Every one has been | Each failure has its own item. The layouts ran |
-|        | laid out with the current flow settings (pins on two layer   | one at a time through make pnr-unit, not as    |
-|        | pairs at every track, 40 % utilization, CTS with the macro   | one make pnr run, and a layout takes 3 minutes |
-|        | tree balanced against the register tree and a hold repair    | to an hour here. Two run side by side only     |
-|        | target of 10 ps from revision 8f1cfe1 on, and detailed       | when their synthesized cells add up to under   |
-|        | routing limited to 40 iterations from 1b4b217 on).           | 40,000, because a layout of about 60,000 cells |
-|        | sgb_regfile, sgb_tree_array.rest, sgb_feature_update.rest,   | takes about 18 GB of the machine's 24.         |
-|        | sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results,      | sgb_leaf_reduce peaked at 23.5 GB and          |
-|        | sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16,         | sgb_context_mgr.rest at 22.5 GB, each alone.   |
-|        | sgb_model_store, sgb_msg_framer, sgb_ingress_parser,         |                                                |
-|        | sgb_error_mgr.rest and sgb_ram_1r1w pass. sgb_tree_level     |                                                |
-|        | (K43), sgb_context_mgr.rest (K47), sgb_feature_unit.rest     |                                                |
-|        | (K49), sgb_eval_queue.rest (K51) and sgb_context_ring (K52)  |                                                |
-|        | fail after two attempts. sgb_ingress_buffer, sgb_decision,   |                                                |
-|        | sgb_feature_tables, sgb_leaf_reduce and                      |                                                |
-|        | sgb_field_extractor.rest route every net with no violation   |                                                |
-|        | and no negative slack and fail only the clock arrival check, |                                                |
-|        | as every unit and piece with macros does (K50). The split    |                                                |
-|        | path rows of the context pieces' drain_done and              |                                                |
-|        | state_write_ctx were set from their routed layouts at        |                                                |
-|        | revision 119f92d. sgb_context_ring has been laid out with    |                                                |
-|        | them since, sgb_context_mgr.rest has not.                    |                                                |
+| K2     | Not every unit and piece passes make pnr with the current    | Each failure has its own item. The layouts ran |
+|        | constraints, which changed at revision 8dc074b (input        | one or two at a time through make pnr-unit,    |
+|        | minimum delay 0, output minimum delay 50 ps, rst_ni timed).  | not as one make pnr run, and a layout takes 3  |
+|        | Laid out with them at revision 127cd63 (make pnr-unit,       | minutes to an hour here. Two run side by side  |
+|        | current flow settings): sgb_fp_mul_bf16, sgb_field_lane,     | only when their synthesized cells add up to    |
+|        | sgb_feature_results, sgb_tree_lane.rest, sgb_fp_fma_bf16,    | under 40,000, because a layout of about 60,000 |
+|        | sgb_feature_lane, sgb_regfile, sgb_model_store,              | cells takes about 18 GB of the machine's 24.   |
+|        | sgb_msg_framer and sgb_ingress_parser pass.                  | sgb_leaf_reduce peaked at 23.5 GB and          |
+|        | sgb_ingress_buffer and sgb_decision route every net with no  | sgb_context_mgr.rest at 22.5 GB, each alone.   |
+|        | violation and no negative slack and fail only the clock      | The pieces of K56 need a decision on where     |
+|        | arrival check (K50). sgb_tree_level fails (K43), and         | hold across a cut is padded before the         |
+|        | sgb_tree_array.rest fails after two attempts (K56).          | remaining layouts are worth their machine      |
+|        | sgb_eval_queue.rest stopped in CTS at the default hold       | time.                                          |
+|        | buffer limit (K56), and its second attempt, with a limit of  |                                                |
+|        | 40 %, has not been made. sgb_leaf_reduce,                    |                                                |
+|        | sgb_context_mgr.rest, sgb_field_extractor.rest,              |                                                |
+|        | sgb_ram_1r1w, sgb_feature_tables, sgb_feature_update.rest,   |                                                |
+|        | sgb_feature_unit.rest, sgb_context_ring and                  |                                                |
+|        | sgb_error_mgr.rest have not been laid out with the current   |                                                |
+|        | constraints. Their latest layouts, with the earlier          |                                                |
+|        | constraints, are in the README's layout table, and K47, K49, |                                                |
+|        | K51 and K52 describe their failures there.                   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -63,23 +63,24 @@ failure, so it does not fail the run.
 |        |                                                              | not finish within 10 minutes                   |
 |        |                                                              | (dv/mutants/survivors.tsv).                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K43    | sgb_tree_level fails after two attempts with the current     | With a pin on every track, the pins of the     |
-|        | flow settings (make pnr-unit UNIT=sgb_tree_level). The first | 4,096 feature_i bits take every track of M4    |
-|        | stopped in global routing with 23 overflowing edges, all at  | and M6 along part of the bottom edge, and      |
-|        | the die edge beside the feature_i pins, at a routing derate  | global routing can only reach them with a      |
-|        | of 20 %. The second, at 5 %, passed global routing with      | smaller derate. The two detailed routing       |
-|        | setup slack 0.7 ps at WC and hold slack 9.9 ps at BC (19,456 | violations were not looked at, because the run |
-|        | cells, 43.1 % utilization, 581 hold buffers). It was stopped | was stopped before it wrote its DRC report.    |
-|        | at the 23rd iteration of detailed routing with 2 violations  |                                                |
-|        | left, to free memory for the layout beside it. Its macro     |                                                |
-|        | clock pins lie outside the register clock arrivals at both   |                                                |
-|        | corners (K50). The worst setup path after global routing     |                                                |
-|        | runs from maint_flip_i[15] through a placement buffer that   |                                                |
-|        | drives two macro data pins (31.4 fF, slew 254 ps) to         |                                                |
-|        | wd_in[15] of a slot 1 node bank macro. The worst hold path   |                                                |
-|        | runs from maint_wdata_i[47] through two hold buffers to      |                                                |
-|        | wd_in[47] of a slot 0 macro, which is clocked 66.0 ps after  |                                                |
-|        | the reference register at BC.                                |                                                |
+| K43    | sgb_tree_level fails with the current constraints (revision  | With a pin on every track, the pins of the     |
+|        | 127cd63, make pnr-unit UNIT=sgb_tree_level). The hold repair | 4,096 feature_i bits take every track of M4    |
+|        | after CTS stopped at -56.2 ps on the D pin of eval_addr_o[2] | and M6 along part of the bottom edge, and      |
+|        | and left -1,304.7 ps of total hold slack, on that register   | global routing can only reach them with a      |
+|        | and the write data of the node bank macros. After global     | smaller derate. With an input minimum delay of |
+|        | routing the setup slack was -33.4 ps at WC and the hold      | 0, the paths into eval_addr and the macro      |
+|        | slack -28.7 ps at BC (20,180 cells). The run was stopped by  | write data need hold buffers, and the repair   |
+|        | hand in its 21st detailed routing iteration with 4           | placed none that kept their setup. Neither the |
+|        | violations left, after 94 minutes, to free the machine for   | detailed routing violations nor the hold paths |
+|        | the units whose RTL had changed. With the earlier            | were analysed further.                         |
+|        | constraints it failed twice: the first attempt stopped in    |                                                |
+|        | global routing with 23 overflowing edges at the die edge     |                                                |
+|        | beside the feature_i pins at a routing derate of 20 %, and   |                                                |
+|        | the second, at 5 %, passed global routing with 0.7 ps of     |                                                |
+|        | setup slack and 9.9 ps of hold slack (19,456 cells, 581 hold |                                                |
+|        | buffers) and was stopped at the 23rd iteration of detailed   |                                                |
+|        | routing with 2 violations left. Its macro clock pins lie     |                                                |
+|        | outside the register clock arrivals at both corners (K50).   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K45    | test_token_credit_limit reaches the limit of 16 tokens out   | A change of timing inside the block could stop |
 |        | in the leaf unit only narrowly. In a coverage build the      | the test from reaching the limit while it      |
@@ -210,4 +211,17 @@ failure, so it does not fail the run.
 |        | across a unit port is closed by the two units each against   | layout here (README, Layout).                  |
 |        | its own reference register, so clock skew between two units  |                                                |
 |        | beyond the 50 ps uncertainty is not checked.                 |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K56    | sgb_tree_array.rest fails after two attempts with the        | An input now has a minimum delay of 0, so      |
+|        | current constraints (revision 127cd63, make pnr-unit         | every register loaded straight from an input   |
+|        | UNIT=sgb_tree_array.rest). Each stopped in CTS when the hold | port needs about 60 to 90 ps of hold buffers   |
+|        | repair reached its buffer limit: at the default of 20 % of   | at BC, and these pieces load thousands of such |
+|        | the instances with 6,392 hold buffers, and at 40 % with      | bits from their cut ports. Padding the driving |
+|        | 12,782. Before the repair 5,509 endpoints missed hold, by    | side instead (an output minimum delay of -12.5 |
+|        | -188,564.1 ps in all and at worst -87.8 ps (the fault        | ps with the earlier 62.5 ps on the inputs) or  |
+|        | candidate registers u_faults/cand_q, the host address        | registers placed at the cut would share that   |
+|        | registers of u_maint and the feature vector registers).      | cost differently. Neither has been tried.      |
+|        | After the second repair -32,903.7 ps and at worst -56.8 ps   |                                                |
+|        | were left. sgb_eval_queue.rest stopped the same way at the   |                                                |
+|        | default limit with 7,660 hold buffers.                       |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

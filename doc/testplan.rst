@@ -1978,20 +1978,22 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 155
-simulations: the 140 top-level runs and the 15 unit tests, all of which passed. It measured
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 160
+simulations: 145 of the 146 top-level runs and the 15 unit tests, all of which passed. The
+known failure test_packet_id_buffer_double_error (Known Issues, K53) stops at an assertion and
+writes no coverage data. It measured
 the figures in the following table, and its report passed.
 
 +-----------------------------------+------------+--------+---------+
 | Measure                           | Points hit | Points | Result  |
 +===================================+============+========+=========+
-| Line points                       |        903 |    904 |  99.9%  |
+| Line points                       |        920 |    921 |  99.9%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points                     |      1,445 |  1,454 |  99.4%  |
+| Branch points                     |      1,455 |  1,464 |  99.4%  |
 +-----------------------------------+------------+--------+---------+
-| Line points before exclusions     |        921 |    938 |  98.2%  |
+| Line points before exclusions     |        938 |    955 |  98.2%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points before exclusions   |      1,458 |  1,470 |  99.2%  |
+| Branch points before exclusions   |      1,468 |  1,480 |  99.2%  |
 +-----------------------------------+------------+--------+---------+
 | Cover points of sections 3.1, 3.2 |        164 |    164 | all hit |
 | and the RTL goals of section 3.3  |            |        |         |
@@ -2002,7 +2004,7 @@ which the two optional ones were not hit. Of the RTL goals, write_back_waits was
 (the parser unit test and test_edge_filter_writes_meet), declare_queued 5 times (the framer
 unit test), token_waits_for_credit 205 times (the tree_lane unit test), c_type_write_before_scrub
 4 times, c_field_write_meets_write_back 2 times (both the extractor unit test) and
-feature_write_before_scrub 3 times (the feature unit test). The run took 26 minutes on an
+feature_write_before_scrub 3 times (the feature unit test). The run took 30 minutes on an
 8-core machine with four jobs, beside two layouts.
 
 4. Limits

@@ -75,7 +75,7 @@ given in the following table.
 | make coverage | every test of make test again with line, branch and cover-property coverage, and the check of the goals in the test plan | yes |
 | make formal | SymbiYosys proofs of the property modules in dv/formal at small sizes, the cover tasks of the fault queue, map, context manager and leaf unit token harnesses, and the same properties in Verilator | yes |
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them, for the units listed in dv/mutants/ci_units.txt (at present all, so make mutants runs the same rows) | yes |
-| make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit | no |
+| make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit, failing on a negative worst setup slack | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
 | make pnr | the OpenROAD flow to routing and the final report, unit by unit at reduced size (4 lanes, 256 instruments), from the one config and SDC in syn/, checked at the slow and fast corners, with every port delay referenced to the clock pin of one register of the unit and every path that a cut splits given its own part of the period (Port delays and split paths, below); the tree array, feature unit, field extractor, context manager and error manager are laid out in pieces (below), and the results are in the Layout table; make pnr-unit UNIT=name lays out one unit or piece, and PNR_STAGE=cts stops it after the clock tree | no |
 | make gls | the reduced-size netlist of make synth with its modules kept and its standard cells modelled from their Liberty functions (primitives in Icarus, and in Verilator assignments and flops written in place, with the largest units verilated apart as libraries), in Icarus from unknown state and in Verilator with test_basic, each step under a memory limit that it reports with its peak; make gls-part GLS_PART=name runs one unit's module tree alone in both simulators (results below) | no |
@@ -106,12 +106,20 @@ jobs and the other two builds two each. The plain unit tests and then the CI mut
 and the mutants' equivalence proofs start before their tests. make formal runs three of its
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
-the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, with the default of one job per core on an otherwise idle 8-core machine, passed in 655 s (11 minutes) at revision ef5d93f. Lint, elaboration, 15 unit tests, 155 coverage runs (the 140 top-level runs and the unit tests), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 363 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 239 s after the start) passed. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision bd4e957 with JOBS=4 on an 8-core machine beside two layouts of four threads each, passed in 1,821 s (30 minutes). Lint, elaboration, 15 unit tests, 161 coverage runs (the 146 top-level runs and the unit tests, with test_packet_id_buffer_double_error reported as the known failure of K53), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 731 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 730 s after the start) passed. The run before it, at revision ef5d93f on the idle machine with one job per core, took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Port delays and split paths
 
-The SDC gives every data input and output of a unit or piece 30 % of the period as its maximum
-delay and 2 % as its minimum, with 50 ps of clock uncertainty for setup and hold. The delays
+The SDC gives every input and output of a unit or piece 30 % of the period as its maximum
+delay, with 50 ps of clock uncertainty for setup and hold. Hold across a port is closed by
+the receiving side: an input has a minimum delay of 0, so that the unit's own registers meet
+hold against an input that changes at the clock edge, and an output has a minimum delay of
+50 ps, which asks the driving unit only that its output does not change before the edge. The
+two units of a joined path therefore make no assumption of each other that neither checks.
+A unit's rst_ni is the block's synchronized reset and is timed like a data input, so the
+layouts check its recovery and removal at both corners. Only sgb_top's rst_ni, which enters
+the reset synchronizer, is a false path. make synth times data pins only, because before
+placement the reset nets are not buffered. The delays
 are referenced to the clock pin of one register of the unit itself (set_input_delay and
 set_output_delay with -reference_pin, the first register clock pin in name order), so that
 after the clock tree each corner times a port against that corner's own insertion delay, as
@@ -136,9 +144,9 @@ path starts or ends there.
 | Path (ports at the cuts) | Parts in ps | Sum |
 |---|---|---|
 | Tree level compare to the read address two levels down and to the position register of the next level (next_position_o, next_position, eval_addr and g_level_*_position, read_addr_i and position_i) | level 2,625, lane 100, level 350 (the level address figure of the SDC) | 3,075 |
-| Evaluation queue head to the issue of the tree array and back into the queue (head_valid_o, head_after_token_o, token_valid_o, head_pop, then ram_read, ram_write, accept_o, or token_pop) | queue 850 to 900, array 300 to 350, queue 1,275 to 1,350, then the RAM's read or word enables 550 or 600, or the array's in-flight count 525, or queue 850, array 1,700 and queue 525 by token_pop | 3,075 |
+| Evaluation queue head to the issue of the tree array and back into the queue (head_valid_o, head_after_token_o, token_valid_o, head_pop, then ram_read, ram_write, or token_pop) | queue 850 to 900, array 300 to 350, queue 1,275 to 1,350, then the RAM's read or word enables 550 or 600, or queue 850, array 1,700 and queue 525 by token_pop | 3,075 |
 | Fault queue writes and reads (bank_write, bank_write_row, bank_read) | error manager 2,475, RAM 600, or unit port 937.5, error manager 1,587.5 and RAM 550 | 3,075 |
-| Queue busy and accepted slot (busy_o, accept_slot_o) | queue 1,925, array 212.5, unit port 937.5, or unit port 937.5, queue 1,612.5, array 525 | 3,075 |
+| Queue busy (busy_o) | queue 1,925, array 212.5, unit port 937.5 | 3,075 |
 | Node bank check of a level to the write-back register of its lane (eval_ce_o and eval_ue_o, then writeback_eval or eval_fault_level) | level 1,625, array 1,100 or 725, lane 350 or 725 | 3,075 |
 | Host, scrub and write-back requests to the node banks and the lanes (maint_lane_req, maint_we, maint_writeback, maint_slot, maint_level, maint_addr, maint_wdata, maint_flip, writeback_load) | unit port 937.5 (node_req_i), array 1,387.5 to 1,737.5, level or lane 400 to 750 | 3,075 |
 | Node bank words between a level and its lane (bank_rdata_o, eval_corrected_o, writeback_code) | level 700, lane 2,375, or level 2,750, lane 325, or lane 2,625, level 450 | 3,075 |
@@ -233,7 +241,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | Every unit and piece has been laid out with the current flow settings. 14 of 24 pass (sgb_regfile, sgb_tree_array.rest, sgb_feature_update.rest, sgb_feature_lane, sgb_fp_fma_bf16, sgb_feature_results, sgb_tree_lane.rest, sgb_field_lane, sgb_fp_mul_bf16, sgb_model_store, sgb_msg_framer, sgb_ingress_parser, sgb_error_mgr.rest, sgb_ram_1r1w); sgb_tree_level, sgb_context_mgr.rest, sgb_feature_unit.rest, sgb_eval_queue.rest and sgb_context_ring fail after two attempts; sgb_ingress_buffer, sgb_decision, sgb_feature_tables, sgb_leaf_reduce and sgb_field_extractor.rest route every net with no violation and no negative slack and fail only the clock arrival check, as every unit and piece with macros does (Layout, below; Known Issues, K2, K43, K47, K49, K50, K51 and K52) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revision 127cd63), 15 of 24 units and pieces have been laid out. 10 pass (sgb_fp_mul_bf16, sgb_field_lane, sgb_feature_results, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_feature_lane, sgb_regfile, sgb_model_store, sgb_msg_framer, sgb_ingress_parser); sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50); sgb_tree_level, sgb_tree_array.rest and sgb_eval_queue.rest fail (K43, K56). The other 9 have only layouts with the earlier constraints (Layout, below; Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -261,7 +269,7 @@ size. test_scrub_issue_load keeps the reduced tree array as busy as at full size
 evaluating messages of 80 per frame, and its longest scaled pass was 1,053,936 cycles (3.29
 ms, the symbol table).
 
-`make test` runs 15 unit tests and 140 top-level simulations (130 tests in three
+`make test` runs 15 unit tests and 146 top-level simulations (136 tests in three
 configurations, ten of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 41 deliberate test bugs,
 30 drawn at random across the units, nine chosen for modules that the draw missed and two for
 corner cases that no test reached before (Test Plan, section 6). Two of them (M06, M12) change no behaviour, which dv/mutants/equiv.sh proves and
@@ -281,58 +289,68 @@ corner.
 Every unit and piece is laid out with the settings of syn/config.mk: a core utilization of
 40 %, pins on M4 and M6 and on M5 and M7 with one track between pins, CTS with sink
 clustering and the tool's balancing of the macro clock tree against the register tree, and
-a hold repair target (HOLD_SLACK_MARGIN) of 10 ps, below the 12.5 ps of hold slack that a
-register fed from an input port can have. Detailed routing stops after 40 iterations, from
+a hold repair target (HOLD_SLACK_MARGIN) of 10 ps. Detailed routing stops after 40 iterations, from
 revision 1b4b217 on. The layouts from revision 6f558cc on that routed without violations did
 so within ten iterations, so for them the limit changes nothing; the iteration counts of the
 two earlier passes with the current settings, sgb_regfile and sgb_tree_array.rest, were not
-kept. Five units and pieces take settings of their own from the Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
+kept. Six units and pieces take settings of their own from the Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
 instead of 25 %, because with a pin on every track their global routing overflowed beside
 the pins of the feature vectors;
 sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
 place for its 18 program table macros; sgb_regfile a hold buffer limit of 40 % of the
 instances instead of 20 %, because most of its registers are counter and snapshot words with
 an enable, which the cell library builds as a mux from the register's own output, and that
-loop is shorter than the 50 ps hold uncertainty; and sgb_ingress_buffer a hold repair target
-of 30 ps, because 20 ps left -2.3 ps at BC after detailed routing.
+loop is shorter than the 50 ps hold uncertainty; sgb_ingress_buffer a hold repair target of
+30 ps, because 20 ps left -2.3 ps at BC after detailed routing; and sgb_ingress_buffer,
+sgb_tree_array.rest and sgb_eval_queue.rest a hold buffer limit of 40 %, because with the
+current constraints the registers fed from their inputs reached the default limit in CTS
+(Known Issues, K56).
 
 These settings hold from revision 8f1cfe1 on. The earlier settings placed the pins on M4 and
-M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 ps. The
-following table gives the latest layout of each unit and piece by make pnr-unit UNIT=name at
-the revision named, every one of them with the current settings. Cells include the buffers of
-timing repair, hold buffers those of both hold repairs.
+M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 ps.
+
+The constraints changed at revision 8dc074b (Port delays and split paths, above). An input's
+minimum delay went from 62.5 ps to 0 and an output's from 62.5 ps to 50 ps, and a unit's
+rst_ni, a false path before, is now timed. Every unit and piece must therefore be laid out
+again. The rows at revision 127cd63 were laid out with the current constraints and RTL. The
+other rows are the latest layouts with the earlier constraints, whose hold figures assume the
+earlier minimum delays and which time no recovery or removal, so they do not stand for the
+current design (Known Issues, K2). The following table gives the latest layout of each unit and
+piece by make pnr-unit UNIT=name at the revision named, every one of them with the current
+settings. Cells include the buffers of timing repair, hold buffers those of both hold repairs.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| sgb_tree_level | 19,456 after global routing | | 0.7 ps after global routing | 9.9 ps after global routing | 581 | | | 7ea5499 | fails after two attempts with the current settings, the first stopped in global routing with 23 overflowing edges at a 20 % derate, the second stopped in detailed routing with 2 violations left; macro clocks outside the register arrivals (K43, K50) |
+| sgb_tree_level | 20,180 after global routing | | -33.4 ps after global routing | -28.7 ps after global routing | 1 | 4 when stopped | | 127cd63 | fails: with the current constraints the hold repair after CTS ended at -56.2 ps (macro write data and eval_addr_o) without a buffer that setup allowed, and the run was stopped by hand in its 21st detailed routing iteration with 4 violations left, after 94 minutes on four threads, to free the machine for the changed units; with the earlier constraints it failed twice (K43, K50) |
 | sgb_leaf_reduce | 76,004 | 51,504.2 | 128.2 ps | 1.8 ps | 5,592 | 0 | 0 | 441b450 | every net routed with no negative slack, at a peak of 23.5 GB on eight threads; macro clocks outside the register arrivals (K50) |
 | sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50); the state_write_ctx row has since been set from the routed layouts and the piece has not been laid out with it |
-| sgb_feature_lane | 9,819 | 967.3 | 229.4 ps | 6.1 ps | 144 | 0 | 0 | 6f558cc | pass |
-| sgb_fp_fma_bf16 | 5,935 | 663.8 | 112.6 ps | 7.8 ps | 138 | 0 | 0 | 6f558cc | pass |
+| sgb_feature_lane | 9,863 | 970.5 | 210.6 ps | 5.6 ps | 188 | 0 | 0 | 127cd63 | pass |
+| sgb_fp_fma_bf16 | 6,079 | 674.3 | 112.9 ps | 7.2 ps | 282 | 0 | 0 | 127cd63 | pass |
 | sgb_field_extractor.rest | 48,308 | 6,488.2 | 18.5 ps | 3.4 ps | 4,261 | 0 | 0 | 1e471a3 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
-| sgb_eval_queue.rest | 36,075 | 4,672.9 | 101.3 ps | 8.6 ps | 2,352 | 3 | 0 | 1b4b217 | fails after two attempts with the current settings on 3 shorts at the die edge pins left after the 40-iteration limit; the first was stopped in its 59th iteration with 2 violations left (K51) |
-| sgb_tree_array.rest | 38,045 | 4,661.3 | 69.8 ps | 0.6 ps | 5,964 | 0 | 0 | 44337e4 | pass at the second attempt with the current settings, with a global routing derate of 10 %; the first, at 25 %, stopped in global routing with 10 overflowing edges beside the feature vector pins |
-| sgb_tree_lane.rest | 5,840 | 561.5 | 67.5 ps | 10.5 ps | 17 | 0 | 0 | 44a5a65 | pass |
+| sgb_eval_queue.rest | | | | | 7,660 when stopped | | | 127cd63 | fails: with the current constraints the first attempt stopped in CTS at the default hold buffer limit of 20 % (K56); with the earlier constraints it failed twice on shorts at the die edge pins (K51) |
+| sgb_tree_array.rest | | | | -56.8 ps in CTS | 12,782 when stopped | | | 127cd63 | fails after two attempts with the current constraints, each stopped in CTS at the hold buffer limit: at 20 % of the instances with 6,392 buffers, and at 40 % with 12,782 buffers, -56.8 ps of hold slack and -32,903.7 ps in all left of the -188,564.1 ps over 5,509 endpoints before the repair (K56) |
+| sgb_tree_lane.rest | 6,492 | 609.0 | 15.8 ps | 4.1 ps | 669 | 0 | 0 | 127cd63 | pass |
 | sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass |
 | sgb_feature_tables | 58,177 | 8,164.8 | 59.4 ps | 6.4 ps | 2,068 | 0 | 0 | 0f73d51 | every net routed with no negative slack, at the second attempt, with a core utilization of 30 %; the first stopped in macro placement (MPL-0040) at 40 %; macro clocks outside the register arrivals (K50) |
 | sgb_feature_update.rest | 33,592 | 3,676.2 | 9.5 ps | 7.3 ps | 1,577 | 0 | 0 | 1b4b217 | pass, with the stage copies of its own (with the earlier settings and the RTL before them it failed setup twice, at -49.6 ps) |
-| sgb_feature_results | 5,377 | 495.5 | 135.5 ps | 7.3 ps | 6 | 0 | 0 | 44a5a65 | pass |
+| sgb_feature_results | 5,614 | 512.8 | 21.9 ps | 5.0 ps | 243 | 0 | 0 | 127cd63 | pass |
 | sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49) |
-| sgb_field_lane | 3,776 | 411.3 | 105.6 ps | 7.2 ps | 134 | 0 | 0 | 44a5a65 | pass |
+| sgb_field_lane | 3,828 | 415.0 | 9.3 ps | 3.2 ps | 75 | 0 | 0 | 127cd63 | pass |
 | sgb_context_ring | 52,038 | 9,156.3 | -0.5 ps | 6.7 ps | 3,862 | 0 | 0 | 5f03fe3 | fails setup after two attempts with the current settings, the second by 0.5 ps on probe_i to newest_spec_o, the first by 39.5 ps on state_write_grant_i to drain_done_o, which then had no split path row; macro clocks outside the register arrivals (K52, K50) |
-| sgb_fp_mul_bf16 | 2,688 | 296.8 | 562.6 ps | 12.1 ps | 7 | 0 | 0 | 44a5a65 | pass |
+| sgb_fp_mul_bf16 | 2,741 | 300.7 | 529.6 ps | 6.4 ps | 60 | 0 | 0 | 127cd63 | pass |
 | sgb_error_mgr.rest | 47,540 | 5,868.8 | 641.6 ps | 5.8 ps | 1,458 | 0 | 0 | d2faa52 | pass |
-| sgb_regfile | 20,685 | 2,608.6 | 980.7 ps | 4.9 ps | 4,330 | 0 | 0 | 16e3d20 | pass, with a hold buffer limit of 40 % of the instances |
-| sgb_msg_framer | 23,634 | 2,809.5 | 168.3 ps | 6.2 ps | 1,782 | 0 | 0 | a599eab | pass |
-| sgb_ingress_parser | 23,537 | 2,991.3 | 45.5 ps | 5.0 ps | 1,725 | 0 | 0 | 6bd2d1a | pass |
-| sgb_ingress_buffer | 9,710 | 2,610.1 | 888.2 ps | 25.4 ps | 951 | 0 | 0 | 44a5a65 | every net routed with no negative slack, with a hold repair target of 30 ps; macro clocks outside the register arrivals (K50) |
-| sgb_model_store | 4,927 | 563.9 | 482.8 ps | 5.5 ps | 247 | 0 | 0 | 44a5a65 | pass |
-| sgb_decision | 15,484 | 3,592.8 | 905.8 ps | 0.7 ps | 1,737 | 0 | 0 | a599eab | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
+| sgb_regfile | 21,231 | 2,648.7 | 907.4 ps | 4.7 ps | 4,866 | 0 | 0 | 127cd63 | pass, with a hold buffer limit of 40 % of the instances |
+| sgb_msg_framer | 24,370 | 2,863.7 | 174.2 ps | 5.7 ps | 2,463 | 0 | 0 | 127cd63 | pass |
+| sgb_ingress_parser | 23,832 | 3,013.4 | 97.0 ps | 0.1 ps | 2,027 | 0 | 0 | 127cd63 | pass |
+| sgb_ingress_buffer | 10,873 | 2,672.9 | 789.6 ps | 26.1 ps | 2,083 | 0 | 0 | 127cd63 | every net routed with no negative slack, at the second attempt with the current constraints, with a hold buffer limit of 40 % of the instances and a hold repair target of 30 ps; the first stopped in CTS at the default limit of 20 % (1,760 hold buffers); macro clocks outside the register arrivals (K50) |
+| sgb_model_store | 5,718 | 627.8 | 322.5 ps | 5.4 ps | 883 | 0 | 0 | 127cd63 | pass |
+| sgb_decision | 16,497 | 3,670.6 | 872.0 ps | 1.6 ps | 2,745 | 0 | 0 | 127cd63 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
 
 The clock arrivals of the units and pieces with macros, laid out with the current settings,
 are given in the following table, earliest to latest in ps, after CTS and
 after the last routing stage reached (global routing for sgb_tree_level, which was stopped in
-detailed routing).
+detailed routing). The rows of sgb_ingress_buffer and sgb_decision come from their layouts at
+revision 127cd63, and the others from the latest layouts with the earlier constraints.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
 |---|---|---|---|---|---|
@@ -340,12 +358,12 @@ detailed routing).
 | sgb_tree_level | global routing | 198.4 to 224.3 | 170.6 to 241.2 | 127.2 to 148.5 | 128.2 to 199.3 |
 | sgb_context_mgr.rest | CTS | 543.1 to 705.9 | 603.5 to 725.1 | 363.8 to 505.1 | 437.0 to 563.4 |
 | sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
-| sgb_ingress_buffer | CTS | 183.5 to 208.7 | 191.6 to 210.2 | 117.0 to 137.3 | 130.7 to 146.8 |
-| sgb_ingress_buffer | detailed routing | 143.1 to 164.8 | 139.6 to 165.3 | 82.2 to 97.6 | 83.9 to 111.5 |
+| sgb_ingress_buffer | CTS | 181.6 to 205.5 | 191.4 to 210.9 | 117.3 to 135.1 | 130.8 to 147.5 |
+| sgb_ingress_buffer | detailed routing | 142.7 to 162.5 | 141.7 to 157.3 | 81.8 to 96.5 | 88.0 to 96.6 |
 | sgb_context_ring | CTS | 385.8 to 437.8 | 338.3 to 396.1 | 254.8 to 299.6 | 235.6 to 284.2 |
 | sgb_context_ring | detailed routing | 293.9 to 330.4 | 240.9 to 294.6 | 174.8 to 200.1 | 147.3 to 195.6 |
-| sgb_decision | CTS | 229.4 to 275.1 | 204.3 to 264.9 | 145.1 to 183.9 | 148.2 to 203.7 |
-| sgb_decision | detailed routing | 191.6 to 221.8 | 154.1 to 200.2 | 110.3 to 131.3 | 100.7 to 141.2 |
+| sgb_decision | CTS | 228.7 to 271.0 | 203.7 to 264.3 | 145.3 to 178.7 | 147.7 to 203.3 |
+| sgb_decision | detailed routing | 190.8 to 223.5 | 148.9 to 200.6 | 110.2 to 132.8 | 94.6 to 141.3 |
 | sgb_feature_tables | CTS | 393.5 to 451.4 | 363.3 to 435.0 | 261.1 to 308.2 | 254.6 to 312.6 |
 | sgb_feature_tables | detailed routing | 283.4 to 329.0 | 253.1 to 292.9 | 167.3 to 198.3 | 157.9 to 191.4 |
 | sgb_leaf_reduce | CTS | 635.9 to 902.5 | 583.4 to 770.4 | 442.0 to 668.6 | 421.8 to 590.1 |
@@ -354,21 +372,7 @@ detailed routing).
 | sgb_field_extractor.rest | detailed routing | 245.4 to 279.5 | 197.1 to 234.6 | 146.0 to 167.7 | 119.2 to 149.7 |
 
 The stock options of clock_tree_synthesis did not put the macros inside the register
-arrivals of any of them (Known Issues, K50); sgb_ingress_buffer misses by at most 13.9 ps (BC,
-after detailed routing). Without the balancing step the tree level's
+arrivals of any of them (Known Issues, K50); sgb_ingress_buffer misses by at most 12.4 ps (BC,
+after CTS). Without the balancing step the tree level's
 macros fell inside only because its register arrivals spread over 124.5 ps, and the context
 manager piece's macros came up to 177.5 ps after its latest register.
-
-The reference register changes what a port path is charged at each corner. On the layout
-of sgb_decision at revision 46c8d20 (earlier settings), the worst hold path from an input at BC (prefetch_i[35] to the
-threshold macro's address) launches at the reference register's clock arrival of 98.9 ps and
-keeps 13.2 ps. The earlier SDC launched it at the virtual clock's 66 ps and gave -19.7 ps.
-The worst hold path to an output (ecc_count_o[183], its register clocked at 96.8 ps) is
-captured at the reference register's 98.9 ps and keeps 65.1 ps, where the earlier SDC
-captured it at 274 ps, the WC latency, and gave -110.0 ps. The layout took 2,781 hold buffers
-with a 20 ps repair margin, against 3,661 with the earlier SDC, a 50 ps margin and the RTL
-before its scrub pass and count outputs were registered. The earlier 20 ps margin
-left no negative hold slack after detailed routing in the layouts that pass, except
-sgb_ingress_buffer: there one clock wire to a leaf buffer came out of detailed routing about
-22 ps slower, and the path from the read hold register of its queue RAM to the fault_o
-register kept -2.3 ps at BC. At 30 ps it kept 15.5 ps with 1,120 hold buffers, against 710.
