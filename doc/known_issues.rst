@@ -36,16 +36,14 @@ failure, so it does not fail the run.
 |        | violation and no negative slack and fail only the clock      | The pieces of K56 need a decision on where     |
 |        | arrival check (K50). sgb_tree_level fails (K43), and         | hold across a cut is padded before the         |
 |        | sgb_tree_array.rest fails after two attempts (K56).          | remaining layouts are worth their machine      |
-|        | sgb_eval_queue.rest stopped in CTS at the default hold       | time.                                          |
-|        | buffer limit (K56), and its second attempt, with a limit of  |                                                |
-|        | 40 %, has not been made. sgb_leaf_reduce,                    |                                                |
-|        | sgb_context_mgr.rest, sgb_field_extractor.rest,              |                                                |
-|        | sgb_ram_1r1w, sgb_feature_tables, sgb_feature_update.rest,   |                                                |
-|        | sgb_feature_unit.rest, sgb_context_ring and                  |                                                |
-|        | sgb_error_mgr.rest have not been laid out with the current   |                                                |
-|        | constraints. Their latest layouts, with the earlier          |                                                |
-|        | constraints, are in the README's layout table, and K47, K49, |                                                |
-|        | K51 and K52 describe their failures there.                   |                                                |
+|        | sgb_eval_queue.rest fails after two attempts (K56).          | time.                                          |
+|        | sgb_leaf_reduce, sgb_context_mgr.rest,                       |                                                |
+|        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_feature_tables,  |                                                |
+|        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
+|        | sgb_context_ring and sgb_error_mgr.rest have not been laid   |                                                |
+|        | out with the current constraints. Their latest layouts, with |                                                |
+|        | the earlier constraints, are in the README's layout table,   |                                                |
+|        | and K47, K49, K51 and K52 describe their failures there.     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -216,12 +214,16 @@ failure, so it does not fail the run.
 |        | current constraints (revision 127cd63, make pnr-unit         | every register loaded straight from an input   |
 |        | UNIT=sgb_tree_array.rest). Each stopped in CTS when the hold | port needs about 60 to 90 ps of hold buffers   |
 |        | repair reached its buffer limit: at the default of 20 % of   | at BC, and these pieces load thousands of such |
-|        | the instances with 6,392 hold buffers, and at 40 % with      | bits from their cut ports. Padding the driving |
-|        | 12,782. Before the repair 5,509 endpoints missed hold, by    | side instead (an output minimum delay of -12.5 |
-|        | -188,564.1 ps in all and at worst -87.8 ps (the fault        | ps with the earlier 62.5 ps on the inputs) or  |
-|        | candidate registers u_faults/cand_q, the host address        | registers placed at the cut would share that   |
-|        | registers of u_maint and the feature vector registers).      | cost differently. Neither has been tried.      |
-|        | After the second repair -32,903.7 ps and at worst -56.8 ps   |                                                |
-|        | were left. sgb_eval_queue.rest stopped the same way at the   |                                                |
-|        | default limit with 7,660 hold buffers.                       |                                                |
+|        | the instances with 6,392 hold buffers, and at 40 % with      | bits from their cut ports. The buffers add     |
+|        | 12,782. Before the repair 5,509 endpoints missed hold, by    | about a third to the evaluation queue piece's  |
+|        | -188,564.1 ps in all and at worst -87.8 ps (the fault        | instances, which no longer fit its routing.    |
+|        | candidate registers u_faults/cand_q, the host address        | Padding the driving side instead (an output    |
+|        | registers of u_maint and the feature vector registers).      | minimum delay of -12.5 ps with the earlier     |
+|        | After the second repair -32,903.7 ps and at worst -56.8 ps   | 62.5 ps on the inputs) or registers placed at  |
+|        | were left. sgb_eval_queue.rest also fails after two          | the cut would share that cost differently.     |
+|        | attempts: the first stopped in CTS at the default limit with | Neither has been tried.                        |
+|        | 7,660 hold buffers, and the second, at 40 %, met hold in CTS |                                                |
+|        | with 11,971 hold buffers (50,261 instances, setup slack 75.5 |                                                |
+|        | ps) and stopped in global routing with 8 overflowing edges   |                                                |
+|        | on M4 and M6.                                                |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

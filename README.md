@@ -327,7 +327,7 @@ settings. Cells include the buffers of timing repair, hold buffers those of both
 | sgb_feature_lane | 9,863 | 970.5 | 210.6 ps | 5.6 ps | 188 | 0 | 0 | 127cd63 | pass |
 | sgb_fp_fma_bf16 | 6,079 | 674.3 | 112.9 ps | 7.2 ps | 282 | 0 | 0 | 127cd63 | pass |
 | sgb_field_extractor.rest | 48,308 | 6,488.2 | 18.5 ps | 3.4 ps | 4,261 | 0 | 0 | 1e471a3 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
-| sgb_eval_queue.rest | | | | | 7,660 when stopped | | | 127cd63 | fails: with the current constraints the first attempt stopped in CTS at the default hold buffer limit of 20 % (K56); with the earlier constraints it failed twice on shorts at the die edge pins (K51) |
+| sgb_eval_queue.rest | 50,261 after CTS | | 75.5 ps after CTS | 10.0 ps after CTS | 11,971 | | | 127cd63 | fails after two attempts with the current constraints: the first stopped in CTS at the default hold buffer limit of 20 % with 7,660 buffers, the second, at 40 %, repaired hold in CTS and stopped in global routing with 8 overflowing edges on M4 and M6 (K56); with the earlier constraints it failed twice on shorts at the die edge pins (K51) |
 | sgb_tree_array.rest | | | | -56.8 ps in CTS | 12,782 when stopped | | | 127cd63 | fails after two attempts with the current constraints, each stopped in CTS at the hold buffer limit: at 20 % of the instances with 6,392 buffers, and at 40 % with 12,782 buffers, -56.8 ps of hold slack and -32,903.7 ps in all left of the -188,564.1 ps over 5,509 endpoints before the repair (K56) |
 | sgb_tree_lane.rest | 6,492 | 609.0 | 15.8 ps | 4.1 ps | 669 | 0 | 0 | 127cd63 | pass |
 | sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass |
