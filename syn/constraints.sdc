@@ -7,11 +7,12 @@ set uncertainty   50
 set input_max     [expr {$clock_period * 0.30}]
 set output_max    [expr {$clock_period * 0.30}]
 
-# Hold across a port is closed by the receiving unit. An input can change at the
-# reference clock edge, and an output must not change before it, which its
-# minimum delay of one uncertainty asks of the driving unit.
-set input_min     0
-set output_min    $uncertainty
+# Hold across a port is shared by the two units. The driving unit must not change
+# an output earlier than 40 ps after the reference clock edge, which a register's
+# clock-to-output delay and the port buffer nearly give at BC, and the receiving
+# unit pads its inputs for the rest of the uncertainty and its registers' hold time.
+set input_min     40
+set output_min    [expr {$uncertainty - $input_min}]
 
 create_clock -name core_clock -period $clock_period [get_ports clk_i]
 set_clock_uncertainty $uncertainty [get_clocks core_clock]

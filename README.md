@@ -111,11 +111,16 @@ the harness builds of make formal compile the Verilator run-time library once. T
 ## Port delays and split paths
 
 The SDC gives every input and output of a unit or piece 30 % of the period as its maximum
-delay, with 50 ps of clock uncertainty for setup and hold. Hold across a port is closed by
-the receiving side: an input has a minimum delay of 0, so that the unit's own registers meet
-hold against an input that changes at the clock edge, and an output has a minimum delay of
-50 ps, which asks the driving unit only that its output does not change before the edge. The
-two units of a joined path therefore make no assumption of each other that neither checks.
+delay, with 50 ps of clock uncertainty for setup and hold. Hold across a port is shared:
+an output has a minimum delay of 10 ps, so the driving unit must hold it for 40 ps after the
+edge, and an input has a minimum delay of 40 ps, so the receiving unit pads its own paths for
+the rest of the 50 ps and its registers' hold time. The two minimum delays add up to the
+uncertainty, so the two units of a joined path make no assumption of each other that neither
+checks. The 40 ps is close to what a register and the port buffer give at BC without padding
+(the earliest output of sgb_model_store, sgb_feature_lane and sgb_regfile changed 52.1, 58.2
+and 44.1 ps after the reference edge in their layouts at revision 127cd63, by a static timing
+run of the routed databases), so most of the padding falls on the receiving side, where it
+goes into one buffer chain per input bit.
 A unit's rst_ni is the block's synchronized reset and is timed like a data input, so the
 layouts check its recovery and removal at both corners. Only sgb_top's rst_ni, which enters
 the reset synchronizer, is a false path. make synth times data pins only, because before
