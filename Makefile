@@ -171,6 +171,10 @@ hold_margin_sgb_ingress_buffer := 30
 # at 40 % (MPL-0040): its standard cells at the placement density of 0.55 and the
 # macros with their halos filled 85 % of the core. At 30 % they fill about 63 %.
 core_utilization_sgb_feature_tables      := 30
+# sgb_tree_level has about 4,800 pins, and at 40 % they take every track along part of
+# the die edge, where detailed routing left shorts between feature_i pins on M7. At 25 %
+# the die edge is about a quarter longer.
+core_utilization_sgb_tree_level          := 25
 
 pnr-unit:
 	mkdir -p $(PNR_DIR)

@@ -689,16 +689,16 @@ The design departs from the plan in the ways listed in the following table.
 |     | slot it had taken     |          |                             |                                          |
 |     | stayed in flight.     |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
-| D28 | Hold across a unit    | timing   | An input has a minimum      | OpenSTA on the two-unit case with the    |
-|     | port was assumed on   |          | delay of 0 and an output of | ASAP7 BC libraries (joined -18.1 ps with |
-|     | both sides and        |          | 50 ps, so the receiving     | the earlier SDC, the receiving unit      |
-|     | checked on neither.   |          | unit closes hold across the | alone -55.7 ps with the current one,     |
-|     | An input's minimum    |          | port (README, Port delays   | which its layout repairs), make pnr-unit |
-|     | delay of 62.5 ps was  |          | and split paths).           | (README, Layout)                         |
-|     | not asked of the      |          |                             |                                          |
-|     | driving unit, so two  |          |                             |                                          |
-|     | units that each met   |          |                             |                                          |
-|     | hold failed it when   |          |                             |                                          |
+| D28 | Hold across a unit    | timing   | An output has a minimum     | OpenSTA on the two-unit case with the    |
+|     | port was assumed on   |          | delay of 10 ps and an input | ASAP7 BC libraries (joined -18.1 ps with |
+|     | both sides and        |          | of 40 ps. The two add up to | the earlier SDC, and with the current    |
+|     | checked on neither.   |          | the 50 ps uncertainty, so   | one the driving unit alone -5.7 ps and   |
+|     | An input's minimum    |          | the driving unit holds its  | the receiving unit alone -15.7 ps, which |
+|     | delay of 62.5 ps was  |          | output for 40 ps after the  | their layouts repair), make pnr-unit     |
+|     | not asked of the      |          | edge and the receiving unit | (README, Layout)                         |
+|     | driving unit, so two  |          | closes the rest (README,    |                                          |
+|     | units that each met   |          | Port delays and split       |                                          |
+|     | hold failed it when   |          | paths).                     |                                          |
 |     | joined (18.1 ps at BC |          |                             |                                          |
 |     | for a flop and an     |          |                             |                                          |
 |     | inverter on each      |          |                             |                                          |
