@@ -148,15 +148,13 @@ routing_adjustment_sgb_tree_array.rest := 0.10
 # The cell library has no enable flop, so a register with an enable holds its value
 # through a mux from its own output, and that loop is shorter than the 50 ps hold
 # uncertainty. Most of sgb_regfile's registers are such counter and snapshot words
-# (1,280 snapshot and 768 counter bits below the 10 ps target before CTS),
-# and CTS reached the default limit with 3,272 hold buffers and +1.7 ps.
+# (1,280 snapshot and 768 counter bits), and each loop takes hold buffers.
 hold_percent_sgb_regfile := 40
-# sgb_ingress_buffer reached the default limit in CTS, with input and reset paths to be
-# padded to the 50 ps uncertainty and the write data of its queue RAM behind them.
+# sgb_ingress_buffer, sgb_tree_array.rest and sgb_eval_queue.rest load wide registers
+# straight from their input ports (the queue RAM write data, the feature vector registers,
+# the queue head and token entries), and every such bit takes hold buffers, so they are
+# allowed 40 %.
 hold_percent_sgb_ingress_buffer := 40
-# sgb_tree_array.rest and sgb_eval_queue.rest reached the default limit in CTS with 6,392 and
-# 7,660 hold buffers, most of them on wide registers loaded straight from input ports (the
-# queue head and token entries, and the tree array's feature vector registers).
 hold_percent_sgb_tree_array.rest := 40
 hold_percent_sgb_eval_queue.rest := 40
 
@@ -171,10 +169,6 @@ hold_margin_sgb_ingress_buffer := 30
 # at 40 % (MPL-0040): its standard cells at the placement density of 0.55 and the
 # macros with their halos filled 85 % of the core. At 30 % they fill about 63 %.
 core_utilization_sgb_feature_tables      := 30
-# sgb_tree_level has about 4,800 pins, and at 40 % they take every track along part of
-# the die edge, where detailed routing left shorts between feature_i pins on M7. At 25 %
-# the die edge is about a quarter longer.
-core_utilization_sgb_tree_level          := 25
 
 pnr-unit:
 	mkdir -p $(PNR_DIR)

@@ -8,8 +8,7 @@ set input_max     [expr {$clock_period * 0.30}]
 set output_max    [expr {$clock_period * 0.30}]
 
 # Hold across a port is shared by the two units. The driving unit must not change
-# an output earlier than 40 ps after the reference clock edge, which a register's
-# clock-to-output delay and the port buffer nearly give at BC, and the receiving
+# an output earlier than 40 ps after the reference clock edge, and the receiving
 # unit pads its inputs for the rest of the uncertainty and its registers' hold time.
 set input_min     40
 set output_min    [expr {$uncertainty - $input_min}]
