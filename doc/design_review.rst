@@ -187,9 +187,9 @@ The findings on the budgets are listed in the following table.
 | ID  | Failing case                   | Severity   | Fix                           | Test or run                          |
 +=====+================================+============+===============================+======================================+
 | B1  | The reduced instance (4 lanes, | infeasible | make pnr lays out the reduced | make synth (cells per unit), make    |
-|     | 256 instruments) is still      | layout     | configuration unit by unit    | pnr-unit of every unit and piece (14 |
-|     | about 250,000 cells, because   |            | from one config and SDC, and  | of 24 pass, known issue K2)          |
-|     | the node levels, the level     |            | a unit still above about      |                                      |
+|     | 256 instruments) is still      | layout     | configuration unit by unit    | pnr-unit of every unit and piece (9  |
+|     | about 250,000 cells, because   |            | from one config and SDC, and  | of the 13 laid out with the current  |
+|     | the node levels, the level     |            | a unit still above about      | constraints pass, known issue K2)    |
 |     | stages and the feature unit's  |            | 60,000 cells as its repeated  |                                      |
 |     | arithmetic do not shrink with  |            | slice. The feature unit       |                                      |
 |     | lanes or instruments. That is  |            | shares its arithmetic within  |                                      |
@@ -691,11 +691,11 @@ The design departs from the plan in the ways listed in the following table.
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D28 | Hold across a unit    | timing   | An output has a minimum     | OpenSTA on the two-unit case with the    |
 |     | port was assumed on   |          | delay of 10 ps and an input | ASAP7 BC libraries (joined -18.1 ps with |
-|     | both sides and        |          | of 40 ps. The two add up to | the earlier SDC, and with the current    |
-|     | checked on neither.   |          | the 50 ps uncertainty, so   | one the driving unit alone -5.7 ps and   |
-|     | An input's minimum    |          | the driving unit holds its  | the receiving unit alone -15.7 ps, which |
-|     | delay of 62.5 ps was  |          | output for 40 ps after the  | their layouts repair), make pnr-unit     |
-|     | not asked of the      |          | edge and the receiving unit | (README, Layout)                         |
+|     | both sides and        |          | of 40 ps. The two add up to | the SDC before revision 8dc074b, and     |
+|     | checked on neither.   |          | the 50 ps uncertainty, so   | with the current one the driving unit    |
+|     | An input's minimum    |          | the driving unit holds its  | alone -5.7 ps and the receiving unit     |
+|     | delay of 62.5 ps was  |          | output for 40 ps after the  | alone -15.7 ps, which their layouts      |
+|     | not asked of the      |          | edge and the receiving unit | repair), make pnr-unit (README, Layout)  |
 |     | driving unit, so two  |          | closes the rest (README,    |                                          |
 |     | units that each met   |          | Port delays and split       |                                          |
 |     | hold failed it when   |          | paths).                     |                                          |
@@ -706,9 +706,9 @@ The design departs from the plan in the ways listed in the following table.
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D29 | The units' rst_ni was | timing   | A unit's rst_ni is timed    | OpenSTA on a one-flop unit (recovery and |
 |     | a false path, so no   |          | like a data input, and only | removal reported at both corners with    |
-|     | layout timed the      |          | sgb_top's rst_ni, which     | the current SDC, none with the earlier   |
-|     | recovery and removal  |          | enters the synchronizer, is | one), make pnr-unit (README, Layout)     |
-|     | of the synchronized   |          | a false path.               |                                          |
+|     | layout timed the      |          | sgb_top's rst_ni, which     | the current SDC, none with the SDC       |
+|     | recovery and removal  |          | enters the synchronizer, is | before revision 8dc074b), make pnr-unit  |
+|     | of the synchronized   |          | a false path.               | (README, Layout)                         |
 |     | reset, and a flop     |          |                             |                                          |
 |     | behind the            |          |                             |                                          |
 |     | synchronizer could    |          |                             |                                          |

@@ -25,25 +25,28 @@ failure, so it does not fail the run.
 |        | (EVAL_DROPPED, test_latency_16b_frames).                     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K2     | Not every unit and piece passes make pnr with the current    | Each failure has its own item. The layouts ran |
-|        | constraints, which changed at revision 8dc074b (input        | one or two at a time through make pnr-unit,    |
-|        | minimum delay 0, output minimum delay 50 ps, rst_ni timed).  | not as one make pnr run, and a layout takes 3  |
-|        | Laid out with them at revision 127cd63 (make pnr-unit,       | minutes to an hour here. Two run side by side  |
-|        | current flow settings): sgb_fp_mul_bf16, sgb_field_lane,     | only when their synthesized cells add up to    |
-|        | sgb_feature_results, sgb_tree_lane.rest, sgb_fp_fma_bf16,    | under 40,000, because a layout of about 60,000 |
-|        | sgb_feature_lane, sgb_regfile, sgb_model_store,              | cells takes about 18 GB of the machine's 24.   |
-|        | sgb_msg_framer and sgb_ingress_parser pass.                  | sgb_leaf_reduce peaked at 23.5 GB and          |
-|        | sgb_ingress_buffer and sgb_decision route every net with no  | sgb_context_mgr.rest at 22.5 GB, each alone.   |
-|        | violation and no negative slack and fail only the clock      | The pieces of K56 need a decision on where     |
-|        | arrival check (K50). sgb_tree_level fails (K43), and         | hold across a cut is padded before the         |
-|        | sgb_tree_array.rest fails after two attempts (K56).          | remaining layouts are worth their machine      |
-|        | sgb_eval_queue.rest fails after two attempts (K56).          | time.                                          |
-|        | sgb_leaf_reduce, sgb_context_mgr.rest,                       |                                                |
-|        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_feature_tables,  |                                                |
-|        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
-|        | sgb_context_ring and sgb_error_mgr.rest have not been laid   |                                                |
-|        | out with the current constraints. Their latest layouts, with |                                                |
-|        | the earlier constraints, are in the README's layout table,   |                                                |
-|        | and K47, K49, K51 and K52 describe their failures there.     |                                                |
+|        | constraints, which time a unit's rst_ni from revision        | one or two at a time through make pnr-unit,    |
+|        | 8dc074b on and share hold across a port from revision        | not as one make pnr run, and a layout takes 5  |
+|        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over an hour here. Two run side by  |
+|        | out with them at revisions 5afec35 and 4207d82 (make pnr-    | side only when their synthesized cells add up  |
+|        | unit, current flow settings), sgb_tree_array.rest,           | to under 40,000, because a layout of about     |
+|        | sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16,       | 60,000 cells takes about 18 GB of the          |
+|        | sgb_model_store, sgb_feature_results, sgb_field_lane,        | machine's 24. sgb_leaf_reduce peaked at 23.5   |
+|        | sgb_fp_mul_bf16 and sgb_regfile pass. sgb_ingress_buffer and | GB and sgb_context_mgr.rest at 22.5 GB, each   |
+|        | sgb_decision route every net with no violation and no        | alone. The remaining layouts have not had the  |
+|        | negative slack and fail only the clock arrival check (K50).  | machine time yet.                              |
+|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
+|        | net with no negative slack and fails on 3 shorts at the die  |                                                |
+|        | edge pins (K51). sgb_msg_framer and sgb_ingress_parser were  |                                                |
+|        | last laid out at revision 127cd63, with the minimum delays   |                                                |
+|        | of revision 8dc074b, and passed. sgb_leaf_reduce,            |                                                |
+|        | sgb_context_mgr.rest, sgb_field_extractor.rest,              |                                                |
+|        | sgb_ram_1r1w, sgb_feature_tables, sgb_feature_update.rest,   |                                                |
+|        | sgb_feature_unit.rest, sgb_context_ring and                  |                                                |
+|        | sgb_error_mgr.rest have not been laid out since revision     |                                                |
+|        | 8dc074b. Their latest layouts are in the README's layout     |                                                |
+|        | table, and K47, K49, K51 and K52 describe their failures     |                                                |
+|        | there.                                                       |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -61,24 +64,29 @@ failure, so it does not fail the run.
 |        |                                                              | not finish within 10 minutes                   |
 |        |                                                              | (dv/mutants/survivors.tsv).                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K43    | sgb_tree_level fails with the current constraints (revision  | With a pin on every track, the pins of the     |
-|        | 127cd63, make pnr-unit UNIT=sgb_tree_level). The hold repair | 4,096 feature_i bits take every track of M4    |
-|        | after CTS stopped at -56.2 ps on the D pin of eval_addr_o[2] | and M6 along part of the bottom edge, and      |
-|        | and left -1,304.7 ps of total hold slack, on that register   | global routing can only reach them with a      |
-|        | and the write data of the node bank macros. After global     | smaller derate. With an input minimum delay of |
-|        | routing the setup slack was -33.4 ps at WC and the hold      | 0, the paths into eval_addr and the macro      |
-|        | slack -28.7 ps at BC (20,180 cells). The run was stopped by  | write data need hold buffers, and the repair   |
-|        | hand in its 21st detailed routing iteration with 4           | placed none that kept their setup. Neither the |
-|        | violations left, after 94 minutes, to free the machine for   | detailed routing violations nor the hold paths |
-|        | the units whose RTL had changed. With the earlier            | were analysed further.                         |
-|        | constraints it failed twice: the first attempt stopped in    |                                                |
-|        | global routing with 23 overflowing edges at the die edge     |                                                |
-|        | beside the feature_i pins at a routing derate of 20 %, and   |                                                |
-|        | the second, at 5 %, passed global routing with 0.7 ps of     |                                                |
-|        | setup slack and 9.9 ps of hold slack (19,456 cells, 581 hold |                                                |
-|        | buffers) and was stopped at the 23rd iteration of detailed   |                                                |
-|        | routing with 2 violations left. Its macro clock pins lie     |                                                |
-|        | outside the register clock arrivals at both corners (K50).   |                                                |
+| K43    | sgb_tree_level fails. With the current constraints it was    | The 4,096 feature_i bits and the bank read     |
+|        | laid out once (revision 4207d82, make pnr-unit               | data give the level about 4,800 pins. At 40 %  |
+|        | UNIT=sgb_tree_level), at a core utilization of 25 % instead  | they take every track of M4 and M6 along part  |
+|        | of 40 % to lengthen the die edge. The hold repair after CTS  | of the die edge, and global routing reaches    |
+|        | met hold with 291 buffers at a setup slack of 0.4 ps, and    | them only with a small derate. A larger die    |
+|        | global routing then ended with 114 overflowing edges (40 on  | spread the pins, and global routing then       |
+|        | M4, 51 on M6 and 23 on the other layers), beside the         | overflowed beside them at another edge. The    |
+|        | feature_i and bank_rdata_o pins at the right die edge. With  | pin order and layers were left to the flow's   |
+|        | the minimum delays of revision 8dc074b (input 0, output 50   | pin placer, and a split of the level into      |
+|        | ps), at 40 % and revision 127cd63, the hold repair after CTS | smaller pieces has not been tried.             |
+|        | stopped at -56.2 ps, and the run was stopped by hand in its  |                                                |
+|        | 21st detailed routing iteration with 4 shorts on M7 at the   |                                                |
+|        | bottom die edge, three between feature_i pins and one        |                                                |
+|        | between feature_i[30] and eval_corrected_o[25]. With the     |                                                |
+|        | constraints before revision 8dc074b it failed twice. The     |                                                |
+|        | first attempt stopped in global routing with 23 overflowing  |                                                |
+|        | edges at the die edge beside the feature_i pins at a routing |                                                |
+|        | derate of 20 %, and the second, at 5 %, passed global        |                                                |
+|        | routing with 0.7 ps of setup slack and 9.9 ps of hold slack  |                                                |
+|        | (19,456 cells, 581 hold buffers) and was stopped at the 23rd |                                                |
+|        | iteration of detailed routing with 2 violations left. Its    |                                                |
+|        | macro clock pins lay outside the register clock arrivals at  |                                                |
+|        | both corners in those layouts (K50).                         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K45    | test_token_credit_limit reaches the limit of 16 tokens out   | A change of timing inside the block could stop |
 |        | in the leaf unit only narrowly. In a coverage build the      | the test from reaching the limit while it      |
@@ -130,21 +138,19 @@ failure, so it does not fail the run.
 |        | arrival check of make pnr. The flow keeps                    | two trees, not their ranges, so the spread of  |
 |        | -sink_clustering_enable -repair_clock_nets, with which CTS   | the macros' own tree (up to 196 ps) reaches    |
 |        | balances the macro clock tree against the register tree.     | past the registers' at one end. Clocking each  |
-|        | After CTS, sgb_tree_level has its register clock pins at     | macro from a buffer of the register tree, or   |
-|        | 239.5 to 283.8 ps at WC and 162.4 to 200.1 ps at BC and its  | counting the macro skew in the split path      |
-|        | four node bank macros at 234.5 to 274.6 ps and 186.3 to      | budgets of the macro inputs, is a design       |
-|        | 223.4 ps (5.0 ps early at WC, 23.3 ps late at BC), and after | decision that has not been taken. The worst    |
-|        | global routing the registers at 198.4 to 224.3 ps and 127.2  | paths of the tree level are in K43.            |
-|        | to 148.5 ps and the macros at 170.6 to 241.2 ps and 128.2 to |                                                |
-|        | 199.3 ps. After CTS, sgb_context_mgr.rest has its registers  |                                                |
-|        | at 543.1 to 705.9 ps and 363.8 to 505.1 ps and its 15 macro  |                                                |
-|        | clock pins at 603.5 to 725.1 ps and 437.0 to 563.4 ps (19.2  |                                                |
-|        | and 58.3 ps late). Other options were run through CTS on the |                                                |
-|        | same placements. -no_insertion_delay (the earlier setting)   |                                                |
-|        | put the tree level's macros inside the register arrivals     |                                                |
-|        | only because those spread over 124.5 ps at WC (223.2 to      |                                                |
-|        | 347.7 ps), and put the context manager piece's macros up to  |                                                |
-|        | 177.5 ps after its latest register with 7,770 hold buffers.  |                                                |
+|        | After CTS, sgb_tree_level (revision 4207d82) has its         | macro from a buffer of the register tree, or   |
+|        | register clock pins at 246.1 to 396.0 ps at WC and 165.7 to  | counting the macro skew in the split path      |
+|        | 297.8 ps at BC and its four node bank macros at 262.8 to     | budgets of the macro inputs, is a design       |
+|        | 290.4 ps and 156.8 to 182.4 ps (8.9 ps early at BC). After   | decision that has not been taken. The tree     |
+|        | CTS, sgb_context_mgr.rest has its registers at 543.1 to      | level's layouts are described in K43.          |
+|        | 705.9 ps and 363.8 to 505.1 ps and its 15 macro clock pins   |                                                |
+|        | at 603.5 to 725.1 ps and 437.0 to 563.4 ps (19.2 and 58.3 ps |                                                |
+|        | late). Other options were run through CTS on the same        |                                                |
+|        | placements. -no_insertion_delay (the earlier setting) put    |                                                |
+|        | the tree level's macros inside the register arrivals only    |                                                |
+|        | because those spread over 124.5 ps at WC (223.2 to 347.7     |                                                |
+|        | ps), and put the context manager piece's macros up to 177.5  |                                                |
+|        | ps after its latest register with 7,770 hold buffers.        |                                                |
 |        | -balance_levels changed nothing, because this version of the |                                                |
 |        | tool ignores it as obsolete (warning CTS-0132).              |                                                |
 |        | -macro_clustering_max_diameter 20 brought the context        |                                                |
@@ -156,22 +162,28 @@ failure, so it does not fail the run.
 |        | 6,736 hold buffers, and -macro_clustering_size 1 stopped CTS |                                                |
 |        | with a segmentation fault.                                   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K51    | sgb_eval_queue.rest fails after two attempts with the        | With a pin on every track of M4 and M6 and of  |
-|        | current flow settings (make pnr-unit                         | M5 and M7, a wire that cannot leave a pin on   |
-|        | UNIT=sgb_eval_queue.rest) on router DRC violations alone.    | its own track has to cross the pin tracks of   |
-|        | The second, at revision 1b4b217 on six threads, ended        | the other layer of the pair, and the router    |
-|        | detailed routing at its 40-iteration limit with 3            | did not resolve this within 40 iterations (in  |
-|        | violations, every net routed, setup slack 101.3 ps at WC and | the DRC reports of every fifth iteration from  |
-|        | hold slack 8.6 ps at BC (36,075 cells, 4,672.9 um2, 44.8 %   | the 15th on, every violation lies within 0.5   |
-|        | utilization, 2,352 hold buffers, 52 minutes, 15.1 GB). All   | um of the die edge, and from the 30th on all   |
-|        | three are shorts within 0.25 um of the die edge:             | are shorts). Pins two tracks apart would size  |
-|        | eval_i[1040] with stored_code[1090] on M5 at the top edge,   | these pieces' dies by their pins again (about  |
-|        | read_code[383] with stored_code[414] on M6 at the right      | four times the core area), and fewer cut ports |
-|        | edge, and head_feature_o[1909] with drop_instrument_o[6] on  | would need other piece boundaries; neither was |
-|        | M6 at the left edge. The first attempt was stopped in its    | tried.                                         |
-|        | 59th iteration with 2 violations left. sgb_feature_unit.rest |                                                |
-|        | (K49) ends the same way, and sgb_tree_level (K43) was        |                                                |
-|        | stopped with 2 violations left that were not read.           |                                                |
+| K51    | sgb_eval_queue.rest fails on router DRC violations alone.    | With a pin on every track of M4 and M6 and of  |
+|        | With the current constraints (revision 4207d82, make pnr-    | M5 and M7, a wire that cannot leave a pin on   |
+|        | unit UNIT=sgb_eval_queue.rest, eight threads) it met hold in | its own track has to cross the pin tracks of   |
+|        | CTS with 824 hold buffers and passed global routing with     | the other layer of the pair, and the router    |
+|        | setup slack 88.3 ps and hold slack 12.9 ps (39,114 cells).   | did not resolve this within 40 iterations (in  |
+|        | Detailed routing ended at its 40-iteration limit with every  | the DRC reports of every fifth iteration from  |
+|        | net routed, setup slack 113.8 ps at WC, hold slack 9.2 ps at | the 15th on, every violation lies within 0.5   |
+|        | BC and 3 shorts within 0.25 um of the left and right die     | um of the die edge, and from the 30th on all   |
+|        | edges (read_code with stored_code on M4 and M6, and          | are shorts). Pins two tracks apart would size  |
+|        | eval_i[2077] with head_etag_o[25] on M6), after 104 minutes  | these pieces' dies by their pins again (about  |
+|        | at a peak of 13.6 GB. With the constraints before revision   | four times the core area), and fewer cut ports |
+|        | 8dc074b it failed twice the same way. The second of those,   | would need other piece boundaries; neither was |
+|        | at revision 1b4b217, ended detailed routing at its           | tried.                                         |
+|        | 40-iteration limit with 3 violations, every net routed,      |                                                |
+|        | setup slack 101.3 ps at WC and hold slack 8.6 ps at BC       |                                                |
+|        | (36,075 cells, 2,352 hold buffers), and all three were       |                                                |
+|        | shorts within 0.25 um of the die edge. With the minimum      |                                                |
+|        | delays of revision 8dc074b (input 0) it stopped twice before |                                                |
+|        | detailed routing, on the 7,660 and 11,971 hold buffers that  |                                                |
+|        | its inputs then needed. sgb_feature_unit.rest (K49) ends the |                                                |
+|        | same way, and sgb_tree_level (K43) was stopped at revision   |                                                |
+|        | 127cd63 with 4 shorts on M7 at the die edge.                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K52    | sgb_context_ring fails setup after two attempts with the     | The split path from probe through newest_spec  |
 |        | current flow settings (make pnr-unit UNIT=sgb_context_ring). | to the write data of the manager's map RAM     |
@@ -209,21 +221,4 @@ failure, so it does not fail the run.
 |        | across a unit port is closed by the two units each against   | layout here (README, Layout).                  |
 |        | its own reference register, so clock skew between two units  |                                                |
 |        | beyond the 50 ps uncertainty is not checked.                 |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K56    | sgb_tree_array.rest fails after two attempts with the        | An input now has a minimum delay of 0, so      |
-|        | current constraints (revision 127cd63, make pnr-unit         | every register loaded straight from an input   |
-|        | UNIT=sgb_tree_array.rest). Each stopped in CTS when the hold | port needs about 60 to 90 ps of hold buffers   |
-|        | repair reached its buffer limit: at the default of 20 % of   | at BC, and these pieces load thousands of such |
-|        | the instances with 6,392 hold buffers, and at 40 % with      | bits from their cut ports. The buffers add     |
-|        | 12,782. Before the repair 5,509 endpoints missed hold, by    | about a third to the evaluation queue piece's  |
-|        | -188,564.1 ps in all and at worst -87.8 ps (the fault        | instances, which no longer fit its routing.    |
-|        | candidate registers u_faults/cand_q, the host address        | Padding the driving side instead (an output    |
-|        | registers of u_maint and the feature vector registers).      | minimum delay of -12.5 ps with the earlier     |
-|        | After the second repair -32,903.7 ps and at worst -56.8 ps   | 62.5 ps on the inputs) or registers placed at  |
-|        | were left. sgb_eval_queue.rest also fails after two          | the cut would share that cost differently.     |
-|        | attempts: the first stopped in CTS at the default limit with | Neither has been tried.                        |
-|        | 7,660 hold buffers, and the second, at 40 %, met hold in CTS |                                                |
-|        | with 11,971 hold buffers (50,261 instances, setup slack 75.5 |                                                |
-|        | ps) and stopped in global routing with 8 overflowing edges   |                                                |
-|        | on M4 and M6.                                                |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -106,21 +106,19 @@ jobs and the other two builds two each. The plain unit tests and then the CI mut
 and the mutants' equivalence proofs start before their tests. make formal runs three of its
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
-the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision bd4e957 with JOBS=4 on an 8-core machine beside two layouts of four threads each, passed in 1,821 s (30 minutes). Lint, elaboration, 15 unit tests, 161 coverage runs (the 146 top-level runs and the unit tests, with test_packet_id_buffer_double_error reported as the known failure of K53), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 731 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 730 s after the start) passed. The run before it, at revision ef5d93f on the idle machine with one job per core, took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision 2fc18fa with JOBS=4 on an 8-core machine beside one layout of eight threads, passed in 2,067 s (34 minutes). Lint, elaboration, 15 unit tests, 161 coverage runs (the 146 top-level runs and the unit tests, with test_packet_id_buffer_double_error reported as the known failure of K53), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 669 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 860 s after the start) passed. The run before it, at revision ef5d93f on the idle machine with one job per core, took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Port delays and split paths
 
 The SDC gives every input and output of a unit or piece 30 % of the period as its maximum
-delay, with 50 ps of clock uncertainty for setup and hold. Hold across a port is shared:
-an output has a minimum delay of 10 ps, so the driving unit must hold it for 40 ps after the
-edge, and an input has a minimum delay of 40 ps, so the receiving unit pads its own paths for
-the rest of the 50 ps and its registers' hold time. The two minimum delays add up to the
-uncertainty, so the two units of a joined path make no assumption of each other that neither
-checks. The 40 ps is close to what a register and the port buffer give at BC without padding
-(the earliest output of sgb_model_store, sgb_feature_lane and sgb_regfile changed 52.1, 58.2
-and 44.1 ps after the reference edge in their layouts at revision 127cd63, by a static timing
-run of the routed databases), so most of the padding falls on the receiving side, where it
-goes into one buffer chain per input bit.
+delay, with 50 ps of clock uncertainty for setup and hold. Hold across a port is shared by
+the two units. An output has a minimum delay of 10 ps, so the driving unit must hold it for
+40 ps after the edge. An input has a minimum delay of 40 ps, which leaves the receiving unit
+to pad its own paths for the rest of the 50 ps and its registers' hold time. The two minimum
+delays add up to the uncertainty, and the two units of a joined path make no assumption of
+each other that neither checks. A register and one gate give about 34 ps at BC (the two-unit
+case of the design review, D28), so the driving side pads a few ps on such an output and most
+of the padding falls on the receiving side.
 A unit's rst_ni is the block's synchronized reset and is timed like a data input, so the
 layouts check its recovery and removal at both corners. Only sgb_top's rst_ni, which enters
 the reset synchronizer, is a false path. make synth times data pins only, because before
@@ -224,8 +222,8 @@ The following figures come from simulation, synthesis and place and route of the
 configuration (16 lanes, 1,024 instruments), except where a row names the reduced size. Each
 names the make target and, for simulation, the test that measured it. The figures of make test
 come from the last CI run, whose make coverage ran every test of make test on the current RTL.
-Every synthesis, layout and gate-level figure comes from an earlier revision of the RTL, which
-its row names. The reduced synthesis and the gate-level runs are of the revision before the
+Every synthesis and gate-level figure comes from an earlier revision of the RTL, which its
+row names. The reduced synthesis and the gate-level runs are of the revision before the
 release read, whose changes (shared type packages, a shared RAM package, unused fields
 removed) change no behaviour at the ports. Synthesis figures are before placement, so they
 contain no wire delay.
@@ -246,7 +244,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revision 127cd63), 15 of 24 units and pieces have been laid out. 10 pass (sgb_fp_mul_bf16, sgb_field_lane, sgb_feature_results, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_feature_lane, sgb_regfile, sgb_model_store, sgb_msg_framer, sgb_ingress_parser); sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50); sgb_tree_level, sgb_tree_array.rest and sgb_eval_queue.rest fail (K43, K56). The other 9 have only layouts with the earlier constraints (Layout, below; Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35 and 4207d82), 13 of 24 units and pieces have been laid out. Nine pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails in global routing (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). The other 11 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -307,68 +305,72 @@ instances instead of 20 %, because most of its registers are counter and snapsho
 an enable, which the cell library builds as a mux from the register's own output, and that
 loop is shorter than the 50 ps hold uncertainty; sgb_ingress_buffer a hold repair target of
 30 ps, because 20 ps left -2.3 ps at BC after detailed routing; and sgb_ingress_buffer,
-sgb_tree_array.rest and sgb_eval_queue.rest a hold buffer limit of 40 %, because with the
-current constraints the registers fed from their inputs reached the default limit in CTS
-(Known Issues, K56).
+sgb_tree_array.rest and sgb_eval_queue.rest a hold buffer limit of 40 %, because they load
+wide registers straight from their input ports and each such bit takes hold buffers. The CTS
+repair of sgb_tree_array.rest placed 9,192 hold buffers, 29 % of its instances, and the other
+two keep the limit that they needed with the minimum delays of revision 8dc074b.
 
 These settings hold from revision 8f1cfe1 on. The earlier settings placed the pins on M4 and
 M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 ps.
 
-The constraints changed at revision 8dc074b (Port delays and split paths, above). An input's
-minimum delay went from 62.5 ps to 0 and an output's from 62.5 ps to 50 ps, and a unit's
-rst_ni, a false path before, is now timed. Every unit and piece must therefore be laid out
-again. The rows at revision 127cd63 were laid out with the current constraints and RTL. The
-other rows are the latest layouts with the earlier constraints, whose hold figures assume the
-earlier minimum delays and which time no recovery or removal, so they do not stand for the
-current design (Known Issues, K2). The following table gives the latest layout of each unit and
+The constraints changed at revision 8dc074b, which timed a unit's rst_ni (a false path
+before) and left hold across a port to the receiving side (input minimum delay 0, output
+50 ps), and again at revision 5afec35, which shares it (input 40 ps, output 10 ps), as Port delays
+and split paths gives above. The rows at revisions 5afec35 and 4207d82 were laid out with the
+current constraints and RTL, and the two revisions differ only in the core utilization of
+sgb_tree_level. The rows at revision 127cd63 have the current RTL and the minimum delays of
+revision 8dc074b, which asked no hold time of an output, and the older rows have the
+constraints before revision 8dc074b, whose hold figures assume the earlier minimum delays and
+which time no recovery or removal. Neither kind stands for the current design (Known Issues,
+K2). The following table gives the latest layout of each unit and
 piece by make pnr-unit UNIT=name at the revision named, every one of them with the current
-settings. Cells include the buffers of timing repair, hold buffers those of both hold repairs.
+settings unless its row says otherwise. Cells include the buffers of timing repair, hold buffers those of both hold repairs.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| sgb_tree_level | 20,180 after global routing | | -33.4 ps after global routing | -28.7 ps after global routing | 1 | 4 when stopped | | 127cd63 | fails: with the current constraints the hold repair after CTS ended at -56.2 ps (macro write data and eval_addr_o) without a buffer that setup allowed, and the run was stopped by hand in its 21st detailed routing iteration with 4 violations left, after 94 minutes on four threads, to free the machine for the changed units; with the earlier constraints it failed twice (K43, K50) |
+| sgb_tree_level | 20,290 after CTS | | 0.4 ps after CTS | 10.3 ps after CTS | 291 | | | 4207d82 | fails in global routing, at the core utilization of 25 % that revision 4207d82 set, with 114 overflowing edges beside the feature_i and bank_rdata_o pins (K43) |
 | sgb_leaf_reduce | 76,004 | 51,504.2 | 128.2 ps | 1.8 ps | 5,592 | 0 | 0 | 441b450 | every net routed with no negative slack, at a peak of 23.5 GB on eight threads; macro clocks outside the register arrivals (K50) |
 | sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50); the state_write_ctx row has since been set from the routed layouts and the piece has not been laid out with it |
-| sgb_feature_lane | 9,863 | 970.5 | 210.6 ps | 5.6 ps | 188 | 0 | 0 | 127cd63 | pass |
-| sgb_fp_fma_bf16 | 6,079 | 674.3 | 112.9 ps | 7.2 ps | 282 | 0 | 0 | 127cd63 | pass |
+| sgb_feature_lane | 9,835 | 968.5 | 230.6 ps | 5.9 ps | 160 | 0 | 0 | 5afec35 | pass |
+| sgb_fp_fma_bf16 | 5,963 | 665.8 | 112.7 ps | 8.4 ps | 166 | 0 | 0 | 4207d82 | pass |
 | sgb_field_extractor.rest | 48,308 | 6,488.2 | 18.5 ps | 3.4 ps | 4,261 | 0 | 0 | 1e471a3 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
-| sgb_eval_queue.rest | 50,261 after CTS | | 75.5 ps after CTS | 10.0 ps after CTS | 11,971 | | | 127cd63 | fails after two attempts with the current constraints: the first stopped in CTS at the default hold buffer limit of 20 % with 7,660 buffers, the second, at 40 %, repaired hold in CTS and stopped in global routing with 8 overflowing edges on M4 and M6 (K56); with the earlier constraints it failed twice on shorts at the die edge pins (K51) |
-| sgb_tree_array.rest | | | | -56.8 ps in CTS | 12,782 when stopped | | | 127cd63 | fails after two attempts with the current constraints, each stopped in CTS at the hold buffer limit: at 20 % of the instances with 6,392 buffers, and at 40 % with 12,782 buffers, -56.8 ps of hold slack and -32,903.7 ps in all left of the -188,564.1 ps over 5,509 endpoints before the repair (K56) |
-| sgb_tree_lane.rest | 6,492 | 609.0 | 15.8 ps | 4.1 ps | 669 | 0 | 0 | 127cd63 | pass |
+| sgb_eval_queue.rest | 39,114 | 4,834.0 | 113.8 ps | 9.2 ps | 824 | 3 | 0 | 4207d82 | fails on 3 shorts at the die edge pins after 40 detailed routing iterations, on eight threads in 104 minutes; with the minimum delays of revision 8dc074b it stopped twice before detailed routing on its hold buffers, and with the constraints before that revision it failed twice on shorts at the die edge pins (K51) |
+| sgb_tree_array.rest | 41,183 | 5,045.2 | 59.1 ps | 3.5 ps | 9,230 | 0 | 0 | 5afec35 | pass, with a hold buffer limit of 40 % of the instances |
+| sgb_tree_lane.rest | 5,975 | 571.3 | 49.3 ps | 10.3 ps | 152 | 0 | 0 | 4207d82 | pass |
 | sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass |
 | sgb_feature_tables | 58,177 | 8,164.8 | 59.4 ps | 6.4 ps | 2,068 | 0 | 0 | 0f73d51 | every net routed with no negative slack, at the second attempt, with a core utilization of 30 %; the first stopped in macro placement (MPL-0040) at 40 %; macro clocks outside the register arrivals (K50) |
 | sgb_feature_update.rest | 33,592 | 3,676.2 | 9.5 ps | 7.3 ps | 1,577 | 0 | 0 | 1b4b217 | pass, with the stage copies of its own (with the earlier settings and the RTL before them it failed setup twice, at -49.6 ps) |
-| sgb_feature_results | 5,614 | 512.8 | 21.9 ps | 5.0 ps | 243 | 0 | 0 | 127cd63 | pass |
+| sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
 | sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49) |
-| sgb_field_lane | 3,828 | 415.0 | 9.3 ps | 3.2 ps | 75 | 0 | 0 | 127cd63 | pass |
+| sgb_field_lane | 3,790 | 412.3 | 37.5 ps | 7.4 ps | 148 | 0 | 0 | 4207d82 | pass |
 | sgb_context_ring | 52,038 | 9,156.3 | -0.5 ps | 6.7 ps | 3,862 | 0 | 0 | 5f03fe3 | fails setup after two attempts with the current settings, the second by 0.5 ps on probe_i to newest_spec_o, the first by 39.5 ps on state_write_grant_i to drain_done_o, which then had no split path row; macro clocks outside the register arrivals (K52, K50) |
-| sgb_fp_mul_bf16 | 2,741 | 300.7 | 529.6 ps | 6.4 ps | 60 | 0 | 0 | 127cd63 | pass |
+| sgb_fp_mul_bf16 | 2,696 | 297.4 | 560.9 ps | 11.5 ps | 15 | 0 | 0 | 4207d82 | pass |
 | sgb_error_mgr.rest | 47,540 | 5,868.8 | 641.6 ps | 5.8 ps | 1,458 | 0 | 0 | d2faa52 | pass |
-| sgb_regfile | 21,231 | 2,648.7 | 907.4 ps | 4.7 ps | 4,866 | 0 | 0 | 127cd63 | pass, with a hold buffer limit of 40 % of the instances |
+| sgb_regfile | 20,848 | 2,620.8 | 965.9 ps | 4.8 ps | 4,483 | 0 | 0 | 4207d82 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_msg_framer | 24,370 | 2,863.7 | 174.2 ps | 5.7 ps | 2,463 | 0 | 0 | 127cd63 | pass |
 | sgb_ingress_parser | 23,832 | 3,013.4 | 97.0 ps | 0.1 ps | 2,027 | 0 | 0 | 127cd63 | pass |
-| sgb_ingress_buffer | 10,873 | 2,672.9 | 789.6 ps | 26.1 ps | 2,083 | 0 | 0 | 127cd63 | every net routed with no negative slack, at the second attempt with the current constraints, with a hold buffer limit of 40 % of the instances and a hold repair target of 30 ps; the first stopped in CTS at the default limit of 20 % (1,760 hold buffers); macro clocks outside the register arrivals (K50) |
-| sgb_model_store | 5,718 | 627.8 | 322.5 ps | 5.4 ps | 883 | 0 | 0 | 127cd63 | pass |
-| sgb_decision | 16,497 | 3,670.6 | 872.0 ps | 1.6 ps | 2,745 | 0 | 0 | 127cd63 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
+| sgb_ingress_buffer | 10,407 | 2,638.9 | 894.1 ps | 26.2 ps | 1,617 | 0 | 0 | 5afec35 | every net routed with no negative slack, with a hold buffer limit of 40 % of the instances and a hold repair target of 30 ps; macro clocks outside the register arrivals (K50) |
+| sgb_model_store | 5,105 | 583.0 | 366.6 ps | 5.3 ps | 270 | 0 | 0 | 4207d82 | pass |
+| sgb_decision | 15,747 | 3,615.8 | 920.0 ps | 0.7 ps | 1,995 | 0 | 0 | 4207d82 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
 
 The clock arrivals of the units and pieces with macros, laid out with the current settings,
-are given in the following table, earliest to latest in ps, after CTS and
-after the last routing stage reached (global routing for sgb_tree_level, which was stopped in
-detailed routing). The rows of sgb_ingress_buffer and sgb_decision come from their layouts at
-revision 127cd63, and the others from the latest layouts with the earlier constraints.
+are given in the following table, earliest to latest in ps, after CTS and after detailed
+routing (after CTS alone for sgb_tree_level, whose global routing failed). The rows of
+sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their layouts at revisions
+5afec35 and 4207d82, and the others from the latest layouts with the constraints before
+revision 8dc074b.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
 |---|---|---|---|---|---|
-| sgb_tree_level | CTS | 239.5 to 283.8 | 234.5 to 274.6 | 162.4 to 200.1 | 186.3 to 223.4 |
-| sgb_tree_level | global routing | 198.4 to 224.3 | 170.6 to 241.2 | 127.2 to 148.5 | 128.2 to 199.3 |
+| sgb_tree_level | CTS | 246.1 to 396.0 | 262.8 to 290.4 | 165.7 to 297.8 | 156.8 to 182.4 |
 | sgb_context_mgr.rest | CTS | 543.1 to 705.9 | 603.5 to 725.1 | 363.8 to 505.1 | 437.0 to 563.4 |
 | sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
 | sgb_ingress_buffer | CTS | 181.6 to 205.5 | 191.4 to 210.9 | 117.3 to 135.1 | 130.8 to 147.5 |
-| sgb_ingress_buffer | detailed routing | 142.7 to 162.5 | 141.7 to 157.3 | 81.8 to 96.5 | 88.0 to 96.6 |
+| sgb_ingress_buffer | detailed routing | 142.0 to 163.7 | 140.7 to 156.4 | 81.5 to 97.8 | 86.9 to 96.1 |
 | sgb_context_ring | CTS | 385.8 to 437.8 | 338.3 to 396.1 | 254.8 to 299.6 | 235.6 to 284.2 |
 | sgb_context_ring | detailed routing | 293.9 to 330.4 | 240.9 to 294.6 | 174.8 to 200.1 | 147.3 to 195.6 |
 | sgb_decision | CTS | 228.7 to 271.0 | 203.7 to 264.3 | 145.3 to 178.7 | 147.7 to 203.3 |
-| sgb_decision | detailed routing | 190.8 to 223.5 | 148.9 to 200.6 | 110.2 to 132.8 | 94.6 to 141.3 |
+| sgb_decision | detailed routing | 190.4 to 221.2 | 156.7 to 200.3 | 109.9 to 130.8 | 103.3 to 141.0 |
 | sgb_feature_tables | CTS | 393.5 to 451.4 | 363.3 to 435.0 | 261.1 to 308.2 | 254.6 to 312.6 |
 | sgb_feature_tables | detailed routing | 283.4 to 329.0 | 253.1 to 292.9 | 167.3 to 198.3 | 157.9 to 191.4 |
 | sgb_leaf_reduce | CTS | 635.9 to 902.5 | 583.4 to 770.4 | 442.0 to 668.6 | 421.8 to 590.1 |
