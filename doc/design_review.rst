@@ -676,13 +676,13 @@ The design departs from the plan in the ways listed in the following table.
 |     | section 2.5).         |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 | D27 | An uncorrectable      | hang     | The slot is stored five     | test_slot_buffer_double_error (fails on  |
-|     | ingress buffer word   |          | times in the buffer word    | the previous RTL, passes),               |
-|     | could flip the model  |          | and taken by majority, as   | test_packet_id_buffer_double_error       |
-|     | slot of a packet's    |          | the packet boundary is      | (fails, K53)                             |
+|     | ingress buffer word   |          | times in the buffer word    | the previous RTL, passes)                |
+|     | could flip the model  |          | and taken by majority, as   |                                          |
+|     | slot of a packet's    |          | the packet boundary is      |                                          |
 |     | first beat. The       |          | (specification, section     |                                          |
-|     | packet's evaluations  |          | 14.4). The packet ID of the |                                          |
-|     | then used the other   |          | word is still stored once   |                                          |
-|     | slot, and its end     |          | (Known Issues, K53).        |                                          |
+|     | packet's evaluations  |          | 14.4).                      |                                          |
+|     | then used the other   |          |                             |                                          |
+|     | slot, and its end     |          |                             |                                          |
 |     | token released the    |          |                             |                                          |
 |     | count of D24 on the   |          |                             |                                          |
 |     | wrong slot, so the    |          |                             |                                          |
@@ -719,6 +719,22 @@ The design departs from the plan in the ways listed in the following table.
 | D30 | make synth printed a  | sign-off | syn/report.py fails on a    | syn/report.py on a timing folder with a  |
 |     | negative worst setup  |          | negative worst setup slack  | worst slack of -120.0 ps (exits 1) and   |
 |     | slack and exited 0.   |          | after printing its report.  | one of +35.5 ps (exits 0)                |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D31 | An uncorrectable      | data     | The word holds no packet    | test_packet_id_buffer_double_error       |
+|     | ingress buffer word   |          | ID. The buffer numbers the  | (fails on the previous RTL, passes), the |
+|     | could change the      |          | packets again from the      | buffer unit test                         |
+|     | packet ID, which the  |          | packet starts that it keeps |                                          |
+|     | word held once. The   |          | by majority: a beat that    |                                          |
+|     | packet's signal and   |          | lands from the array takes  |                                          |
+|     | retract records then  |          | the ID of the packet before |                                          |
+|     | named another packet  |          | it, one more when it starts |                                          |
+|     | or none, its          |          | a packet (specification,    |                                          |
+|     | ECC_UNCORRECTED fault |          | section 14.4).              |                                          |
+|     | carried that ID, and  |          |                             |                                          |
+|     | the decision unit's   |          |                             |                                          |
+|     | assertion             |          |                             |                                          |
+|     | no_score_after_token  |          |                             |                                          |
+|     | failed.               |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces

@@ -1364,7 +1364,9 @@ fault queue. The table gives the action for each.
 | Uncorrectable    | the packet goes on from the words as read and aborts at its end    | ECC_UNCORRECTED    |
 | INGRESS_BUF word | (PKT_BUFFER_ECC), so its signals are retracted. The start and end  |                    |
 |                  | of the packet and its model slot are stored five times and taken   |                    |
-|                  | by majority, so a double-bit error never changes them              |                    |
+|                  | by majority, and its packet ID is not stored in the word but       |                    |
+|                  | counted from the packet starts, so a double-bit error never        |                    |
+|                  | changes them                                                       |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the entry is rewritten with its empty value 0, the message is      | ECC_UNCORRECTED    |
 | SYMBOL entry     | skipped (MSG_UNKNOWN_SYMBOL)                                       |                    |

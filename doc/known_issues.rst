@@ -200,15 +200,6 @@ failure, so it does not fail the run.
 |        | clock pins lie outside the register clock arrivals after CTS |                                                |
 |        | and after detailed routing (K50).                            |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K53    | An uncorrectable ingress buffer word can change the packet   | The packet ID is stored once in the buffer     |
-|        | ID that the packet's messages and end token carry, so the    | word. Counting the IDs again behind the        |
-|        | packet's records carry another packet's ID, and the decision | buffer, from the packet starts that are kept   |
-|        | unit's assertion no_score_after_token fails                  | by majority, would fix it. This was found      |
-|        | (test:test_packet_id_buffer_double_error, double flips in    | while the slot was being protected and has not |
-|        | bits 79 to 110 of the buffer word). The specification does   | been built.                                    |
-|        | not say what an uncorrectable buffer word may change beyond  |                                                |
-|        | the start, end and model slot of a packet.                   |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
 | K54    | The MAC model of the testbench spaces frames by 24 byte      | The figures of section 17 hold at the          |
 |        | times besides the delivered bytes, while the frames carry no | specified rate by the arithmetic of the issue  |
 |        | FCS. Line rate counts 20 byte times and the FCS only when it | interval (8.64 cycles per 32-byte evaluation   |

@@ -1217,12 +1217,14 @@ The tests are listed in the following table.
 |                                | ECC_UNCORRECTED. The others must queue ECC_CORRECTED or           |
 |                                | ECC_UNCORRECTED, or nothing where both positions may lie beyond   |
 |                                | the codeword. A FORMAT entry of any packet is allowed. The pairs  |
-|                                | that touch the packet ID of the buffer word (bits 79 to 110) are  |
-|                                | left to test_packet_id_buffer_double_error.                       |
+|                                | that touch bits 79 to 110 are left to                             |
+|                                | test_packet_id_buffer_double_error.                               |
 +--------------------------------+-------------------------------------------------------------------+
 | test_packet_id_buffer_double_e | The sweep of test_slot_buffer_double_error over the pairs that    |
-| rror                           | touch bits 79 to 110, with the same checks. It fails (Known       |
-|                                | Issues, K53).                                                     |
+| rror                           | touch bits 79 to 110, with the same checks, among them the        |
+|                                | packet's own PACKET_ID in every record and in its ECC_UNCORRECTED |
+|                                | fault. The Interface Specification (section 14.4) keeps the       |
+|                                | packet ID of a packet whose buffer word cannot be corrected.      |
 +--------------------------------+-------------------------------------------------------------------+
 | test_err_symbol                | An uncorrectable symbol entry skips its message                   |
 |                                | (MSG_UNKNOWN_SYMBOL) and reads back invalid, and a correctable    |

@@ -159,7 +159,6 @@ module sgb_ingress_buffer
     write_entry.keep         = candidate.keep;
     write_entry.sop          = candidate.sop;
     write_entry.eop          = candidate.eop;
-    write_entry.pkt_id       = candidate.pkt_id;
     write_entry.model_slot   = candidate.model_slot;
     write_entry.length       = candidate.length;
     write_entry.tuser_error  = candidate.status.tuser_error;
@@ -217,6 +216,13 @@ module sgb_ingress_buffer
   pay_beat_t land_beat;
   logic      land_ue;
   logic      land_ce;
+  logic      land_sop;
+  pkt_id_t   last_id_q;
+
+  // The word holds no packet ID. Beats leave the store in packet order, and the
+  // parser numbers the packets one by one, so a landing beat takes the ID of the
+  // packet before it, one more when its start (kept by majority) opens a packet.
+  assign land_sop = majority({read_entry.sop_copy, read_entry.sop});
 
   assign land_ue = land && read_ue;
   assign land_ce = land && read_ce;
@@ -225,9 +231,9 @@ module sgb_ingress_buffer
     land_beat                     = '0;
     land_beat.data                = read_entry.data;
     land_beat.keep                = read_entry.keep;
-    land_beat.sop                 = majority({read_entry.sop_copy, read_entry.sop});
+    land_beat.sop                 = land_sop;
     land_beat.eop                 = majority({read_entry.eop_copy, read_entry.eop});
-    land_beat.pkt_id              = read_entry.pkt_id;
+    land_beat.pkt_id              = land_sop ? last_id_q + 1'b1 : last_id_q;
     land_beat.model_slot          = majority({read_entry.slot_copy, read_entry.model_slot});
     land_beat.length              = read_entry.length;
     land_beat.status.tuser_error  = read_entry.tuser_error;
@@ -277,6 +283,18 @@ module sgb_ingress_buffer
       beat_o                  = candidate;
       beat_o.status.ecc_error = candidate.status.ecc_error || ecc_pkt_q;
       beat_valid_o            = candidate_valid && route_bypass;
+    end
+  end
+
+  // ID of the latest packet whose beat has landed or passed by the RAM, all ones
+  // before the first packet, which is numbered 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_id_q <= '1;
+    end else if (land) begin
+      last_id_q <= land_beat.pkt_id;
+    end else if (pop_bypass || push_direct) begin
+      last_id_q <= candidate.pkt_id;
     end
   end
 
@@ -390,7 +408,7 @@ module sgb_ingress_buffer
         fault_q.code   <= land_ue ? FAULT_ECC_UNCORRECTED : FAULT_ECC_CORRECTED;
         fault_q.array  <= FAULT_ARRAY_W'(ARR_INGRESS_BUF);
         fault_q.index  <= FAULT_INDEX_W'(inflight_addr_q);
-        fault_q.pkt_id <= read_entry.pkt_id;
+        fault_q.pkt_id <= land_beat.pkt_id;
       end else if (overrun_fault) begin
         fault_q.valid  <= 1'b1;
         fault_q.code   <= FAULT_OVERRUN;
@@ -425,6 +443,9 @@ module sgb_ingress_buffer
   `SGB_ASSERT(no_new_packet_in_overrun, overrun_q && beat_valid_i |-> !beat_i.sop)
   `SGB_ASSERT(synth_eop_only_in_overrun, candidate_synth |-> overrun_q)
   `SGB_ASSERT(single_push, !(land && push_direct))
+  `SGB_ASSERT(one_pass_per_cycle, $onehot0({land, pop_bypass, push_direct}))
+  `SGB_ASSERT(direct_id_in_order, (pop_bypass || push_direct)
+              |-> candidate.pkt_id == (candidate.sop ? last_id_q + 1'b1 : last_id_q))
   `SGB_ASSERT(ecc_fault_first, ecc_fault |=> fault_q.valid && fault_q.code != FAULT_OVERRUN)
   `SGB_COVER(beat_lost, loss)
   `SGB_COVER(lost_sop, loss && candidate.sop)

@@ -31,9 +31,10 @@ package sgb_ingress_pkg;
 
   // sop, eop and the model slot are stored five times, so a double-bit error
   // that the code cannot correct still leaves the packet boundary and the slot
-  // count of the model store right by majority. The decoder passes an
-  // uncorrectable word through unchanged, and the packet goes on with it as
-  // read. The beat bytes sit at the bottom of the word.
+  // count of the model store right by majority. The word holds no packet ID:
+  // the buffer numbers the packets again from the starts it keeps. The decoder
+  // passes an uncorrectable word through unchanged, and the packet goes on with
+  // it as read. The beat bytes sit at the bottom of the word.
   typedef struct packed {
     logic [BOUNDARY_COPIES-1:0] slot_copy;
     logic [BOUNDARY_COPIES-1:0] eop_copy;
@@ -41,7 +42,6 @@ package sgb_ingress_pkg;
     logic [KEEP_W-1:0]          keep;
     logic                       sop;
     logic                       eop;
-    pkt_id_t                    pkt_id;
     logic                       model_slot;
     logic [PAY_LEN_W-1:0]       length;
     logic                       tuser_error;

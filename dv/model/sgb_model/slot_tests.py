@@ -22,7 +22,7 @@ CONTROL_FIRST = 64
 # inside the codeword for the model: 64 data bits and at least 8 check bits
 CONTROL_KNOWN_END = 72
 INJECT_BITS = 256
-# the packet ID of the buffer word, stored once (ingress buffer entry layout)
+# control bits swept by a test of their own, where the packet ID of a packet must hold
 PACKET_ID_BITS = range(79, 111)
 # counters that follow the messages that a packet's words as read let through
 AS_READ_COUNTERS = ("PKT_FORMAT_ERROR", "PKT_BUFFER_ECC", "MESSAGES", "MSG_UNKNOWN_TYPE",

@@ -12,9 +12,9 @@ CAPACITY = 256 + 2          # RAM entries plus the two-beat output stage
 
 # Bit positions in the stored entry (low bits first)
 ENTRY_DATA0 = 0
-ENTRY_EOP = 111
-ENTRY_SOP = 112
-ENTRY_EOP_COPY0 = 125
+ENTRY_EOP = 79
+ENTRY_SOP = 80
+ENTRY_EOP_COPY0 = 93
 
 FAULT_OVERRUN = 0x03
 FAULT_ECC_CORRECTED = 0x06
@@ -164,6 +164,9 @@ def main():
                 # Ready returns after the overrun packet, so its eop is stored at once
                 p[-1]["mode"] = 1
                 emit([b for q in packets[:packets.index(p) + 1] for b in q])
+                # The parser numbers the packets it sends one by one, and the buffer
+                # counts on it, so the packets not sent give their IDs back
+                pkt_id = p[-1]["pkt_id"] + 1
                 return
         flat[-1]["mode"] = 1
         emit(flat)
