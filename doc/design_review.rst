@@ -736,6 +736,21 @@ The design departs from the plan in the ways listed in the following table.
 |     | no_score_after_token  |          |                             |                                          |
 |     | failed.               |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D32 | An uncorrectable      | wrong    | The three marks are stored  | the buffer unit test, with double flips  |
+|     | ingress buffer word   |          | five times in the buffer    | of two marks of a last beat, which now   |
+|     | could flip the tuser  |          | word and taken by majority, | checks the marks, the slot and the       |
+|     | error, length error   |          | as the packet boundary is   | packet ID of an uncorrectable word too   |
+|     | or overrun mark of a  |          | (specification, section     | (fails on the previous RTL, passes)      |
+|     | packet's last beat,   |          | 14.4).                      |                                          |
+|     | each stored once. The |          |                             |                                          |
+|     | packet then counted   |          |                             |                                          |
+|     | PKT_TUSER_ERROR or    |          |                             |                                          |
+|     | PKT_FORMAT_ERROR for  |          |                             |                                          |
+|     | a cause that did not  |          |                             |                                          |
+|     | occur, or missed it,  |          |                             |                                          |
+|     | or was cut as an      |          |                             |                                          |
+|     | overrun.              |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces
 ==========================================

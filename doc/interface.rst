@@ -1363,10 +1363,10 @@ fault queue. The table gives the action for each.
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the packet goes on from the words as read and aborts at its end    | ECC_UNCORRECTED    |
 | INGRESS_BUF word | (PKT_BUFFER_ECC), so its signals are retracted. The start and end  |                    |
-|                  | of the packet and its model slot are stored five times and taken   |                    |
-|                  | by majority, and its packet ID is not stored in the word but       |                    |
-|                  | counted from the packet starts, so a double-bit error never        |                    |
-|                  | changes them                                                       |                    |
+|                  | of the packet, its model slot and the tuser, length and overrun    |                    |
+|                  | marks of its last beat are stored five times and taken by          |                    |
+|                  | majority, and its packet ID is not stored in the word but counted  |                    |
+|                  | from the packet starts, so a double-bit error never changes them   |                    |
 +------------------+--------------------------------------------------------------------+--------------------+
 | Uncorrectable    | the entry is rewritten with its empty value 0, the message is      | ECC_UNCORRECTED    |
 | SYMBOL entry     | skipped (MSG_UNKNOWN_SYMBOL)                                       |                    |

@@ -151,19 +151,22 @@ module sgb_ingress_buffer
   logic                        read_ue;
 
   always_comb begin
-    write_entry              = '0;
-    write_entry.slot_copy    = {BOUNDARY_COPIES{candidate.model_slot}};
-    write_entry.eop_copy     = {BOUNDARY_COPIES{candidate.eop}};
-    write_entry.sop_copy     = {BOUNDARY_COPIES{candidate.sop}};
-    write_entry.data         = candidate.data;
-    write_entry.keep         = candidate.keep;
-    write_entry.sop          = candidate.sop;
-    write_entry.eop          = candidate.eop;
-    write_entry.model_slot   = candidate.model_slot;
-    write_entry.length       = candidate.length;
-    write_entry.tuser_error  = candidate.status.tuser_error;
-    write_entry.length_error = candidate.status.length_error;
-    write_entry.overrun      = candidate.status.overrun;
+    write_entry                   = '0;
+    write_entry.overrun_copy      = {BOUNDARY_COPIES{candidate.status.overrun}};
+    write_entry.length_error_copy = {BOUNDARY_COPIES{candidate.status.length_error}};
+    write_entry.tuser_error_copy  = {BOUNDARY_COPIES{candidate.status.tuser_error}};
+    write_entry.slot_copy         = {BOUNDARY_COPIES{candidate.model_slot}};
+    write_entry.eop_copy          = {BOUNDARY_COPIES{candidate.eop}};
+    write_entry.sop_copy          = {BOUNDARY_COPIES{candidate.sop}};
+    write_entry.data              = candidate.data;
+    write_entry.keep              = candidate.keep;
+    write_entry.sop               = candidate.sop;
+    write_entry.eop               = candidate.eop;
+    write_entry.model_slot        = candidate.model_slot;
+    write_entry.length            = candidate.length;
+    write_entry.tuser_error       = candidate.status.tuser_error;
+    write_entry.length_error      = candidate.status.length_error;
+    write_entry.overrun           = candidate.status.overrun;
   end
 
   sgb_secded_enc #(
@@ -236,9 +239,11 @@ module sgb_ingress_buffer
     land_beat.pkt_id              = land_sop ? last_id_q + 1'b1 : last_id_q;
     land_beat.model_slot          = majority({read_entry.slot_copy, read_entry.model_slot});
     land_beat.length              = read_entry.length;
-    land_beat.status.tuser_error  = read_entry.tuser_error;
-    land_beat.status.length_error = read_entry.length_error;
-    land_beat.status.overrun      = read_entry.overrun;
+    land_beat.status.tuser_error  = majority({read_entry.tuser_error_copy,
+                                              read_entry.tuser_error});
+    land_beat.status.length_error = majority({read_entry.length_error_copy,
+                                              read_entry.length_error});
+    land_beat.status.overrun      = majority({read_entry.overrun_copy, read_entry.overrun});
     land_beat.status.ecc_error    = read_ue;
   end
 

@@ -29,13 +29,17 @@ package sgb_ingress_pkg;
 
   localparam int unsigned BOUNDARY_COPIES = 4;
 
-  // sop, eop and the model slot are stored five times, so a double-bit error
-  // that the code cannot correct still leaves the packet boundary and the slot
-  // count of the model store right by majority. The word holds no packet ID:
-  // the buffer numbers the packets again from the starts it keeps. The decoder
-  // passes an uncorrectable word through unchanged, and the packet goes on with
-  // it as read. The beat bytes sit at the bottom of the word.
+  // sop, eop, the model slot and the end status are stored five times, so a
+  // double-bit error that the code cannot correct still leaves the packet
+  // boundary, the slot count of the model store and the abort causes right by
+  // majority. The word holds no packet ID: the buffer numbers the packets again
+  // from the starts it keeps. The decoder passes an uncorrectable word through
+  // unchanged, and the packet goes on with it as read. The beat bytes sit at
+  // the bottom of the word.
   typedef struct packed {
+    logic [BOUNDARY_COPIES-1:0] overrun_copy;
+    logic [BOUNDARY_COPIES-1:0] length_error_copy;
+    logic [BOUNDARY_COPIES-1:0] tuser_error_copy;
     logic [BOUNDARY_COPIES-1:0] slot_copy;
     logic [BOUNDARY_COPIES-1:0] eop_copy;
     logic [BOUNDARY_COPIES-1:0] sop_copy;

@@ -12,6 +12,9 @@ CAPACITY = 256 + 2          # RAM entries plus the two-beat output stage
 
 # Bit positions in the stored entry (low bits first)
 ENTRY_DATA0 = 0
+ENTRY_OVERRUN = 64
+ENTRY_LENGTH_ERROR = 65
+ENTRY_TUSER_ERROR = 66
 ENTRY_EOP = 79
 ENTRY_SOP = 80
 ENTRY_EOP_COPY0 = 93
@@ -120,14 +123,21 @@ def main():
             b["mode"] = 0
             b["gap"] = rng.choice([0, 0, 1, 2])
         flat[0]["gap"] = 600
+        # Kinds 3 to 5 flip two bits of the next free eop beat: its eop and an eop copy,
+        # or two of its status bits, each of which must hold by majority
+        status_pairs = {4: (ENTRY_LENGTH_ERROR, ENTRY_TUSER_ERROR),
+                        5: (ENTRY_OVERRUN, ENTRY_LENGTH_ERROR)}
         for index, kind in injections:
-            if kind == 3:
-                while not flat[index]["eop"]:
+            pair = status_pairs.get(kind)
+            if kind >= 3:
+                while not flat[index]["eop"] or flat[index].get("inj"):
                     index += 1
                 kind = 2
             flat[index]["inj"] = kind
             if kind == 1:
                 flat[index]["bit_a"] = rng.randrange(128)
+            elif pair:
+                flat[index]["bit_a"], flat[index]["bit_b"] = pair
             else:
                 flat[index]["bit_a"] = ENTRY_EOP if flat[index]["eop"] else ENTRY_SOP
                 flat[index]["bit_b"] = ENTRY_EOP_COPY0 if flat[index]["eop"] else ENTRY_DATA0
@@ -177,6 +187,8 @@ def main():
     armed(1)
     plain(5, 30)
     stalled(200, False, [(5, 1), (40, 2), (41, 1), (120, 2), (150, 3)])
+    plain(20, 30)
+    stalled(200, False, [(30, 4), (100, 5), (160, 4)])
     plain(20, 30)
     stalled(CAPACITY + 1 + rng.randrange(0, 50), True, [(10, 2)])
     plain(20, 30)

@@ -115,14 +115,17 @@ module tb_buffer;
       if (code != 13) begin
         $fatal(1, "beat %0d: more beats than expected", beats_checked);
       end
+      // The packet ID, the boundary, the slot and the end status hold even when the
+      // word cannot be corrected, the bytes and the length only when it can
       ok = int'(beat_out.keep) == keep && int'(beat_out.sop) == sop
-        && int'(beat_out.eop) == eop && int'(beat_out.status.ecc_error) == ecc;
+        && int'(beat_out.eop) == eop && int'(beat_out.status.ecc_error) == ecc
+        && beat_out.pkt_id == pkt_id && int'(beat_out.model_slot) == slot
+        && int'(beat_out.status.tuser_error) == tuser
+        && int'(beat_out.status.length_error) == lenerr
+        && int'(beat_out.status.overrun) == ovr;
       if (!ue) begin
         ok &= (beat_out.data & keep_mask(beat_out.keep)) == (data & keep_mask(8'(keep)))
-           && beat_out.pkt_id == pkt_id && int'(beat_out.model_slot) == slot
-           && int'(beat_out.length) == length && int'(beat_out.status.tuser_error) == tuser
-           && int'(beat_out.status.length_error) == lenerr
-           && int'(beat_out.status.overrun) == ovr;
+           && int'(beat_out.length) == length;
       end
       if (!ok) begin
         $write("expected data %h keep %h sop %0d eop %0d pkt %h slot %0d", data, keep, sop, eop,
