@@ -169,6 +169,10 @@ hold_margin_sgb_ingress_buffer := 30
 # at 40 % (MPL-0040): its standard cells at the placement density of 0.55 and the
 # macros with their halos filled 85 % of the core. At 30 % they fill about 63 %.
 core_utilization_sgb_feature_tables      := 30
+# The four queue RAM macros of sgb_ingress_buffer form a cluster 75.2 um wide, which with
+# its halos does not fit the die of 68 um that 40 % gives (MPL-0004). At 20 % the die is
+# about 96 um wide.
+core_utilization_sgb_ingress_buffer      := 20
 
 pnr-unit:
 	mkdir -p $(PNR_DIR)

@@ -60,7 +60,7 @@ export GDS_ALLOW_EMPTY     = fake.*
 # CTS builds the macro clock pins a tree of their own and then balances it with the
 # register tree (insertion delay on, the tool's default). With -no_insertion_delay the
 # balancing step is skipped, and the register clock arrivals of sgb_tree_level spread
-# over 124 ps at WC against 49 ps with it.
+# further apart.
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets
 
 # Pins go on two layer pairs at every track, so that cells and macros size the die

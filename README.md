@@ -46,7 +46,7 @@ check is retracted. The host configures the block over 32-bit AXI4-Lite.
 
 | Folder | Content |
 |---|---|
-| rtl/ | RTL, one folder per unit, `sgb.f` file list |
+| rtl/ | RTL, one folder per group of units, `sgb.f` file list |
 | dv/ | unit testbenches (dv/unit), top-level testbench (dv/tb), Python reference model (dv/model), test list (dv/tests), mutants (dv/mutants), proof harnesses (dv/formal), coverage goals and exclusions (dv/coverage), gate-level testbench (dv/gls) |
 | doc/ | interface specification, design review, test plan, known issues |
 | model/ | Murphi models of the context protocol |
@@ -61,6 +61,8 @@ The test command is:
 make lint elab formal coverage
 ```
 
+`.ci/run` runs it and, beside it, make test-unit and make mutants-ci.
+
 It needs Verilator 5.052 with verilator_coverage, slang, Yosys with read_slang, SymbiYosys
 with yosys-abc, yosys-smtbmc, bitwuzla and yices, and Python 3.11 with softfloatpy and scapy
 (`.ci/run` installs the Python packages). make synth, make pnr and make gls also need the
@@ -73,7 +75,7 @@ given in the following table.
 | make elab | Yosys elaboration of both configurations: no latch, loop, undriven or multiply driven net | yes |
 | make test | the unit tests and the top-level tests on their recorded seeds | through make coverage |
 | make coverage | every test of make test again with line, branch and cover-property coverage, and the check of the goals in the test plan | yes |
-| make formal | SymbiYosys proofs of the property modules in dv/formal at small sizes, the cover tasks of the fault queue, map, context manager and leaf unit token harnesses, and the same properties in Verilator | yes |
+| make formal | SymbiYosys proofs of the property modules in dv/formal, most of them at reduced sizes, the cover tasks of the fault queue, map, context manager and leaf unit token harnesses, and the same properties in Verilator | yes |
 | make mutants-ci | the deliberate test bugs of dv/mutants against the tests that must catch them, for the units listed in dv/mutants/ci_units.txt (at present all, so make mutants runs the same rows) | yes |
 | make synth | synthesis of the full instance (16 lanes, 1,024 instruments) by the OpenROAD flow, then OpenSTA at the slow corner and a report by unit, failing on a negative worst setup slack | no |
 | make synth-unit UNIT=name | the same for one unit alone at full size, its ports timed by the same SDC | no |
@@ -147,7 +149,7 @@ path starts or ends there.
 | Path (ports at the cuts) | Parts in ps | Sum |
 |---|---|---|
 | Tree level compare to the read address two levels down and to the position register of the next level (next_position_o, next_position, eval_addr and g_level_*_position, read_addr_i and position_i) | level 2,625, lane 100, level 350 (the level address figure of the SDC) | 3,075 |
-| Evaluation queue head to the issue of the tree array and back into the queue (head_valid_o, head_after_token_o, token_valid_o, head_pop, then ram_read, ram_write, or token_pop) | queue 850 to 900, array 300 to 350, queue 1,275 to 1,350, then the RAM's read or word enables 550 or 600, or queue 850, array 1,700 and queue 525 by token_pop | 3,075 |
+| Evaluation queue head to the issue of the tree array and back into the queue (head_valid_o, head_after_token_o, token_valid_o, head_pop, then ram_read, ram_write, or token_pop) | queue 850 to 900, array 300 to 350, queue 1,275 to 1,325, then the RAM's read or word enables 550 or 600, or queue 850, array 1,700 and queue 525 by token_pop | 3,075 |
 | Fault queue writes and reads (bank_write, bank_write_row, bank_read) | error manager 2,475, RAM 600, or unit port 937.5, error manager 1,587.5 and RAM 550 | 3,075 |
 | Queue busy (busy_o) | queue 1,925, array 212.5, unit port 937.5 | 3,075 |
 | Node bank check of a level to the write-back register of its lane (eval_ce_o and eval_ue_o, then writeback_eval or eval_fault_level) | level 1,625, array 1,100 or 725, lane 350 or 725 | 3,075 |
@@ -285,12 +287,13 @@ make pnr lays out every unit and piece in the order of PNR_UNITS, riskiest first
 syn/pnr_report.py reads the reports of each one (cells and utilization after global routing,
 area, slack at both corners, hold buffers, router DRC violations, unrouted nets, and the
 clock arrivals of the register and the macro clock pins after CTS and after detailed
-routing). It fails a unit whose report is missing or cannot be read, and a unit whose macro
+routing). It fails a unit whose report is missing or cannot be read, that has unrouted nets, router
+DRC violations or negative setup or hold slack at either corner, and a unit whose macro
 clock pins are clocked before the earliest or after the latest register clock pin at either
 corner.
 
 Every unit and piece is laid out with the settings of syn/config.mk: a core utilization of
-40 %, pins on M4 and M6 and on M5 and M7 with one track between pins, CTS with sink
+40 %, pins on M4 and M6 and on M5 and M7 on every track, CTS with sink
 clustering and the tool's balancing of the macro clock tree against the register tree, and
 a hold repair target (HOLD_SLACK_MARGIN) of 10 ps. Detailed routing stops after 40 iterations, from
 revision 1b4b217 on. The layouts from revision 6f558cc on that routed without violations did
