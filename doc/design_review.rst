@@ -18,10 +18,8 @@ are part of the Sutherlin-GBDT Interface Specification.
 Each table gives the failing case, its severity, the fix or the reason for none, and the test
 or run that covers it. Top-level tests are named test_<name>, a unit test by its folder in
 dv/unit, and a proof by its harness in make formal. Every test named here, unit or top-level,
-passed in the latest CI run, whose make coverage runs every test of make test, except the known
-failure test_packet_id_buffer_double_error (Sutherlin-GBDT Known Issues, K53), and the proofs
-named passed in its make formal. The scrub find of the model_store unit test (S5) was added
-after that run and has passed when run alone with dv/run_tests.py. The synthesis and layout
+passed in the latest CI run, whose make coverage runs every test of make test, and the proofs
+named passed in its make formal. The synthesis and layout
 runs named here were made on earlier revisions of the RTL and have not been repeated since its
 latest changes. Where no test or run reaches part of a case, the cell says so.
 
@@ -187,8 +185,8 @@ The findings on the budgets are listed in the following table.
 | ID  | Failing case                   | Severity   | Fix                           | Test or run                          |
 +=====+================================+============+===============================+======================================+
 | B1  | The reduced instance (4 lanes, | infeasible | make pnr lays out the reduced | make synth (cells per unit), make    |
-|     | 256 instruments) is still      | layout     | configuration unit by unit    | pnr-unit of every unit and piece (9  |
-|     | about 250,000 cells, because   |            | from one config and SDC, and  | of the 13 laid out with the current  |
+|     | 256 instruments) is still      | layout     | configuration unit by unit    | pnr-unit of every unit and piece (11 |
+|     | about 250,000 cells, because   |            | from one config and SDC, and  | of the 15 laid out with the current  |
 |     | the node levels, the level     |            | a unit still above about      | constraints pass, known issue K2)    |
 |     | stages and the feature unit's  |            | 60,000 cells as its repeated  |                                      |
 |     | arithmetic do not shrink with  |            | slice. The feature unit       |                                      |

@@ -27,26 +27,24 @@ failure, so it does not fail the run.
 | K2     | Not every unit and piece passes make pnr with the current    | Each failure has its own item. The layouts ran |
 |        | constraints, which time a unit's rst_ni from revision        | one or two at a time through make pnr-unit,    |
 |        | 8dc074b on and share hold across a port from revision        | not as one make pnr run, and a layout takes 5  |
-|        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over an hour here. Two run side by  |
-|        | out with them at revisions 5afec35 and 4207d82 (make pnr-    | side only when their synthesized cells add up  |
-|        | unit, current flow settings), sgb_tree_array.rest,           | to under 40,000, because a layout of about     |
-|        | sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16,       | 60,000 cells takes about 18 GB of the          |
-|        | sgb_model_store, sgb_feature_results, sgb_field_lane,        | machine's 24. sgb_leaf_reduce peaked at 23.5   |
-|        | sgb_fp_mul_bf16 and sgb_regfile pass. sgb_ingress_buffer and | GB and sgb_context_mgr.rest at 22.5 GB, each   |
-|        | sgb_decision route every net with no violation and no        | alone. The remaining layouts have not had the  |
-|        | negative slack and fail only the clock arrival check (K50).  | machine time yet.                              |
-|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
+|        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over three hours here               |
+|        | out with them at revisions 5afec35, 4207d82, e695031,        | (sgb_tree_level took 3 h 25 min on four        |
+|        | a976376 and 3f54223 (make pnr-unit, current flow settings),  | threads). Two run side by side only when their |
+|        | sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest,   | synthesized cells add up to under 40,000,      |
+|        | sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results,       | because a layout of about 60,000 cells takes   |
+|        | sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer | about 18 GB of the machine's 24.               |
+|        | and sgb_ingress_parser pass. sgb_ingress_buffer and          | sgb_leaf_reduce peaked at 23.5 GB and          |
+|        | sgb_decision route every net with no violation and no        | sgb_context_mgr.rest at 22.5 GB, each alone.   |
+|        | negative slack and fail only the clock arrival check (K50).  | The remaining layouts have not had the machine |
+|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every | time yet.                                      |
 |        | net with no negative slack and fails on 3 shorts at the die  |                                                |
-|        | edge pins (K51). sgb_msg_framer and sgb_ingress_parser were  |                                                |
-|        | last laid out at revision 127cd63, with the minimum delays   |                                                |
-|        | of revision 8dc074b, and passed. sgb_leaf_reduce,            |                                                |
-|        | sgb_context_mgr.rest, sgb_field_extractor.rest,              |                                                |
-|        | sgb_ram_1r1w, sgb_feature_tables, sgb_feature_update.rest,   |                                                |
-|        | sgb_feature_unit.rest, sgb_context_ring and                  |                                                |
-|        | sgb_error_mgr.rest have not been laid out since revision     |                                                |
-|        | 8dc074b. Their latest layouts are in the README's layout     |                                                |
-|        | table, and K47, K49, K51 and K52 describe their failures     |                                                |
-|        | there.                                                       |                                                |
+|        | edge pins (K51). sgb_leaf_reduce, sgb_context_mgr.rest,      |                                                |
+|        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_feature_tables,  |                                                |
+|        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
+|        | sgb_context_ring and sgb_error_mgr.rest have not been laid   |                                                |
+|        | out since revision 8dc074b. Their latest layouts are in the  |                                                |
+|        | README's layout table, and K47, K49, K51 and K52 describe    |                                                |
+|        | their failures there.                                        |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -64,29 +62,36 @@ failure, so it does not fail the run.
 |        |                                                              | not finish within 10 minutes                   |
 |        |                                                              | (dv/mutants/survivors.tsv).                    |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K43    | sgb_tree_level fails. With the current constraints it was    | The 4,096 feature_i bits and the bank read     |
-|        | laid out once (revision 4207d82, make pnr-unit               | data give the level about 4,800 pins. At 40 %  |
-|        | UNIT=sgb_tree_level), at a core utilization of 25 % instead  | they take every track of M4 and M6 along part  |
-|        | of 40 % to lengthen the die edge. The hold repair after CTS  | of the die edge, and global routing reaches    |
-|        | met hold with 291 buffers at a setup slack of 0.4 ps, and    | them only with a small derate. A larger die    |
-|        | global routing then ended with 114 overflowing edges (40 on  | spread the pins, and global routing then       |
-|        | M4, 51 on M6 and 23 on the other layers), beside the         | overflowed beside them at another edge. The    |
-|        | feature_i and bank_rdata_o pins at the right die edge. With  | pin order and layers were left to the flow's   |
-|        | the minimum delays of revision 8dc074b (input 0, output 50   | pin placer, and a split of the level into      |
-|        | ps), at 40 % and revision 127cd63, the hold repair after CTS | smaller pieces has not been tried.             |
-|        | stopped at -56.2 ps, and the run was stopped by hand in its  |                                                |
-|        | 21st detailed routing iteration with 4 shorts on M7 at the   |                                                |
-|        | bottom die edge, three between feature_i pins and one        |                                                |
-|        | between feature_i[30] and eval_corrected_o[25]. With the     |                                                |
-|        | constraints before revision 8dc074b it failed twice. The     |                                                |
-|        | first attempt stopped in global routing with 23 overflowing  |                                                |
-|        | edges at the die edge beside the feature_i pins at a routing |                                                |
-|        | derate of 20 %, and the second, at 5 %, passed global        |                                                |
-|        | routing with 0.7 ps of setup slack and 9.9 ps of hold slack  |                                                |
-|        | (19,456 cells, 581 hold buffers) and was stopped at the 23rd |                                                |
-|        | iteration of detailed routing with 2 violations left. Its    |                                                |
-|        | macro clock pins lay outside the register clock arrivals at  |                                                |
-|        | both corners in those layouts (K50).                         |                                                |
+| K43    | sgb_tree_level fails after three attempts with the current   | The 4,096 feature_i bits and the bank read     |
+|        | constraints (make pnr-unit UNIT=sgb_tree_level). Its best    | data give the level about 4,800 pins. At 40 %  |
+|        | layout, at revision e695031 and a core utilization of 40 %,  | they take every track of M4 and M6 along part  |
+|        | routes every net with 630 hold buffers and 2.7 ps of hold    | of the die edge, and global routing reaches    |
+|        | slack at BC, and ends detailed routing after 40 iterations   | them only with a small derate. A larger die    |
+|        | with 4 violations: 3 shorts on M7 between feature_i pins at  | spread the pins, and global routing then       |
+|        | the bottom die edge and one spacing violation on M2 between  | overflowed beside them at another edge. The    |
+|        | feature_i[3519] and a bank macro. Its setup slack at WC is   | pin order and layers were left to the flow's   |
+|        | -16.7 ps (total -62.6 ps), on the path from                  | pin placer, and a split of the level into      |
+|        | writeback_code_i[66] to a bank macro. At revision 4207d82,   | smaller pieces has not been tried.             |
+|        | at 25 % to lengthen the die edge, hold was met after CTS     |                                                |
+|        | with 291 buffers at a setup slack of 0.4 ps, and global      |                                                |
+|        | routing then ended with 114 overflowing edges (40 on M4, 51  |                                                |
+|        | on M6 and 23 on the other layers) beside the feature_i and   |                                                |
+|        | bank_rdata_o pins at the right die edge. With the minimum    |                                                |
+|        | delays of revision 8dc074b (input 0, output 50 ps), at 40 %  |                                                |
+|        | and revision 127cd63, the hold repair after CTS stopped at   |                                                |
+|        | -56.2 ps, and the run was stopped by hand in its 21st        |                                                |
+|        | detailed routing iteration with 4 shorts on M7 at the bottom |                                                |
+|        | die edge, three between feature_i pins and one between       |                                                |
+|        | feature_i[30] and eval_corrected_o[25]. With the constraints |                                                |
+|        | before revision 8dc074b it failed twice. The first attempt   |                                                |
+|        | stopped in global routing with 23 overflowing edges at the   |                                                |
+|        | die edge beside the feature_i pins at a routing derate of 20 |                                                |
+|        | %, and the second, at 5 %, passed global routing with 0.7 ps |                                                |
+|        | of setup slack and 9.9 ps of hold slack (19,456 cells, 581   |                                                |
+|        | hold buffers) and was stopped at the 23rd iteration of       |                                                |
+|        | detailed routing with 2 violations left. Its macro clock     |                                                |
+|        | pins lay outside the register clock arrivals at both corners |                                                |
+|        | in those layouts (K50).                                      |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K45    | test_token_credit_limit reaches the limit of 16 tokens out   | A change of timing inside the block could stop |
 |        | in the leaf unit only narrowly. In a coverage build the      | the test from reaching the limit while it      |
@@ -182,8 +187,9 @@ failure, so it does not fail the run.
 |        | delays of revision 8dc074b (input 0) it stopped twice before |                                                |
 |        | detailed routing, on the 7,660 and 11,971 hold buffers that  |                                                |
 |        | its inputs then needed. sgb_feature_unit.rest (K49) ends the |                                                |
-|        | same way, and sgb_tree_level (K43) was stopped at revision   |                                                |
-|        | 127cd63 with 4 shorts on M7 at the die edge.                 |                                                |
+|        | same way, and sgb_tree_level (K43) ended at revision e695031 |                                                |
+|        | with 3 shorts on M7 at the die edge and a spacing violation  |                                                |
+|        | beside a macro.                                              |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K52    | sgb_context_ring fails setup after two attempts with the     | The split path from probe through newest_spec  |
 |        | current flow settings (make pnr-unit UNIT=sgb_context_ring). | to the write data of the manager's map RAM     |

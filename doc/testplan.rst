@@ -1980,22 +1980,20 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 160
-simulations: 145 of the 146 top-level runs and the 15 unit tests, all of which passed. The
-known failure test_packet_id_buffer_double_error (Known Issues, K53) stops at an assertion and
-writes no coverage data. It measured
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 161
+simulations: the 146 top-level runs and the 15 unit tests, all of which passed. It measured
 the figures in the following table, and its report passed.
 
 +-----------------------------------+------------+--------+---------+
 | Measure                           | Points hit | Points | Result  |
 +===================================+============+========+=========+
-| Line points                       |        920 |    921 |  99.9%  |
+| Line points                       |        923 |    924 |  99.9%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points                     |      1,455 |  1,464 |  99.4%  |
+| Branch points                     |      1,459 |  1,468 |  99.4%  |
 +-----------------------------------+------------+--------+---------+
-| Line points before exclusions     |        938 |    955 |  98.2%  |
+| Line points before exclusions     |        941 |    958 |  98.2%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points before exclusions   |      1,468 |  1,480 |  99.2%  |
+| Branch points before exclusions   |      1,472 |  1,484 |  99.2%  |
 +-----------------------------------+------------+--------+---------+
 | Cover points of sections 3.1, 3.2 |        164 |    164 | all hit |
 | and the RTL goals of section 3.3  |            |        |         |

@@ -108,7 +108,7 @@ jobs and the other two builds two each. The plain unit tests and then the CI mut
 and the mutants' equivalence proofs start before their tests. make formal runs three of its
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
-the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision 2fc18fa with JOBS=4 on an 8-core machine beside one layout of eight threads, passed in 2,067 s (34 minutes). Lint, elaboration, 15 unit tests, 161 coverage runs (the 146 top-level runs and the unit tests, with test_packet_id_buffer_double_error reported as the known failure of K53), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 669 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 860 s after the start) passed. The run before it, at revision ef5d93f on the idle machine with one job per core, took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision 3f54223 with JOBS=4 on an 8-core machine beside two layouts of four threads each, passed in 3,186 s (53 minutes). Lint, elaboration, 15 unit tests, 161 coverage runs (the 146 top-level runs and the unit tests, all passing), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 1,131 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 1,282 s after the start) passed. The run at revision ef5d93f on the idle machine with one job per core took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Port delays and split paths
 
@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35 and 4207d82), 13 of 24 units and pieces have been laid out. Nine pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails in global routing (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). The other 11 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, a976376 and 3f54223), 15 of 24 units and pieces have been laid out. Eleven pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). The other 9 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -303,7 +303,9 @@ kept. Six units and pieces take settings of their own from the Makefile: sgb_tre
 instead of 25 %, because with a pin on every track their global routing overflowed beside
 the pins of the feature vectors;
 sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
-place for its 18 program table macros; sgb_regfile a hold buffer limit of 40 % of the
+place for its 18 program table macros; sgb_ingress_buffer a core utilization of 20 %, because
+at 40 % the cluster of its four queue RAM macros, 75.2 um wide, did not fit the die with its
+halos (MPL-0004); sgb_regfile a hold buffer limit of 40 % of the
 instances instead of 20 %, because most of its registers are counter and snapshot words with
 an enable, which the cell library builds as a mux from the register's own output, and that
 loop is shorter than the 50 ps hold uncertainty; sgb_ingress_buffer a hold repair target of
@@ -319,19 +321,20 @@ M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 
 The constraints changed at revision 8dc074b, which timed a unit's rst_ni (a false path
 before) and left hold across a port to the receiving side (input minimum delay 0, output
 50 ps), and again at revision 5afec35, which shares it (input 40 ps, output 10 ps), as Port delays
-and split paths gives above. The rows at revisions 5afec35 and 4207d82 were laid out with the
-current constraints and RTL, and the two revisions differ only in the core utilization of
-sgb_tree_level. The rows at revision 127cd63 have the current RTL and the minimum delays of
-revision 8dc074b, which asked no hold time of an output, and the older rows have the
-constraints before revision 8dc074b, whose hold figures assume the earlier minimum delays and
-which time no recovery or removal. Neither kind stands for the current design (Known Issues,
+and split paths gives above. The rows at revisions 5afec35, 4207d82, e695031, a976376 and
+3f54223 were laid out with the current constraints. The RTL of their units is that of the
+current revision, and the revisions differ otherwise in the core utilization of
+sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223 on) and in
+documents. The older rows have the constraints before revision 8dc074b, whose hold figures
+assume the earlier minimum delays and which time no recovery or removal, and they do not
+stand for the current design (Known Issues,
 K2). The following table gives the latest layout of each unit and
 piece by make pnr-unit UNIT=name at the revision named, every one of them with the current
 settings unless its row says otherwise. Cells include the buffers of timing repair, hold buffers those of both hold repairs.
 
 | Unit or piece | Cells | Area um2 | Setup slack WC | Hold slack BC | Hold buffers | DRC | Unrouted | Revision | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| sgb_tree_level | 20,290 after CTS | | 0.4 ps after CTS | 10.3 ps after CTS | 291 | | | 4207d82 | fails in global routing, at the core utilization of 25 % that revision 4207d82 set, with 114 overflowing edges beside the feature_i and bank_rdata_o pins (K43) |
+| sgb_tree_level | 19,684 | 7,265.5 | -16.7 ps | 2.7 ps | 630 | 4 | 0 | e695031 | fails after three attempts with the current constraints, the last at 40 % after 40 detailed routing iterations with 3 shorts on M7 between feature_i pins at the bottom die edge and a spacing violation on M2 between feature_i[3519] and a bank macro, and setup at WC by 16.7 ps from writeback_code_i[66] to a bank macro, in 3 h 25 min on four threads at 11.0 GB; macro clocks outside the register arrivals (K43, K50) |
 | sgb_leaf_reduce | 76,004 | 51,504.2 | 128.2 ps | 1.8 ps | 5,592 | 0 | 0 | 441b450 | every net routed with no negative slack, at a peak of 23.5 GB on eight threads; macro clocks outside the register arrivals (K50) |
 | sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50); the state_write_ctx row has since been set from the routed layouts and the piece has not been laid out with it |
 | sgb_feature_lane | 9,835 | 968.5 | 230.6 ps | 5.9 ps | 160 | 0 | 0 | 5afec35 | pass |
@@ -350,26 +353,26 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_fp_mul_bf16 | 2,696 | 297.4 | 560.9 ps | 11.5 ps | 15 | 0 | 0 | 4207d82 | pass |
 | sgb_error_mgr.rest | 47,540 | 5,868.8 | 641.6 ps | 5.8 ps | 1,458 | 0 | 0 | d2faa52 | pass |
 | sgb_regfile | 20,848 | 2,620.8 | 965.9 ps | 4.8 ps | 4,483 | 0 | 0 | 4207d82 | pass, with a hold buffer limit of 40 % of the instances |
-| sgb_msg_framer | 24,370 | 2,863.7 | 174.2 ps | 5.7 ps | 2,463 | 0 | 0 | 127cd63 | pass |
-| sgb_ingress_parser | 23,832 | 3,013.4 | 97.0 ps | 0.1 ps | 2,027 | 0 | 0 | 127cd63 | pass |
-| sgb_ingress_buffer | 10,407 | 2,638.9 | 894.1 ps | 26.2 ps | 1,617 | 0 | 0 | 5afec35 | every net routed with no negative slack, with a hold buffer limit of 40 % of the instances and a hold repair target of 30 ps; macro clocks outside the register arrivals (K50) |
+| sgb_msg_framer | 23,860 | 2,826.4 | 177.7 ps | 5.8 ps | 1,953 | 0 | 0 | e695031 | pass |
+| sgb_ingress_parser | 23,601 | 2,996.4 | 36.2 ps | 6.0 ps | 1,801 | 0 | 0 | a976376 | pass |
+| sgb_ingress_buffer | 9,619 | 2,028.2 | 849.8 ps | 11.0 ps | 1,352 | 0 | 0 | 3f54223 | every net routed with no negative slack, at a core utilization of 20 %, with a hold buffer limit of 40 % of the instances and a hold repair target of 30 ps (the first attempt, at 40 %, stopped in macro placement with MPL-0004); macro clocks outside the register arrivals (K50) |
 | sgb_model_store | 5,105 | 583.0 | 366.6 ps | 5.3 ps | 270 | 0 | 0 | 4207d82 | pass |
 | sgb_decision | 15,747 | 3,615.8 | 920.0 ps | 0.7 ps | 1,995 | 0 | 0 | 4207d82 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
 
 The clock arrivals of the units and pieces with macros, laid out with the current settings,
 are given in the following table, earliest to latest in ps, after CTS and after detailed
-routing (after CTS alone for sgb_tree_level, whose global routing failed). The rows of
-sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their layouts at revisions
-5afec35 and 4207d82, and the others from the latest layouts with the constraints before
-revision 8dc074b.
+routing. The rows of sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their
+layouts at revisions e695031, 3f54223 and 4207d82, and the others from the latest layouts
+with the constraints before revision 8dc074b.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
 |---|---|---|---|---|---|
-| sgb_tree_level | CTS | 246.1 to 396.0 | 262.8 to 290.4 | 165.7 to 297.8 | 156.8 to 182.4 |
+| sgb_tree_level | CTS | 239.5 to 283.8 | 234.5 to 274.6 | 162.4 to 200.1 | 186.3 to 223.4 |
+| sgb_tree_level | detailed routing | 176.5 to 200.0 | 132.5 to 197.8 | 107.7 to 125.1 | 92.2 to 158.2 |
 | sgb_context_mgr.rest | CTS | 543.1 to 705.9 | 603.5 to 725.1 | 363.8 to 505.1 | 437.0 to 563.4 |
 | sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
-| sgb_ingress_buffer | CTS | 181.6 to 205.5 | 191.4 to 210.9 | 117.3 to 135.1 | 130.8 to 147.5 |
-| sgb_ingress_buffer | detailed routing | 142.0 to 163.7 | 140.7 to 156.4 | 81.5 to 97.8 | 86.9 to 96.1 |
+| sgb_ingress_buffer | CTS | 204.5 to 240.6 | 193.6 to 203.2 | 132.9 to 164.8 | 141.2 to 149.5 |
+| sgb_ingress_buffer | detailed routing | 158.1 to 181.8 | 168.1 to 175.7 | 92.3 to 111.1 | 116.7 to 123.6 |
 | sgb_context_ring | CTS | 385.8 to 437.8 | 338.3 to 396.1 | 254.8 to 299.6 | 235.6 to 284.2 |
 | sgb_context_ring | detailed routing | 293.9 to 330.4 | 240.9 to 294.6 | 174.8 to 200.1 | 147.3 to 195.6 |
 | sgb_decision | CTS | 228.7 to 271.0 | 203.7 to 264.3 | 145.3 to 178.7 | 147.7 to 203.3 |
