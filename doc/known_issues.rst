@@ -219,3 +219,12 @@ failure, so it does not fail the run.
 |        | its own reference register, so clock skew between two units  |                                                |
 |        | beyond the 50 ps uncertainty is not checked.                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K57    | make pnr checks no max slew or max capacitance. The finish   | syn/pnr_report.py reads setup and hold slack,  |
+|        | report of sgb_tree_level at revision e695031 (make pnr-unit  | router DRC violations, unrouted nets and clock |
+|        | UNIT=sgb_tree_level) shows three input buffers above the 320 | arrivals only. A slew and capacitance check    |
+|        | ps max slew limit, the worst at 345.9 ps. Those of           | has not been added.                            |
+|        | sgb_msg_framer, sgb_ingress_parser and sgb_ingress_buffer at |                                                |
+|        | revisions e695031, a976376 and 3f54223 show no slew,         |                                                |
+|        | capacitance or fanout violation. The other layouts' finish   |                                                |
+|        | reports have not been read for these checks.                 |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
