@@ -1281,7 +1281,7 @@ A lookup reads the instrument's MAP word and STATE row together.
 Each scrubbed array is read in the background, one word every SCRUB_INTERVAL cycles (64 after
 reset), using cycles in which its port is free. SCRUB_INTERVAL = 0 stops the scrub. The UPDATE
 array is read at most one word every 2 cycles, because the cycle after each read is kept for
-its write-back.
+its write-back, and the FEATURE array is not scrubbed in that cycle either.
 
 The NODE and LEAF arrays are read in steps that cover every lane at once. A NODE step reads
 pair word i of the six node banks of one slot in every lane, level k in the k-th cycle after
