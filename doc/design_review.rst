@@ -749,6 +749,17 @@ The design departs from the plan in the ways listed in the following table.
 |     | or was cut as an      |          |                             |                                          |
 |     | overrun.              |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D33 | STATUS.IDLE was 1     | wrong    | The parser reports a frame  | test_host_enable_toggle (fails on the    |
+|     | while a frame that    |          | in progress as busy whether | previous RTL, passes)                    |
+|     | was being dropped     |          | it is accepted or dropped   |                                          |
+|     | (ENABLE 0 at its      |          | (specification, section     |                                          |
+|     | first beat, or        |          | 3.2).                       |                                          |
+|     | dropped by the        |          |                             |                                          |
+|     | filter) still         |          |                             |                                          |
+|     | arrived, so a table   |          |                             |                                          |
+|     | write inside it was   |          |                             |                                          |
+|     | accepted.             |          |                             |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces
 ==========================================

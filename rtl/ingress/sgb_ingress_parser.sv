@@ -401,7 +401,8 @@ module sgb_ingress_parser
 
   assign beat_o       = beat_q;
   assign beat_valid_o = beat_valid_q;
-  assign busy_o       = accepted_q || beat_valid_q || (in_frame_q && !not_ready_q && !decided_q);
+  // Dropped frames hold IDLE at 0 as well
+  assign busy_o       = accepted_q || beat_valid_q || in_frame_q;
 
   // ===========================================================================
   // Counters
