@@ -203,42 +203,49 @@ built in the three configurations of the following table.
 |            |       |             | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet,                              |
 |            |       |             | test_edge_tree_compare_values, test_edge_reduction_order,    |
-|            |       |             | test_edge_command_arg_rewrite,                               |
-|            |       |             | test_register_fields, test_err_state_row_programs,           |
-|            |       |             | test_err_lost_version_programs and                           |
-|            |       |             | test_err_slot_word_after_swap, which also run in the         |
-|            |       |             | reduced configuration                                        |
+|            |       |             | test_edge_command_arg_rewrite, test_register_fields,         |
+|            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
+|            |       |             | test_err_slot_word_after_swap, test_host_model_commands and  |
+|            |       |             | test_host_array_timing, which also run in the reduced        |
+|            |       |             | configuration                                                |
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
 |            |       |             | test_scrub_issue_load, test_no_array_access_timing,          |
-|            |       |             | test_host_command_before_init, test_err_model_write,         |
-|            |       |             | test_err_inject_writeback, test_err_flip_past_codeword,      |
-|            |       |             | test_err_eval_writeback_flip, test_err_map_rewrite_flip,     |
-|            |       |             | test_err_map_scrub_flip, test_err_host_clear_scb,            |
-|            |       |             | test_err_host_read_scb, test_err_drain_commit_order,         |
-|            |       |             | test_err_pending_slot_error, test_err_slot_word_after_swap,  |
-|            |       |             | test_err_update_corrected,                                   |
+|            |       |             | test_err_model_write, test_err_inject_writeback,             |
+|            |       |             | test_err_flip_past_codeword, test_err_eval_writeback_flip,   |
+|            |       |             | test_err_map_rewrite_flip, test_err_map_scrub_flip,          |
+|            |       |             | test_err_host_clear_scb, test_err_host_read_scb,             |
+|            |       |             | test_err_drain_commit_order, test_err_pending_slot_error,    |
+|            |       |             | test_err_slot_word_after_swap, test_err_update_corrected,    |
 |            |       |             | test_err_fault_queue_corrected, test_err_map_first_lookup,   |
 |            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
 |            |       |             | test_err_drain_row_programs, the random tests of seeds 4 and |
 |            |       |             | 7 to 10, every test_cross test, every test_edge test but     |
-|            |       |             | test_edge_full_limits,                                       |
-|            |       |             | test_format_fault_index, test_last_context_packet_end,       |
-|            |       |             | test_format_with_length_error, test_version_in_flight,       |
-|            |       |             | test_message_cut_by_frame_end, test_register_fields,         |
-|            |       |             | test_state_word_invalid, test_lookup_meets_drain,            |
-|            |       |             | test_token_burst_flood, test_token_burst_backlog,            |
-|            |       |             | test_token_credit_limit, test_slot_release_packet_ends,      |
-|            |       |             | test_slot_buffer_double_error and                            |
-|            |       |             | test_packet_id_buffer_double_error                           |
+|            |       |             | test_edge_full_limits, test_format_fault_index,              |
+|            |       |             | test_last_context_packet_end, test_format_with_length_error, |
+|            |       |             | test_version_in_flight, test_message_cut_by_frame_end,       |
+|            |       |             | test_register_fields, test_state_word_invalid,               |
+|            |       |             | test_lookup_meets_drain, test_token_burst_flood,             |
+|            |       |             | test_token_burst_backlog, test_token_credit_limit,           |
+|            |       |             | test_slot_release_packet_ends,                               |
+|            |       |             | test_slot_buffer_double_error,                               |
+|            |       |             | test_packet_id_buffer_double_error, every test_end test but  |
+|            |       |             | test_end_overrun_stalled and test_end_dense_ends,            |
+|            |       |             | test_fixed_point_ties, test_ewma_rounding,                   |
+|            |       |             | test_feature_exact, test_stale_features,                     |
+|            |       |             | test_marker_handover, test_feature_back_to_back and every    |
+|            |       |             | test_host test but test_host_port_timing                     |
 +------------+-------+-------------+--------------------------------------------------------------+
-| full_lanes | 16    | 256         | test_scrub_full_rate                                         |
+| full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact and                 |
+|            |       |             | test_feature_back_to_back, which also run in the reduced     |
+|            |       |             | configuration                                                |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 146 runs of 136 tests. full_lanes has the tree array, and with it the node and
+The list holds 168 runs of 154 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
-scrub can be timed under the full evaluation load in a shorter simulation.
+scrub can be timed under the full evaluation load, and the features checked on 16 lanes, in a
+shorter simulation.
 test_no_array_access_timing needs an instrument number that SLOT and INSTRUMENT can exceed,
 which the full configuration does not have. Each test checks the records, counters, sequence
 state and committed state as in section 1.2, and in addition the points in the following table.
@@ -1041,6 +1048,185 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | above 0 is checked of it. A reset then falls on           |
 |                                      | evaluations of slot 1, and after INIT_DONE a WRITE of     |
 |                                      | slot 1 must get OKAY and one of slot 0 SLVERR.            |
++--------------------------------------+-----------------------------------------------------------+
+| test_end_stalled_causes              | Reduced configuration, sink stalled. Failing packets of   |
+|                                      | every cause found at the last beat (tuser error, length   |
+|                                      | error, trailing bytes, short count, an uncorrectable      |
+|                                      | ingress buffer beat, and a gapped packet with a tuser     |
+|                                      | error, which declares no gap) fill the output FIFO. A     |
+|                                      | length error packet then takes the last two entries, its  |
+|                                      | signal and its retract with DROPPED and a count of 1, and |
+|                                      | later packets lose every signal. The first record after   |
+|                                      | the release carries DROPPED. A tuser error on a last beat |
+|                                      | of padding alone (1 to 600 padding bytes, with and        |
+|                                      | without VLAN) and on a heartbeat of the minimum frame     |
+|                                      | size must abort its packet. Every cause is repeated under |
+|                                      | random back-pressure at 12 % ready. OUT_STATUS,           |
+|                                      | IRQ_STATUS, irq_o, the counters and every fault entry are |
+|                                      | compared.                                                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_end_release_in_packet           | Reduced configuration. The sink is released in the middle |
+|                                      | of a long packet whose first signal was dropped and so    |
+|                                      | took no reservation, and the first signal queued after    |
+|                                      | the release must take it. OUT_STATUS is checked before    |
+|                                      | the release, and DROPPED and the count of the closing     |
+|                                      | record for a commit, a tuser error, a length error and    |
+|                                      | trailing bytes.                                           |
++--------------------------------------+-----------------------------------------------------------+
+| test_end_drops_fill_faults           | Reduced configuration. 72 dropped signals fill the fault  |
+|                                      | queue with OUTPUT_FULL entries. Aborts of every cause and |
+|                                      | a gapped commit then find it full. FAULT_COUNT must stay  |
+|                                      | 64, OVERFLOW must be set in FAULT_FLAGS and IRQ_STATUS,   |
+|                                      | GAPS and IRQ_STATUS.GAP must still rise and the ECC       |
+|                                      | counters still count, and clearing OVERFLOW in IRQ_STATUS |
+|                                      | must leave FAULT_FLAGS set. The aborts are repeated with  |
+|                                      | the sink ready after the queue is drained.                |
++--------------------------------------+-----------------------------------------------------------+
+| test_end_overrun_stalled             | Full configuration, sink stalled. Four frames with a      |
+|                                      | tuser error at one beat per cycle, with quotes in their   |
+|                                      | first beats, are followed by frames that overrun the      |
+|                                      | ingress buffer and are not modelled. The records of the   |
+|                                      | leading frames, OUT_STATUS.RESERVED of 0, PKT_OVERRUN     |
+|                                      | above 0, an OVERRUN fault as the oldest entry and         |
+|                                      | IRQ_STATUS.FAULT are checked. A reset then falls while    |
+|                                      | records wait and a packet holds its reservation, and the  |
+|                                      | FIFO must then take exactly 32 records with no drop.      |
++--------------------------------------+-----------------------------------------------------------+
+| test_end_cause_combinations          | Reduced configuration. Packets with two or three failure  |
+|                                      | causes at once (a tuser error with a length error,        |
+|                                      | trailing bytes, a short count, an uncorrectable ingress   |
+|                                      | buffer beat or PARTITION 0x13, and a length error with an |
+|                                      | uncorrectable beat), a gapped packet, a partial duplicate |
+|                                      | and two whole duplicates with the same causes. A tuser    |
+|                                      | error on a beat other than the last must be ignored.      |
+|                                      | OUT_FIFO is armed and disarmed inside packets, and the    |
+|                                      | change must show in the confirm or retract record.        |
++--------------------------------------+-----------------------------------------------------------+
+| test_end_dense_ends                  | Full configuration. For each FIFO fill level from 22 to   |
+|                                      | 31 records, bursts of short packets alternate every kind  |
+|                                      | of end and reach the reservation bound. Frames then       |
+|                                      | follow with no idle cycle between them, with every tkeep  |
+|                                      | width on the last beat, commits and aborts mixed, and     |
+|                                      | runts with a tuser error. The test runs with the sink     |
+|                                      | stalled and then with random back-pressure.               |
++--------------------------------------+-----------------------------------------------------------+
+| test_fixed_point_ties                | Reduced configuration. Unsigned and signed 32- and 64-bit |
+|                                      | fields with ties at every rounding position from bit 24   |
+|                                      | up, in both directions, with a sticky bit beside the tie, |
+|                                      | just below it and with a carry of all ones into the next  |
+|                                      | exponent, negative values included. The same bytes are    |
+|                                      | read as overlapping fields of the other kind, byte order  |
+|                                      | and half width, and unaligned. Raw FP32 fields of both    |
+|                                      | byte orders carry NaN payloads, infinities, zeros and     |
+|                                      | subnormals. Every result is stored and read back by       |
+|                                      | HOST_READ bit for bit.                                    |
++--------------------------------------+-----------------------------------------------------------+
+| test_ewma_rounding                   | Reduced configuration. EWMA words with BF16 coefficients  |
+|                                      | of full mantissas are chained within and across packets,  |
+|                                      | with inputs whose two products nearly cancel. The         |
+|                                      | generator requires at least 20 updates whose result would |
+|                                      | differ if alpha times x were not rounded and 20 whose     |
+|                                      | result would differ if beta times s were rounded apart    |
+|                                      | from the sum.                                             |
++--------------------------------------+-----------------------------------------------------------+
+| test_feature_exact                   | Reduced and full_lanes configurations. Delta, minimum,    |
+|                                      | maximum, imbalance and copy features of fields and of     |
+|                                      | state words before and after the message, with imbalance  |
+|                                      | sums at exponents 1, 2, 253 and 254, differences that     |
+|                                      | overflow or are subnormal, signed zeros, infinities and   |
+|                                      | NaNs. Each expected value and the next value above it in  |
+|                                      | total order are tree thresholds, so a result one bit off  |
+|                                      | reaches another leaf and changes the score. The trees     |
+|                                      | read feature indices from 0 to 63.                        |
++--------------------------------------+-----------------------------------------------------------+
+| test_stale_features                  | Reduced configuration. The score encodes which features   |
+|                                      | are missing. Current, never written, stale,               |
+|                                      | snapshot-refreshed and host-cleared instruments are       |
+|                                      | evaluated, with evaluating snapshots, a failing gapped    |
+|                                      | packet, a restart and one instrument reached by symbols   |
+|                                      | of two partitions of different epochs.                    |
++--------------------------------------+-----------------------------------------------------------+
+| test_marker_handover                 | Reduced configuration. A symbol field that ends after the |
+|                                      | marker, an 8-byte marker in the last bytes of the message |
+|                                      | and a symbol field that is its own marker set the         |
+|                                      | handover point. Fields that end at it must be present and |
+|                                      | fields that end after it absent, and fields that end past |
+|                                      | byte 64 must be absent or counted as MSG_FORMAT. Frames   |
+|                                      | are cut before their IPv4 total length in every byte      |
+|                                      | lane, just after the handover point (the message          |
+|                                      | evaluates and is retracted) and one byte before it (no    |
+|                                      | evaluation).                                              |
++--------------------------------------+-----------------------------------------------------------+
+| test_feature_back_to_back            | Reduced and full_lanes configurations. 16-byte messages   |
+|                                      | at line rate update EWMA, maximum and store words of one  |
+|                                      | instrument back to back and of two or three in turn, with |
+|                                      | two message types whose scales differ in one field. Every |
+|                                      | 8th message evaluates (every 2nd with 16 lanes), and its  |
+|                                      | features are checked exactly as in test_feature_exact.    |
++--------------------------------------+-----------------------------------------------------------+
+| test_host_strobes                    | Reduced configuration. Writes with partial or empty       |
+|                                      | strobes and at unaligned addresses to the array registers |
+|                                      | are refused within 4 cycles while initialization runs,    |
+|                                      | each after its own reset. After INIT_DONE a refused write |
+|                                      | must change no register with side effects                 |
+|                                      | (STATS_SNAPSHOT, HOST_CLEAR, CTRL, the IRQ registers,     |
+|                                      | every MODEL_CMD, THR_INSTR, SYMBOL_ENTRY, FILTER,         |
+|                                      | ECC_INJECT and the tables). Every one of the 16,384 word  |
+|                                      | addresses is then read and every address outside the      |
+|                                      | windows written, and each must decode as section 15       |
+|                                      | gives.                                                    |
++--------------------------------------+-----------------------------------------------------------+
+| test_host_channels                   | Reduced configuration. A read and a write presented in    |
+|                                      | the same cycle or 1 to 2 cycles apart, with every mix of  |
+|                                      | OKAY, SLVERR and DECERR and with AW, W, bready and rready |
+|                                      | held back, idle and under traffic. A read and a write of  |
+|                                      | the arrays are held together until INIT_DONE, and a reset |
+|                                      | falls while a write response waits for bready. Commands,  |
+|                                      | clear-by-writing-1 bits and FAULT_HI reads must act       |
+|                                      | exactly once under a slow bready or rready. A second      |
+|                                      | HOST_READ or HOST_CLEAR written while the first is busy   |
+|                                      | must be refused and the first performed once, with exact  |
+|                                      | HOST_OPS and state access counts.                         |
++--------------------------------------+-----------------------------------------------------------+
+| test_host_enable_toggle              | Reduced configuration. ENABLE is set before INIT_DONE,    |
+|                                      | and a full-size frame that arrives while INIT_DONE rises  |
+|                                      | must be dropped whole. ENABLE is toggled and pulsed       |
+|                                      | inside frames and between frames back to back. A frame    |
+|                                      | that starts disabled must be dropped whole and one that   |
+|                                      | starts enabled must complete. Inside a frame that is      |
+|                                      | being dropped (disabled at its first beat, or dropped by  |
+|                                      | the filter) STATUS.IDLE must read 0 and a table write     |
+|                                      | must get SLVERR (section 3.2). 132,000 one-beat frames at |
+|                                      | one beat per cycle take FRAMES, DROP_RUNT and             |
+|                                      | DROP_NOT_READY past 65,535, and the counts must be exact. |
++--------------------------------------+-----------------------------------------------------------+
+| test_host_model_commands             | Reduced and full configurations. A READ of a leaf must    |
+|                                      | set MODEL_DATA1 to 0, and node control words are stored   |
+|                                      | without their reserved bits. Failed and cancelled verify  |
+|                                      | walks must give VERIFY_DONE, the VERIFY_FAILED entry and  |
+|                                      | the interrupt. A second VERIFY of a verified slot clears  |
+|                                      | VERIFIED at once and ACTIVATE is refused during the walk. |
+|                                      | A model write cancels a pending activation, and REVERT to |
+|                                      | an unverified slot is refused. A VERIFY and a WRITE of    |
+|                                      | the slot just swapped out are refused while its packet is |
+|                                      | in flight, and the slot stays verified.                   |
++--------------------------------------+-----------------------------------------------------------+
+| test_host_thresholds_traffic         | Reduced configuration. Over 18 rounds the threshold pair  |
+|                                      | of an evaluating instrument is rewritten with its own     |
+|                                      | values while the pairs of the neighbouring slots change,  |
+|                                      | and another instrument's pair changes inside the traffic  |
+|                                      | or just before its next frame, which must use the new     |
+|                                      | pair. A THR_INSTR write with READ 0 must leave            |
+|                                      | THR_READ_UPPER and THR_READ_LOWER unchanged.              |
++--------------------------------------+-----------------------------------------------------------+
+| test_host_array_timing               | Reduced and full configurations. The bound of 64 cycles   |
+|                                      | on array accesses is measured idle, at line rate and with |
+|                                      | SCRUB_INTERVAL 1, with model READs of the inactive slot   |
+|                                      | during a verify walk, and register accesses must be       |
+|                                      | answered within 4 cycles under traffic. A model READ of   |
+|                                      | the active slot at full issue load is allowed 64 cycles   |
+|                                      | plus the bank wait of section 14.2 (512 + 128 / LANES +   |
+|                                      | 16).                                                      |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

@@ -600,6 +600,7 @@ class Engine(errors.ErrorPaths):
                 (slot.bad_words if armed["double"] else slot.corrected_words).add(word)
         if word[0] == "leaf":
             self.model_data0 = slot.image.leaf[tree][index]
+            self.model_data1 = 0
         else:
             self.model_data0 = slot.image.threshold[tree][index]
             self.model_data1 = slot.image.ctrl[tree][index]
@@ -918,7 +919,7 @@ class Engine(errors.ErrorPaths):
         self._packet(frame, pkt_id, payload, declared, length_error, frame.tuser)
 
     def _acceptance(self, data):
-        if not self.enable:
+        if not self.enable or self.initializing:
             return "DROP_NOT_READY"
         l2 = 14
         if len(data) >= 14 and data[12:14] == b"\x81\x00":
@@ -1009,6 +1010,10 @@ class Engine(errors.ErrorPaths):
                 if distance + count <= 0:
                     self.count("PKT_DUPLICATE")
                     self.hit("sequence_duplicate")
+                    # the ingress buffer counts its own causes before the packet is
+                    # classified, so a duplicate still counts its uncorrectable beat
+                    if packet.get("buffer_ecc"):
+                        self.count("PKT_BUFFER_ECC")
                     return
                 skip = -distance
                 self.count("PKT_PARTIAL_DUPLICATE")

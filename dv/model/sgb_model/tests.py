@@ -1297,6 +1297,9 @@ from . import edge_tests  # noqa: E402,F401
 from . import packet_end_tests  # noqa: E402,F401
 from . import register_tests  # noqa: E402,F401
 from . import slot_tests  # noqa: E402,F401
+from . import end_stall_tests  # noqa: E402,F401
+from . import value_tests  # noqa: E402,F401
+from . import host_access_tests  # noqa: E402,F401
 
 
 def build(name, lanes, instruments):
