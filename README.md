@@ -274,8 +274,8 @@ size. test_scrub_issue_load keeps the reduced tree array as busy as at full size
 evaluating messages of 80 per frame, and its longest scaled pass was 1,053,936 cycles (3.29
 ms, the symbol table).
 
-`make test` runs 15 unit tests and 146 top-level simulations (136 tests in three
-configurations, ten of them both full and reduced), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 41 deliberate test bugs,
+`make test` runs 15 unit tests and 168 top-level simulations (154 tests in three
+configurations, twelve of them both full and reduced and two both reduced and full_lanes), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 41 deliberate test bugs,
 30 drawn at random across the units, nine chosen for modules that the draw missed and two for
 corner cases that no test reached before (Test Plan, section 6). Two of them (M06, M12) change no behaviour, which dv/mutants/equiv.sh proves and
 dv/mutants/survivors.tsv records, and one (M09) is waived (Sutherlin-GBDT Known Issues, K42).
@@ -345,7 +345,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_tree_lane.rest | 5,975 | 571.3 | 49.3 ps | 10.3 ps | 152 | 0 | 0 | 4207d82 | pass |
 | sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass |
 | sgb_feature_tables | 58,177 | 8,164.8 | 59.4 ps | 6.4 ps | 2,068 | 0 | 0 | 0f73d51 | every net routed with no negative slack, at the second attempt, with a core utilization of 30 %; the first stopped in macro placement (MPL-0040) at 40 %; macro clocks outside the register arrivals (K50) |
-| sgb_feature_update.rest | 33,592 | 3,676.2 | 9.5 ps | 7.3 ps | 1,577 | 0 | 0 | 1b4b217 | pass, with the stage copies of its own (with the earlier settings and the RTL before them it failed setup twice, at -49.6 ps) |
+| sgb_feature_update.rest | 34,007 | 3,707.9 | 17.8 ps | 7.6 ps | 1,976 | 0 | 0 | b5570a0 | pass |
 | sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
 | sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49) |
 | sgb_field_lane | 3,790 | 412.3 | 37.5 ps | 7.4 ps | 148 | 0 | 0 | 4207d82 | pass |
