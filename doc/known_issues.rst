@@ -29,22 +29,26 @@ failure, so it does not fail the run.
 |        | 8dc074b on and share hold across a port from revision        | not as one make pnr run, and a layout takes 5  |
 |        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over three hours here               |
 |        | out with them at revisions 5afec35, 4207d82, e695031,        | (sgb_tree_level took 3 h 25 min on four        |
-|        | a976376 and 3f54223 (make pnr-unit, current flow settings),  | threads). Two run side by side only when their |
-|        | sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest,   | synthesized cells add up to under 40,000,      |
-|        | sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results,       | because a layout of about 60,000 cells takes   |
-|        | sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer | about 18 GB of the machine's 24.               |
-|        | and sgb_ingress_parser pass. sgb_ingress_buffer and          | sgb_leaf_reduce peaked at 23.5 GB and          |
-|        | sgb_decision route every net with no violation and no        | sgb_context_mgr.rest at 22.5 GB, each alone.   |
-|        | negative slack and fail only the clock arrival check (K50).  | The remaining layouts have not had the machine |
-|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every | time yet.                                      |
+|        | 3f54223, b5570a0 and 083cb68 (make pnr-unit, current flow    | threads). Two run side by side only when their |
+|        | settings), sgb_tree_array.rest, sgb_feature_lane,            | synthesized cells add up to under 40,000,      |
+|        | sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store,        | because a layout of about 60,000 cells takes   |
+|        | sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16,        | about 18 GB of the machine's 24.               |
+|        | sgb_regfile, sgb_msg_framer, sgb_ingress_parser and          | sgb_leaf_reduce peaked at 23.5 GB and          |
+|        | sgb_feature_update.rest pass. sgb_ingress_buffer and         | sgb_context_mgr.rest at 22.5 GB, each alone.   |
+|        | sgb_decision route every net with no violation and no        | The remaining layouts have not had the machine |
+|        | negative slack and fail only the clock arrival check (K50).  | time yet.                                      |
+|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
 |        | net with no negative slack and fails on 3 shorts at the die  |                                                |
-|        | edge pins (K51). sgb_leaf_reduce, sgb_context_mgr.rest,      |                                                |
-|        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_feature_tables,  |                                                |
-|        | sgb_feature_update.rest, sgb_feature_unit.rest,              |                                                |
-|        | sgb_context_ring and sgb_error_mgr.rest have not been laid   |                                                |
-|        | out since revision 8dc074b. Their latest layouts are in the  |                                                |
-|        | README's layout table, and K47, K49, K51 and K52 describe    |                                                |
-|        | their failures there.                                        |                                                |
+|        | edge pins (K51). The first attempt at sgb_feature_unit.rest, |                                                |
+|        | at revision b5570a0, stopped in the hold repair of CTS at    |                                                |
+|        | the limit of 20 % of the instances (RSZ-0060, 5,747 hold     |                                                |
+|        | buffers) and it now has a limit of 40 %. sgb_leaf_reduce,    |                                                |
+|        | sgb_context_mgr.rest, sgb_field_extractor.rest,              |                                                |
+|        | sgb_ram_1r1w, sgb_feature_tables, sgb_feature_unit.rest,     |                                                |
+|        | sgb_context_ring and sgb_error_mgr.rest have no complete     |                                                |
+|        | layout since revision 8dc074b. Their latest layouts are in   |                                                |
+|        | the README's layout table, and K47, K49, K51 and K52         |                                                |
+|        | describe their failures there.                               |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -223,8 +227,9 @@ failure, so it does not fail the run.
 |        | report of sgb_tree_level at revision e695031 (make pnr-unit  | router DRC violations, unrouted nets and clock |
 |        | UNIT=sgb_tree_level) shows three input buffers above the 320 | arrivals only. A slew and capacitance check    |
 |        | ps max slew limit, the worst at 345.9 ps. Those of           | has not been added.                            |
-|        | sgb_msg_framer, sgb_ingress_parser and sgb_ingress_buffer at |                                                |
-|        | revisions e695031, a976376 and 3f54223 show no slew,         |                                                |
-|        | capacitance or fanout violation. The other layouts' finish   |                                                |
-|        | reports have not been read for these checks.                 |                                                |
+|        | sgb_msg_framer, sgb_ingress_buffer, sgb_feature_update.rest  |                                                |
+|        | and sgb_ingress_parser at revisions e695031, 3f54223,        |                                                |
+|        | b5570a0 and 083cb68 show no slew, capacitance or fanout      |                                                |
+|        | violation. The other layouts' finish reports have not been   |                                                |
+|        | read for these checks.                                       |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

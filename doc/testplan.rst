@@ -2166,8 +2166,8 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 161
-simulations: the 146 top-level runs and the 15 unit tests, all of which passed. It measured
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 183
+simulations: the 168 top-level runs and the 15 unit tests, all of which passed. It measured
 the figures in the following table, and its report passed.
 
 +-----------------------------------+------------+--------+---------+
@@ -2190,8 +2190,8 @@ which the two optional ones were not hit. Of the RTL goals, write_back_waits was
 (the parser unit test and test_edge_filter_writes_meet), declare_queued 5 times (the framer
 unit test), token_waits_for_credit 205 times (the tree_lane unit test), c_type_write_before_scrub
 4 times, c_field_write_meets_write_back 2 times (both the extractor unit test) and
-feature_write_before_scrub 3 times (the feature unit test). The run took 30 minutes on an
-8-core machine with four jobs, beside two layouts.
+feature_write_before_scrub 3 times (the feature unit test). The run took 54 minutes on an
+8-core machine with four jobs, beside a layout of eight threads.
 
 4. Limits
 =========

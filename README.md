@@ -108,7 +108,7 @@ jobs and the other two builds two each. The plain unit tests and then the CI mut
 and the mutants' equivalence proofs start before their tests. make formal runs three of its
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
-the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision 3f54223 with JOBS=4 on an 8-core machine beside two layouts of four threads each, passed in 3,186 s (53 minutes). Lint, elaboration, 15 unit tests, 161 coverage runs (the 146 top-level runs and the unit tests, all passing), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 1,131 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 1,282 s after the start) passed. The run at revision ef5d93f on the idle machine with one job per core took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision 083cb68 with JOBS=4 on an 8-core machine beside a layout of eight threads, passed in 3,250 s (54 minutes). Lint, elaboration, 15 unit tests, 183 coverage runs (the 168 top-level runs and the unit tests, all passing), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 1,015 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 1,009 s after the start) passed. The run at revision ef5d93f on the idle machine with one job per core took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 164 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Port delays and split paths
 
@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, a976376 and 3f54223), 15 of 24 units and pieces have been laid out. Eleven pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). The other 9 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0 and 083cb68), 16 of 24 units and pieces have been laid out. Twelve pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). The other 8 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -299,7 +299,7 @@ a hold repair target (HOLD_SLACK_MARGIN) of 10 ps. Detailed routing stops after 
 revision 1b4b217 on. The layouts from revision 6f558cc on that routed without violations did
 so within ten iterations, so for them the limit changes nothing; the iteration counts of the
 two earlier passes with the current settings, sgb_regfile and sgb_tree_array.rest, were not
-kept. Six units and pieces take settings of their own from the Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
+kept. Seven units and pieces take settings of their own from the Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
 instead of 25 %, because with a pin on every track their global routing overflowed beside
 the pins of the feature vectors;
 sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
@@ -310,10 +310,12 @@ instances instead of 20 %, because most of its registers are counter and snapsho
 an enable, which the cell library builds as a mux from the register's own output, and that
 loop is shorter than the 50 ps hold uncertainty; sgb_ingress_buffer a hold repair target of
 30 ps, because 20 ps left -2.3 ps at BC after detailed routing; and sgb_ingress_buffer,
-sgb_tree_array.rest and sgb_eval_queue.rest a hold buffer limit of 40 %, because they load
-wide registers straight from their input ports and each such bit takes hold buffers. The CTS
-repair of sgb_tree_array.rest placed 9,192 hold buffers, 29 % of its instances, and the other
-two keep the limit that they needed with the minimum delays of revision 8dc074b.
+sgb_tree_array.rest, sgb_eval_queue.rest and sgb_feature_unit.rest a hold buffer limit of
+40 %, because they load wide registers straight from their input ports and each such bit
+takes hold buffers. The CTS
+repair of sgb_tree_array.rest placed 9,192 hold buffers, 29 % of its instances, that of
+sgb_feature_unit.rest stopped at the limit of 20 % with 5,747 at revision b5570a0 (RSZ-0060),
+and the other two keep the limit that they needed with the minimum delays of revision 8dc074b.
 
 These settings hold from revision 8f1cfe1 on. The earlier settings placed the pins on M4 and
 M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 ps.
@@ -321,11 +323,11 @@ M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 
 The constraints changed at revision 8dc074b, which timed a unit's rst_ni (a false path
 before) and left hold across a port to the receiving side (input minimum delay 0, output
 50 ps), and again at revision 5afec35, which shares it (input 40 ps, output 10 ps), as Port delays
-and split paths gives above. The rows at revisions 5afec35, 4207d82, e695031, a976376 and
-3f54223 were laid out with the current constraints. The RTL of their units is that of the
-current revision, and the revisions differ otherwise in the core utilization of
-sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223 on) and in
-documents. The older rows have the constraints before revision 8dc074b, whose hold figures
+and split paths gives above. The rows at revisions 5afec35, 4207d82, e695031, 3f54223,
+b5570a0 and 083cb68 were laid out with the current constraints. The RTL of their units is
+that of the current revision, and the revisions differ otherwise in the core utilization of
+sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223 on), in the
+hold buffer limit of sgb_feature_unit.rest, and in documents and tests. The older rows have the constraints before revision 8dc074b, whose hold figures
 assume the earlier minimum delays and which time no recovery or removal, and they do not
 stand for the current design (Known Issues,
 K2). The following table gives the latest layout of each unit and
@@ -347,14 +349,14 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_feature_tables | 58,177 | 8,164.8 | 59.4 ps | 6.4 ps | 2,068 | 0 | 0 | 0f73d51 | every net routed with no negative slack, at the second attempt, with a core utilization of 30 %; the first stopped in macro placement (MPL-0040) at 40 %; macro clocks outside the register arrivals (K50) |
 | sgb_feature_update.rest | 34,007 | 3,707.9 | 17.8 ps | 7.6 ps | 1,976 | 0 | 0 | b5570a0 | pass |
 | sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
-| sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49) |
+| sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49); the first attempt with the current constraints, at b5570a0, stopped in the hold repair of CTS at the limit of 20 % of the instances (K2) |
 | sgb_field_lane | 3,790 | 412.3 | 37.5 ps | 7.4 ps | 148 | 0 | 0 | 4207d82 | pass |
 | sgb_context_ring | 52,038 | 9,156.3 | -0.5 ps | 6.7 ps | 3,862 | 0 | 0 | 5f03fe3 | fails setup after two attempts with the current settings, the second by 0.5 ps on probe_i to newest_spec_o, the first by 39.5 ps on state_write_grant_i to drain_done_o, which then had no split path row; macro clocks outside the register arrivals (K52, K50) |
 | sgb_fp_mul_bf16 | 2,696 | 297.4 | 560.9 ps | 11.5 ps | 15 | 0 | 0 | 4207d82 | pass |
 | sgb_error_mgr.rest | 47,540 | 5,868.8 | 641.6 ps | 5.8 ps | 1,458 | 0 | 0 | d2faa52 | pass |
 | sgb_regfile | 20,848 | 2,620.8 | 965.9 ps | 4.8 ps | 4,483 | 0 | 0 | 4207d82 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_msg_framer | 23,860 | 2,826.4 | 177.7 ps | 5.8 ps | 1,953 | 0 | 0 | e695031 | pass |
-| sgb_ingress_parser | 23,601 | 2,996.4 | 36.2 ps | 6.0 ps | 1,801 | 0 | 0 | a976376 | pass |
+| sgb_ingress_parser | 23,531 | 2,993.8 | 72.9 ps | 4.8 ps | 1,794 | 0 | 0 | 083cb68 | pass |
 | sgb_ingress_buffer | 9,619 | 2,028.2 | 849.8 ps | 11.0 ps | 1,352 | 0 | 0 | 3f54223 | every net routed with no negative slack, at a core utilization of 20 %, with a hold buffer limit of 40 % of the instances and a hold repair target of 30 ps (the first attempt, at 40 %, stopped in macro placement with MPL-0004); macro clocks outside the register arrivals (K50) |
 | sgb_model_store | 5,105 | 583.0 | 366.6 ps | 5.3 ps | 270 | 0 | 0 | 4207d82 | pass |
 | sgb_decision | 15,747 | 3,615.8 | 920.0 ps | 0.7 ps | 1,995 | 0 | 0 | 4207d82 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
