@@ -22,6 +22,17 @@ HARMLESS_BIT = 48
 # -----------------------------------------------------------------------------
 
 
+def signal_pair(sc, seed):
+    """Two instruments of one partition brought up with every error interrupt enabled.
+    The first signals at every score and the second never does."""
+    items = same_partition(sc, 2)
+    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
+    pf.bring_up(sc, items)
+    thresholds(sc, items[0], ALWAYS_HIGH)
+    thresholds(sc, items[1], NEVER)
+    return random.Random(seed), items, pf.Feed()
+
+
 def cut(frame, payload_bytes):
     """The frame ends after payload_bytes bytes of its UDP payload."""
     frame.data = frame.data[:frame.payload_offset + payload_bytes]
@@ -126,14 +137,8 @@ def test_end_stalled_causes(sc):
     The reservation bound then falls on a packet with a length error. Later packets end
     on a beat boundary and are followed by padding, so tuser arrives on a beat that
     holds no byte of the packet."""
-    rng = random.Random(300)
-    items = same_partition(sc, 2)
+    rng, items, feed = signal_pair(sc, 300)
     a, b = items
-    feed = pf.Feed()
-    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
-    pf.bring_up(sc, items)
-    thresholds(sc, a, ALWAYS_HIGH)
-    thresholds(sc, b, NEVER)
     sc.sink(SINK_STALLED)
 
     def quotes(count):
@@ -217,14 +222,8 @@ def test_end_release_in_packet(sc):
     with its last ones. A first signal that was dropped takes no reservation, so the
     first signal queued after the release takes it, and the closing record counts only
     the signals queued."""
-    rng = random.Random(302)
-    items = same_partition(sc, 2)
+    rng, items, feed = signal_pair(sc, 302)
     a, b = items
-    feed = pf.Feed()
-    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
-    pf.bring_up(sc, items)
-    thresholds(sc, a, ALWAYS_HIGH)
-    thresholds(sc, b, NEVER)
 
     def fill(records):
         """Packets of three signals and a confirm, then one of fewer for the rest."""
@@ -280,14 +279,8 @@ def test_end_drops_fill_faults(sc):
     """Signals dropped behind a stalled sink fill the fault queue with OUTPUT_FULL
     entries alone, so the faults of the aborts that follow find it full whatever their
     order. Every drop is still counted, and the aborts raise no record."""
-    rng = random.Random(304)
-    items = same_partition(sc, 2)
+    rng, items, feed = signal_pair(sc, 304)
     a, b = items
-    feed = pf.Feed()
-    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
-    pf.bring_up(sc, items)
-    thresholds(sc, a, ALWAYS_HIGH)
-    thresholds(sc, b, NEVER)
     sc.sink(SINK_STALLED)
 
     def quotes(count):
@@ -353,14 +346,8 @@ def test_end_overrun_stalled(sc):
     or are dropped depends on timing, and a reset follows because their packet IDs are
     not known. It falls while records wait and a packet holds its reservation, and the
     FIFO must then take 32 records again."""
-    rng = random.Random(306)
-    items = same_partition(sc, 2)
+    rng, items, feed = signal_pair(sc, 306)
     a, b = items
-    feed = pf.Feed()
-    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
-    pf.bring_up(sc, items)
-    thresholds(sc, a, ALWAYS_HIGH)
-    thresholds(sc, b, NEVER)
     sc.sink(SINK_STALLED)
     sc.send([feed.frame(0, [pf.quote(a, rng) for _ in range(3)]) for _ in range(2)])
     sc.idle(2000)
@@ -437,14 +424,8 @@ def test_end_cause_combinations(sc):
     when it reads an uncorrectable buffer word. Then an OUT_FIFO flip is armed in the
     middle of long packets, after their signals are queued and well before their ends,
     so that the confirm or retract takes it."""
-    rng = random.Random(308)
-    items = same_partition(sc, 2)
+    rng, items, feed = signal_pair(sc, 308)
     a, b = items
-    feed = pf.Feed()
-    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
-    pf.bring_up(sc, items)
-    thresholds(sc, a, ALWAYS_HIGH)
-    thresholds(sc, b, NEVER)
     sc.send([feed.frame(0, [pf.quote(a, rng), pf.status(b, rng)])])
     sc.wait_records()
     sc.sink(SINK_STALLED)
@@ -569,14 +550,8 @@ def test_end_dense_ends(sc):
     of 32 to 39 bytes so that its last beat takes every tkeep width, among runts that
     carry tuser. The state path takes at least one message every 4 cycles, so these
     frames cannot fill the ingress buffer."""
-    rng = random.Random(314)
-    items = same_partition(sc, 2)
+    rng, items, feed = signal_pair(sc, 314)
     a, b = items
-    feed = pf.Feed()
-    sc.write(regs.IRQ_ENABLE, IRQ_ERRORS)
-    pf.bring_up(sc, items)
-    thresholds(sc, a, ALWAYS_HIGH)
-    thresholds(sc, b, NEVER)
 
     def quotes(count):
         return [pf.quote(a, rng) for _ in range(count)]
