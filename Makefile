@@ -174,6 +174,11 @@ core_utilization_sgb_feature_tables      := 30
 # its halos does not fit the die of 68 um that 40 % gives (MPL-0004). At 20 % the die is
 # about 96 um wide.
 core_utilization_sgb_ingress_buffer      := 20
+# sgb_feature_unit.rest with a hold buffer limit of 40 % took 7,703 hold buffers in CTS,
+# and its global routing at 40 % kept 125 or more overflowing edges through 25 extra
+# iterations, in strips along the die edge beside its 10,832 pins. At 30 % the die
+# edge is about 15 % longer.
+core_utilization_sgb_feature_unit.rest   := 30
 
 pnr-unit:
 	mkdir -p $(PNR_DIR)
