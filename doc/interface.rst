@@ -2094,7 +2094,8 @@ The ECC counters and scrub counters are live (not shadowed), 32 bits wide and wr
 counters count every ECC event of section 14.5, including events that entered no fault and
 faults that the full queue dropped, and an event reaches its counter a few cycles after the read.
 A word read again before its write-back lands is counted again. ECC_UNCORRECTABLE also counts
-the words that give TABLE_CORRUPT. With DOUBLE = 0 only BIT_A is flipped.
+the words that give TABLE_CORRUPT. With DOUBLE = 0 only BIT_A is flipped, and with DOUBLE = 1
+and BIT_B equal to BIT_A that one bit is flipped, which gives a correctable word.
 
 A write of ECC_INJECT with ARM = 1 and an ARRAY of 16 or more, which names no array, gets
 SLVERR and changes nothing, so an arming already in place stays armed. With ARM = 0 every ARRAY

@@ -205,9 +205,9 @@ built in the three configurations of the following table.
 |            |       |             | test_edge_tree_compare_values, test_edge_reduction_order,    |
 |            |       |             | test_edge_command_arg_rewrite, test_register_fields,         |
 |            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
-|            |       |             | test_err_slot_word_after_swap, test_host_model_commands and  |
-|            |       |             | test_host_array_timing, which also run in the reduced        |
-|            |       |             | configuration                                                |
+|            |       |             | test_err_slot_word_after_swap, test_host_model_commands,     |
+|            |       |             | test_host_array_timing and test_seq_ring_overlap, which also |
+|            |       |             | run in the reduced configuration                             |
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
@@ -234,15 +234,16 @@ built in the three configurations of the following table.
 |            |       |             | test_end_overrun_stalled and test_end_dense_ends,            |
 |            |       |             | test_fixed_point_ties, test_ewma_rounding,                   |
 |            |       |             | test_feature_exact, test_stale_features,                     |
-|            |       |             | test_marker_handover, test_feature_back_to_back and every    |
-|            |       |             | test_host test but test_host_port_timing                     |
+|            |       |             | test_marker_handover, test_feature_back_to_back, every       |
+|            |       |             | test_inj test, every test_seq test and every test_host test  |
+|            |       |             | but test_host_port_timing                                    |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact and                 |
 |            |       |             | test_feature_back_to_back, which also run in the reduced     |
 |            |       |             | configuration                                                |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 168 runs of 154 tests. full_lanes has the tree array, and with it the node and
+The list holds 181 runs of 166 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load, and the features checked on 16 lanes, in a
 shorter simulation.
@@ -1228,6 +1229,57 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | plus the bank wait of section 14.2 (512 + 128 / LANES +   |
 |                                      | 16).                                                      |
 +--------------------------------------+-----------------------------------------------------------+
+| test_seq_word_boundaries             | Reduced configuration. Sequence distances of 2^32, -2^32  |
+|                                      | and 2^32 - 1, borrows across bits 32 and 63 and the wrap  |
+|                                      | at 2^64, partial duplicates that keep only their last     |
+|                                      | message, whole duplicates, a COUNT above the messages     |
+|                                      | present, skips of 128 to 65,534 messages and a skip of 90 |
+|                                      | in a packet of 91. Partitions left unsynced by an abort,  |
+|                                      | restarts, and the packet FLAGS bits 1 to 7, the reserved  |
+|                                      | word and message FLAGS, which must be ignored. Every      |
+|                                      | other frame carries a VLAN tag, so the header is read at  |
+|                                      | both byte alignments.                                     |
++--------------------------------------+-----------------------------------------------------------+
+| test_seq_partition_mix               | Reduced configuration. Five partitions interleaved in     |
+|                                      | back-to-back packets, with messages that name symbols of  |
+|                                      | other partitions, gaps, partial and whole duplicates, a   |
+|                                      | gapped heartbeat, a failing gapped snapshot and restarts. |
+|                                      | One slot is reached through symbols of two partitions,    |
+|                                      | also with equal epochs, and cleared through either. One   |
+|                                      | packet's last instrument is the next packet's first while |
+|                                      | the epoch changes between them, at line rate, in bursts   |
+|                                      | and at one beat per cycle.                                |
++--------------------------------------+-----------------------------------------------------------+
+| test_seq_abort_after_chain           | Reduced configuration. Runs of failing packets (tuser,    |
+|                                      | trailing bytes, a short or long COUNT, a failing gapped   |
+|                                      | snapshot) follow several speculative updates of the same  |
+|                                      | instrument, between committing packets sent back to back  |
+|                                      | at the three input rates. The same after a commit of 91   |
+|                                      | instruments, with the watched instrument at positions 0,  |
+|                                      | 45 and 90 of the drain, and tuser after 700 to 3,000      |
+|                                      | bytes of padding past the IPv4 total length.              |
++--------------------------------------+-----------------------------------------------------------+
+| test_seq_ring_overlap                | Reduced and full configurations. Packets of 91            |
+|                                      | instruments name many instruments of the packet still     |
+|                                      | draining before them, and a failing packet repeats        |
+|                                      | instruments. HOST_CLEAR and HOST_READ are then written in |
+|                                      | the middle of a run of full packets.                      |
++--------------------------------------+-----------------------------------------------------------+
+| test_seq_reset_state                 | Reduced configuration. All 16 partitions end with         |
+|                                      | distinct epochs, with host clears and gapped snapshots    |
+|                                      | through a symbol of another partition on the same slot. A |
+|                                      | reset falls while a full packet drains, and afterwards    |
+|                                      | every partition must read 0 and unsynced, packets behind  |
+|                                      | the old epoch must be first packets, and a restart        |
+|                                      | heartbeat on an unsynced partition must be gapped.        |
++--------------------------------------+-----------------------------------------------------------+
+| test_seq_clear_at_gap_end            | Reduced configuration. HOST_CLEAR is written at each of   |
+|                                      | beats 0 to 15 of a gapped packet that updates the cleared |
+|                                      | instrument, and both legal placements of the clear must   |
+|                                      | give the model's records. Then 14 batches of random       |
+|                                      | traffic over every packet class and ending, with host     |
+|                                      | operations between batches.                               |
++--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
 ----------------------
@@ -1316,7 +1368,10 @@ been idle or has reported STATUS.IDLE, because their outcome depends on the orde
 reads the table words as section 14.4 states: a frame reads all 32 FILTER words, a message
 reads its TYPE word and the 16 FIELD words of its type, and every message that resolves reads
 the 32 UPDATE words of its type and the 64 FEATURE words, also when its state version is
-unreadable (an uncorrectable STATE row or SCB entry, or a lost MAP word). In the model an armed
+unreadable (an uncorrectable STATE row or SCB entry, or a lost MAP word). A host read of
+SYMBOL_ENTRY checks and corrects its entry as every host read of an array does, and the model
+refuses one of an uncorrectable entry, whose value the Interface Specification does not give.
+In the model an armed
 flip lands in the next codeword of its array written by any writer (Interface Specification,
 section 14.6): host writes, the write-back of every corrected word (the lowest of several in
 one array first), including an evaluation's write-back of an active-slot node or leaf word, the
@@ -1325,10 +1380,13 @@ commit drain in commit order, which is the order in which the packet's entries w
 HOST_READ writes into the speculative context buffer, and the rewrites of an uncorrectable
 SYMBOL entry, THRESHOLD pair, STATE row or MAP word. A flip armed before INIT_DONE can land in
 an initialization write at an address that the ports do not show, so the model refuses a test
-that arms an initialized array before INIT_DONE.
+that arms an initialized array before INIT_DONE. UPDATE and FIELD are initialized in the first
+16 cycles after the reset only, so a test that arms them at least 100 cycles after the reset
+may do so.
 
 A bit position at or beyond the width of the codeword flips nothing, so a double flip with
-one such position leaves a correctable word and one with two leaves a clean word. The
+one such position leaves a correctable word and one with two leaves a clean word. A double
+flip that names one bit twice flips it once (Interface Specification, section 15.12). The
 specification gives the codeword width of the FILTER words only, so for the other arrays the
 model takes them from the data that it names plus the SECDED check bits, as in the following
 table, and refuses a position that lies inside the codeword under one reading and beyond it
@@ -1630,6 +1688,58 @@ The tests are listed in the following table.
 | test_scb_full_ring             | Back-to-back packets of 91 instruments each fill the speculative  |
 |                                | context buffer while the previous packet drains, one of them      |
 |                                | failing. State, scores and state access counts match the model.   |
++--------------------------------+-------------------------------------------------------------------+
+| test_inj_fault_queue_full_flip | Reduced configuration. A FAULT_QUEUE flip armed while the queue   |
+|                                | holds 64 entries is kept through a dropped fault, and ECC_INJECT  |
+|                                | written with ARM = 0 disarms it. A flipped entry taken after 68   |
+|                                | faults and 5 drops carries position 4, and when it is the oldest  |
+|                                | of a full queue its ECC_CORRECTED fault takes the place that its  |
+|                                | removal freed, without OVERFLOW. A double flip there is counted   |
+|                                | only. Reads of FAULT_HI on an empty queue remove nothing, the     |
+|                                | fault of a corrected entry takes the next armed flip, flips in    |
+|                                | the low half are read through FAULT_LO, positions from bit 72 on  |
+|                                | flip nothing, and a new arming replaces the one in place. Every   |
+|                                | entry is read in queue order.                                     |
++--------------------------------+-------------------------------------------------------------------+
+| test_inj_out_fifo_positions    | Reduced configuration. Three rounds fill the output FIFO behind a |
+|                                | stalled sink and drop signals, and a single OUT_FIFO flip follows |
+|                                | each. The INDEX of each ECC_CORRECTED entry counts the records    |
+|                                | queued since reset, so the dropped signals must not move it. A    |
+|                                | double flip in reserved bits ends the test.                       |
++--------------------------------+-------------------------------------------------------------------+
+| test_inj_table_corrupt_words   | Reduced configuration. Two uncorrectable FEATURE words found by   |
+|                                | one message enter one TABLE_CORRUPT. After the first is           |
+|                                | rewritten, a heartbeat and a quote still abort and declare gaps,  |
+|                                | and HOST_CLEAR and HOST_READ are performed. A rewrite that takes  |
+|                                | a new double flip enters TABLE_CORRUPT again. UPDATE and FEATURE  |
+|                                | words, and two FIELD words, are found together and repaired one   |
+|                                | at a time, then both words of filter entry 0 and the reserved     |
+|                                | bits of FILTER_PORT[1].                                           |
++--------------------------------+-------------------------------------------------------------------+
+| test_inj_arming_held           | Reduced configuration. For each of the nine arrays that only the  |
+|                                | host and write-backs write, a single flip stays armed while the   |
+|                                | scrub runs at SCRUB_INTERVAL 1 under traffic, and the host write  |
+|                                | then takes it. An INGRESS_BUF flip stays armed through frames     |
+|                                | dropped for the filter, a checksum, a runt, the protocol and      |
+|                                | ENABLE, and an EVAL_QUEUE flip through a heartbeat, status        |
+|                                | messages, an unreadable state row and a corrupt table. After its  |
+|                                | own reset each program table is armed 100 cycles into             |
+|                                | initialization, and the flip must wait for the host write after   |
+|                                | INIT_DONE.                                                        |
++--------------------------------+-------------------------------------------------------------------+
+| test_inj_undelivered_messages  | Reduced configuration. An uncorrectable FIELD word of the trade   |
+|                                | type and an uncorrectable symbol entry are named only by trades   |
+|                                | that are never delivered: whole and partial duplicates, messages  |
+|                                | at and after a format error, a packet of partition 19 and a frame |
+|                                | dropped by the filter. No ECC event and no abort may follow until |
+|                                | a delivered trade.                                                |
++--------------------------------+-------------------------------------------------------------------+
+| test_inj_rewrite_takes_flip    | Reduced configuration. The rewrites of an uncorrectable THRESHOLD |
+|                                | pair, SYMBOL entry and STATE row take a single or a double flip   |
+|                                | armed after the error. Several corrected FIELD, UPDATE and        |
+|                                | FEATURE words are written back at once, and the armed flip lands  |
+|                                | in the lowest. With every score NaN, an uncorrectable pair        |
+|                                | suppresses its evaluation before NAN_SCORES.                      |
 +--------------------------------+-------------------------------------------------------------------+
 
 Several uncorrectable node words in one cycle cannot be placed at the top level, because the

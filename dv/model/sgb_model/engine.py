@@ -819,7 +819,11 @@ class Engine(errors.ErrorPaths):
         if addr == regs.SYMBOL_ENTRY:
             # the entry as stored, so an invalid entry keeps the SLOT and PARTITION written
             valid, slot, partition = self.symbols.get(self.symbol_index, (False, 0, 0))
-            return regs.encode_symbol(valid, slot, partition)
+            if self.bad_words.get((regs.ARR_SYMBOL, self.symbol_index)):
+                raise ValueError("a host read of an uncorrectable symbol entry returns a value "
+                                 "that the specification does not give")
+            return self.host_table_read(regs.ARR_SYMBOL, self.symbol_index,
+                                        regs.encode_symbol(valid, slot, partition))
         if addr == regs.SCRUB_INTERVAL:
             return self.scrub_interval
         if addr == regs.SYMBOL_INDEX:

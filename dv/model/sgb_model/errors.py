@@ -62,6 +62,8 @@ class ErrorPaths:
         self.inject_reg = 0
         # until the host has seen INIT_DONE
         self.initializing = True
+        # set by a test that has let the 16 cycles of UPDATE and FIELD initialization pass
+        self.type_rows_initialized = False
         # injected words not yet found: (array, key) -> True for a double-bit error
         self.bad_words = {}
         # table words found uncorrectable and not rewritten
@@ -161,9 +163,9 @@ class ErrorPaths:
             elif beyond is None or bit < beyond:
                 raise ValueError(f"bit {bit} of array {armed['array']} may or may not lie "
                                  f"inside its codeword")
-        # the same bit flipped twice is unchanged
+        # a double arming that names one bit twice flips that bit once
         if len(flips) == 2 and flips[0] == flips[1]:
-            return []
+            return flips[:1]
         return flips
 
     def take_inject(self, array):
@@ -203,9 +205,12 @@ class ErrorPaths:
         """A flip armed while initialization runs can land in an initialization write,
         whose word depends on the cycle of the arming, so no test may rely on it. TYPE
         and FEATURE get no initialization write, so their flip waits for the next
-        writer."""
+        writer, and so does a flip of UPDATE or FIELD armed after their 16 cycles."""
         array = self.inject["array"]
-        if array not in (regs.ARR_TYPE, regs.ARR_FEATURE) + UNINITIALIZED:
+        waiting = (regs.ARR_TYPE, regs.ARR_FEATURE) + UNINITIALIZED
+        if self.type_rows_initialized:
+            waiting += (regs.ARR_UPDATE, regs.ARR_FIELD)
+        if array not in waiting:
             raise ValueError(f"a flip armed for array {array} before INIT_DONE can land in an "
                              f"initialization write that the ports do not name")
 

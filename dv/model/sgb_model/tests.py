@@ -1300,6 +1300,8 @@ from . import slot_tests  # noqa: E402,F401
 from . import end_stall_tests  # noqa: E402,F401
 from . import value_tests  # noqa: E402,F401
 from . import host_access_tests  # noqa: E402,F401
+from . import seq_version_tests  # noqa: E402,F401
+from . import error_injection_tests  # noqa: E402,F401
 
 
 def build(name, lanes, instruments):
