@@ -177,7 +177,7 @@ core_utilization_sgb_ingress_buffer      := 20
 # sgb_feature_unit.rest with a hold buffer limit of 40 % took 7,703 hold buffers in CTS,
 # and its global routing at 40 % kept 125 or more overflowing edges through 25 extra
 # iterations, in strips along the die edge beside its 10,832 pins. At 30 % the die
-# edge is about 15 % longer.
+# edge is about 15 % longer, and global routing ends without overflow.
 core_utilization_sgb_feature_unit.rest   := 30
 
 pnr-unit:

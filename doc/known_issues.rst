@@ -119,27 +119,33 @@ failure, so it does not fail the run.
 |        | RAM macro. Its macro clock pins lie outside the register     |                                                |
 |        | clock arrivals after CTS and after detailed routing (K50).   |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K49    | sgb_feature_unit.rest fails after two attempts with the      | The pins sit on every track of M4 and of M6    |
-|        | current flow settings (make pnr-unit                         | along the left edge, so a wire that cannot     |
-|        | UNIT=sgb_feature_unit.rest). Both placed the piece at 40 %   | leave on its own M4 track crosses the M6 pin   |
-|        | utilization on a core of 7,714 um2 and passed global routing | tracks. fld_i[470] has its M4 pin 0.45 um      |
-|        | with setup slack 0.1 ps at WC and hold slack 10.1 ps at BC   | below the short. Pins two tracks apart would   |
-|        | (31,553 cells, 46.9 % utilization, 2,820 hold buffers). Both | size this piece's die by its pins again, and   |
-|        | were stopped in detailed routing with one violation left:    | fewer cut ports would need another piece       |
-|        | the first in its 52nd iteration, the second (revision        | boundary; neither was tried. The operand       |
-|        | 6f558cc, six threads) in its 53rd, each after 10 to 15       | select part keeps no room for the wires of     |
-|        | minutes on one thread without output. The DRC reports of the | detailed routing, and its budget still comes   |
-|        | second, every five iterations from the 15th to the 50th,     | from synthesis.                                |
-|        | give the same violation: a short on M6 between the wire of   |                                                |
-|        | fld_i[470] and that of a front_coef_q pin (bits 412, 406 or  |                                                |
-|        | 473), 0.2 um from the left die edge. The worst setup path    |                                                |
-|        | after global routing runs from update_ctrl[95] through the   |                                                |
-|        | operand select to g_product_13_u_mul_a_i[25]: 474.9 ps in    |                                                |
-|        | the 475 ps that the split path budget gives this part. With  |                                                |
-|        | the earlier settings it failed twice, first in pin placement |                                                |
-|        | and then, at 4 % utilization on a core of 78,530 um2, out of |                                                |
-|        | memory at 24.3 GB in detailed routing with setup slack       |                                                |
-|        | -161.2 ps after global routing.                              |                                                |
+| K49    | sgb_feature_unit.rest fails after two attempts with the      | The pins sit on every track of M4 and of M6,   |
+|        | current constraints (make pnr-unit                           | and of M5 and M7, so a wire that cannot leave  |
+|        | UNIT=sgb_feature_unit.rest). The first, at revision b5570a0  | on its own track crosses the pin tracks of the |
+|        | at 40 % utilization, stopped in the hold repair of CTS at    | other layer. The current constraints give an   |
+|        | the limit of 20 % of the instances (RSZ-0060, 5,747 hold     | input port a minimum delay of 40 ps against a  |
+|        | buffers, 4,963 endpoints with hold violations). The second,  | hold uncertainty of 50 ps, so every bit loaded |
+|        | at revision b4c6fbf with a hold buffer limit of 40 % and a   | from an input port into a register takes hold  |
+|        | core utilization of 30 %, on a core of 10,279 um2, placed    | buffers, and these sit beside the pins. Pins   |
+|        | 9,376 hold buffers in CTS and passed global routing with     | two tracks apart would size this piece's die   |
+|        | setup slack 0.4 ps at WC and hold slack 10.1 ps at BC        | by its pins again, and fewer cut ports would   |
+|        | (37,032 cells). It was stopped in detailed routing in its    | need another piece boundary; neither was       |
+|        | 14th iteration, after 78 minutes on eight threads at a peak  | tried. The operand select part keeps no room   |
+|        | of 13.2 GB, with 120 violations left (151, 137, 132, 124,    | for the wires of detailed routing, and its     |
+|        | 122 and 120 after the 8th to 13th), too many to clear within | budget still comes from synthesis.             |
+|        | the limit of 40 iterations. Every violation in the report of |                                                |
+|        | the 10th iteration (shorts, end-of-line keep-outs, cut and   |                                                |
+|        | metal spacing on M2 to M7) lies within 1.7 um of a die edge. |                                                |
+|        | A run at 40 % utilization with the limit of 40 % placed      |                                                |
+|        | 7,703 hold buffers and still had 125 overflowing global      |                                                |
+|        | routing edges, every one within 5 um of a die edge, after 25 |                                                |
+|        | extra iterations when it was stopped. The best figure is     |                                                |
+|        | that of revision 6f558cc, before the constraints of revision |                                                |
+|        | 8dc074b: 40 % utilization, 2,820 hold buffers, setup slack   |                                                |
+|        | 0.1 ps at WC and hold slack 10.1 ps at BC after global       |                                                |
+|        | routing, and one violation left in the 53rd detailed routing |                                                |
+|        | iteration, a short on M6 between the wire of fld_i[470] and  |                                                |
+|        | that of a front_coef_q pin 0.2 um from the left die edge.    |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K50    | CTS does not clock the RAM macros within the clock arrivals  | CTS gives the macros a tree of their own with  |
 |        | of the registers with the stock clock_tree_synthesis         | a few sinks spread over the die, and its       |

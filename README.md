@@ -303,7 +303,9 @@ kept. Seven units and pieces take settings of their own from the Makefile: sgb_t
 instead of 25 %, because with a pin on every track their global routing overflowed beside
 the pins of the feature vectors;
 sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
-place for its 18 program table macros; sgb_ingress_buffer a core utilization of 20 %, because
+place for its 18 program table macros; sgb_feature_unit.rest a core utilization of 30 %,
+because at 40 % its global routing still overflowed along the die edge after 25 extra
+iterations; sgb_ingress_buffer a core utilization of 20 %, because
 at 40 % the cluster of its four queue RAM macros, 75.2 um wide, did not fit the die with its
 halos (MPL-0004); sgb_regfile a hold buffer limit of 40 % of the
 instances instead of 20 %, because most of its registers are counter and snapshot words with
@@ -314,8 +316,8 @@ sgb_tree_array.rest, sgb_eval_queue.rest and sgb_feature_unit.rest a hold buffer
 40 %, because they load wide registers straight from their input ports and each such bit
 takes hold buffers. The CTS
 repair of sgb_tree_array.rest placed 9,192 hold buffers, 29 % of its instances, that of
-sgb_feature_unit.rest stopped at the limit of 20 % with 5,747 at revision b5570a0 (RSZ-0060),
-and the other two keep the limit that they needed with the minimum delays of revision 8dc074b.
+sgb_feature_unit.rest stopped at the limit of 20 % with 5,747 at revision b5570a0 (RSZ-0060)
+and placed 9,376 with the limit of 40 % at revision b4c6fbf, and the other two keep the limit that they needed with the minimum delays of revision 8dc074b.
 
 These settings hold from revision 8f1cfe1 on. The earlier settings placed the pins on M4 and
 M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 ps.
@@ -349,7 +351,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_feature_tables | 58,177 | 8,164.8 | 59.4 ps | 6.4 ps | 2,068 | 0 | 0 | 0f73d51 | every net routed with no negative slack, at the second attempt, with a core utilization of 30 %; the first stopped in macro placement (MPL-0040) at 40 %; macro clocks outside the register arrivals (K50) |
 | sgb_feature_update.rest | 34,007 | 3,707.9 | 17.8 ps | 7.6 ps | 1,976 | 0 | 0 | b5570a0 | pass |
 | sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
-| sgb_feature_unit.rest | 31,553 after global routing | | 0.1 ps after global routing | 10.1 ps after global routing | 2,820 | 1 when stopped | | 6f558cc | fails after two attempts with the current settings, each stopped in detailed routing with one violation left, a short beside the die edge pins that the router did not resolve in 50 iterations (K49); the first attempt with the current constraints, at b5570a0, stopped in the hold repair of CTS at the limit of 20 % of the instances (K2) |
+| sgb_feature_unit.rest | 37,032 after global routing | | 0.4 ps after global routing | 10.1 ps after global routing | 9,377 | 120 when stopped | | b4c6fbf | fails after two attempts with the current constraints: the first, at b5570a0, stopped in the hold repair of CTS at the limit of 20 % of the instances, and the second, at 30 % utilization, was stopped in the 14th detailed routing iteration with 120 violations at the die edge pins; the best figure, at 6f558cc with the constraints before revision 8dc074b, is one short left at the die edge pins (K49) |
 | sgb_field_lane | 3,790 | 412.3 | 37.5 ps | 7.4 ps | 148 | 0 | 0 | 4207d82 | pass |
 | sgb_context_ring | 52,038 | 9,156.3 | -0.5 ps | 6.7 ps | 3,862 | 0 | 0 | 5f03fe3 | fails setup after two attempts with the current settings, the second by 0.5 ps on probe_i to newest_spec_o, the first by 39.5 ps on state_write_grant_i to drain_done_o, which then had no split path row; macro clocks outside the register arrivals (K52, K50) |
 | sgb_fp_mul_bf16 | 2,696 | 297.4 | 560.9 ps | 11.5 ps | 15 | 0 | 0 | 4207d82 | pass |
