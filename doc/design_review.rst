@@ -760,6 +760,20 @@ The design departs from the plan in the ways listed in the following table.
 |     | write inside it was   |          |                             |                                          |
 |     | accepted.             |          |                             |                                          |
 +-----+-----------------------+----------+-----------------------------+------------------------------------------+
+| D34 | An evaluation that    | wrong    | The decision unit marks the | test_retire_in_flight in the reduced and |
+|     | had started in the    |          | slot when a score carries   | full_lanes configurations (fail on the   |
+|     | tree array before an  |          | an uncorrectable word and   | previous RTL, pass), unit test decision  |
+|     | earlier evaluation of |          | suppresses every later      |                                          |
+|     | its slot found an     |          | score of that slot          |                                          |
+|     | uncorrectable node or |          | (EVAL_SUPPRESSED_MODEL)     |                                          |
+|     | leaf word was scored  |          | until the slot is verified  |                                          |
+|     | and could signal,     |          | again (specification,       |                                          |
+|     | because the slot was  |          | section 13.5). It also      |                                          |
+|     | checked only at       |          | counts the tree array's     |                                          |
+|     | issue.                |          | suppressions at issue, so   |                                          |
+|     |                       |          | that two in one cycle are   |                                          |
+|     |                       |          | both counted.               |                                          |
++-----+-----------------------+----------+-----------------------------+------------------------------------------+
 
 7. Port-to-port paths of the layout pieces
 ==========================================

@@ -1204,8 +1204,9 @@ a WRITE or a verify walk, affects its slot as follows:
 
 * In the active slot, the slot is retired: VERIFIED is cleared, RETIRED is set, the fault
   SLOT_RETIRED is queued and IRQ_STATUS.RETIRED is set. The evaluation that found it is
-  suppressed, and every later evaluation of that slot is suppressed. Evaluations stay
-  suppressed until the host activates a verified slot.
+  suppressed, and every later evaluation of that slot is suppressed, including one that had
+  already started in the trees. Evaluations stay suppressed until the host activates a
+  verified slot.
 * In the inactive slot, VERIFIED is cleared, and a running verify walk of the slot fails
   (section 13.3). A pending activation of that slot is refused at the next frame start
   (section 13.4).
@@ -1214,7 +1215,9 @@ A packet keeps its slot after a swap (section 13.4), so its evaluations can read
 has just become inactive. An evaluation that finds an uncorrectable word there is suppressed
 (EVAL_SUPPRESSED_ECC), and the word is counted and queued as ECC_UNCORRECTED with the packet's
 ID, as for any reader. The slot is affected as an inactive slot. It loses VERIFIED but is not
-retired, and neither SLOT_RETIRED nor IRQ_STATUS.RETIRED follows.
+retired, and neither SLOT_RETIRED nor IRQ_STATUS.RETIRED follows. The packet's later
+evaluations, including those that had already started in the trees, are suppressed
+(EVAL_SUPPRESSED_MODEL).
 
 SLOT_RETIRED carries the packet ID of the evaluation whose read found the word, and 0 when a
 scrub, host or walk read found it. When several uncorrectable words of the slot are found in

@@ -235,15 +235,17 @@ built in the three configurations of the following table.
 |            |       |             | test_fixed_point_ties, test_ewma_rounding,                   |
 |            |       |             | test_feature_exact, test_stale_features,                     |
 |            |       |             | test_marker_handover, test_feature_back_to_back, every       |
-|            |       |             | test_inj test, every test_seq test and every test_host test  |
-|            |       |             | but test_host_port_timing                                    |
+|            |       |             | test_inj test, every test_seq test, every test_score test,   |
+|            |       |             | test_record_fields_retract_order, test_fifo_drops_exact,     |
+|            |       |             | test_retire_in_flight, test_retire_swap_in_flight and every  |
+|            |       |             | test_host test but test_host_port_timing                     |
 +------------+-------+-------------+--------------------------------------------------------------+
-| full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact and                 |
-|            |       |             | test_feature_back_to_back, which also run in the reduced     |
-|            |       |             | configuration                                                |
+| full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact,                    |
+|            |       |             | test_feature_back_to_back and test_retire_in_flight, which   |
+|            |       |             | also run in the reduced configuration                        |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 181 runs of 166 tests. full_lanes has the tree array, and with it the node and
+The list holds 188 runs of 172 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load, and the features checked on 16 lanes, in a
 shorter simulation.
@@ -1280,6 +1282,53 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | traffic over every packet class and ending, with host     |
 |                                      | operations between batches.                               |
 +--------------------------------------+-----------------------------------------------------------+
+| test_score_threshold_grid            | Reduced configuration. 61 scores against 17 threshold     |
+|                                      | pairs, 1,037 evaluations. The pairs include a NaN on one  |
+|                                      | side, a negative UPPER, a positive LOWER, inverted and    |
+|                                      | equal pairs, zeros of both signs, subnormals and the      |
+|                                      | largest numbers. The scores are exact values at a         |
+|                                      | threshold and one ulp to either side, and sums that round |
+|                                      | onto a threshold, ties and overflow. Every ninth packet   |
+|                                      | is retracted.                                             |
++--------------------------------------+-----------------------------------------------------------+
+| test_retire_in_flight                | Reduced and full_lanes configurations. An uncorrectable   |
+|                                      | leaf or level 5 node word on one evaluation's path, in    |
+|                                      | trees 127, 124, 125, 31 and 0 over six rounds, each in a  |
+|                                      | freshly activated slot. The evaluations before, at and    |
+|                                      | after the bad word, a later one of the same packet and    |
+|                                      | the next packet are checked, with the fault entries, ECC  |
+|                                      | counters, IRQ_STATUS and MODEL_STATUS. The evaluation     |
+|                                      | right after the one that retires the slot has already     |
+|                                      | started in the trees when the word is found and must be   |
+|                                      | suppressed.                                               |
++--------------------------------------+-----------------------------------------------------------+
+| test_record_fields_retract_order     | Reduced configuration. Every field of the signal record:  |
+|                                      | both sides, both MODEL_SLOT values, FLAGS 0x01 and 0x05,  |
+|                                      | MSG_INDEX up to 90, also behind a partial duplicate that  |
+|                                      | skips 70, symbol 16383 and instrument 255. Packets that   |
+|                                      | end in a retract (tuser, a frame cut short, bytes left    |
+|                                      | over) are followed at once by packets that signal, also   |
+|                                      | across an ACTIVATE or REVERT written inside a packet.     |
++--------------------------------------+-----------------------------------------------------------+
+| test_fifo_drops_exact                | Reduced configuration. A stalled sink with 2, 4 and 3     |
+|                                      | free entries, with NaN and non-signalling scores mixed    |
+|                                      | in. RECORDS_DROPPED, every OUTPUT_FULL entry, OUT_STATUS  |
+|                                      | and the DROPPED flag of retracts, confirms and the next   |
+|                                      | signal are checked, and a packet that queued nothing must |
+|                                      | send no closing record. One-cycle sink pulses show that a |
+|                                      | record whose first beat has left still holds its entry.   |
++--------------------------------------+-----------------------------------------------------------+
+| test_score_flags_inner_levels        | Reduced configuration. An inexact sum, a tie and an       |
+|                                      | overflow are made in each of the seven addition levels    |
+|                                      | while the last addition is exact, so the record FLAGS     |
+|                                      | must be the OR over all additions.                        |
++--------------------------------------+-----------------------------------------------------------+
+| test_retire_swap_in_flight           | Reduced configuration. The slot retires early in a        |
+|                                      | packet, an ACTIVATE is written inside the packet, and the |
+|                                      | next packet follows at once. The packet's later           |
+|                                      | evaluations stay suppressed, and the next packet signals  |
+|                                      | from the new slot.                                        |
++--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
 ----------------------
@@ -1829,7 +1878,9 @@ test-unit UNITS=name runs the ones named. The unit tests are given in the follow
 | context     | sgb_context_mgr                              | gen.py                                 |
 +-------------+----------------------------------------------+----------------------------------------+
 | decision    | sgb_decision with sgb_output_fifo, under a   | gen.py, with SoftFloat                 |
-|             | stalled and a random sink                    |                                        |
+|             | stalled and a random sink, with scores of    |                                        |
+|             | slots that lost a word and suppressions at   |                                        |
+|             | issue from the tree array                    |                                        |
 +-------------+----------------------------------------------+----------------------------------------+
 | error_mgr   | sgb_error_mgr: fault sources, the fault      | a queue model in the testbench         |
 |             | queue and its register port, and the faults  |                                        |

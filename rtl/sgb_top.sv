@@ -80,6 +80,7 @@ module sgb_top
   count_inc_t                                         count_context;
   count_inc_t                                         count_feature;
   count_inc_t                                         count_tree;
+  count_inc_t                                         count_tree_rest;
   count_inc_t                                         count_decision;
   count_inc_t                                         count_all;
 
@@ -558,34 +559,39 @@ module sgb_top
   sgb_decision #(
     .INSTRUMENTS(INSTRUMENTS)
   ) u_decision (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .score_i        (score),
-    .prefetch_i     (prefetch),
-    .m_axis_tdata_o (m_axis_tdata_o),
-    .m_axis_tkeep_o (m_axis_tkeep_o),
-    .m_axis_tvalid_o(m_axis_tvalid_o),
-    .m_axis_tlast_o (m_axis_tlast_o),
-    .m_axis_tready_i(m_axis_tready_i),
-    .busy_o         (busy_decision),
-    .reg_req_i      (reg_req[REG_CLIENT_DECISION]),
-    .reg_rsp_o      (reg_rsp[REG_CLIENT_DECISION]),
-    .count_inc_o    (count_decision),
-    .fault_o        (fault[FSRC_DECISION]),
-    .ecc_count_o    (ecc_count[FSRC_DECISION]),
-    .scrub_cfg_i    (scrub_cfg),
-    .ecc_inject_i   (ecc_inject),
-    .inject_done_o  (inject_done_decision),
-    .init_done_o    (init_done_decision),
-    .scrub_wrap_o   (scrub_wrap_decision)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .score_i          (score),
+    .prefetch_i       (prefetch),
+    .slot_usable_i    (slot_usable),
+    .issue_suppress_i (count_tree[CNT_EVAL_SUPPRESSED_MODEL]),
+    .m_axis_tdata_o   (m_axis_tdata_o),
+    .m_axis_tkeep_o   (m_axis_tkeep_o),
+    .m_axis_tvalid_o  (m_axis_tvalid_o),
+    .m_axis_tlast_o   (m_axis_tlast_o),
+    .m_axis_tready_i  (m_axis_tready_i),
+    .busy_o           (busy_decision),
+    .reg_req_i        (reg_req[REG_CLIENT_DECISION]),
+    .reg_rsp_o        (reg_rsp[REG_CLIENT_DECISION]),
+    .count_inc_o      (count_decision),
+    .fault_o          (fault[FSRC_DECISION]),
+    .ecc_count_o      (ecc_count[FSRC_DECISION]),
+    .scrub_cfg_i      (scrub_cfg),
+    .ecc_inject_i     (ecc_inject),
+    .inject_done_o    (inject_done_decision),
+    .init_done_o      (init_done_decision),
+    .scrub_wrap_o     (scrub_wrap_decision)
   );
 
   // ===========================================================================
   // Collection
   // ===========================================================================
 
+  // The decision unit counts the tree array's suppressions at issue with its own
+  assign count_tree_rest = count_tree & ~(count_inc_t'(1) << CNT_EVAL_SUPPRESSED_MODEL);
+
   assign count_all = count_parser | count_buffer | count_framer | count_extractor
-                   | count_context | count_feature | count_tree | count_decision;
+                   | count_context | count_feature | count_tree_rest | count_decision;
 
   assign inject_done = inject_done_parser | inject_done_buffer | inject_done_extractor
                      | inject_done_context | inject_done_feature | inject_done_tree

@@ -25,6 +25,8 @@ module tb_decision_props;
   always #5 clk = ~clk;
 
   score_t                     score;
+  logic          [       1:0] slot_usable;
+  logic                       issue_suppress;
   thr_prefetch_t              prefetch;
   logic          [DATA_W-1:0] tdata;
   logic          [KEEP_W-1:0] tkeep;
@@ -46,26 +48,28 @@ module tb_decision_props;
   sgb_decision #(
     .INSTRUMENTS(INSTRUMENTS)
   ) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .score_i        (score),
-    .prefetch_i     (prefetch),
-    .m_axis_tdata_o (tdata),
-    .m_axis_tkeep_o (tkeep),
-    .m_axis_tvalid_o(tvalid),
-    .m_axis_tlast_o (tlast),
-    .m_axis_tready_i(tready),
-    .busy_o         (busy),
-    .reg_req_i      (reg_req),
-    .reg_rsp_o      (reg_rsp),
-    .count_inc_o    (count_inc),
-    .fault_o        (fault),
-    .ecc_count_o    (ecc_count),
-    .scrub_cfg_i    (scrub_cfg),
-    .ecc_inject_i   (ecc_inject),
-    .inject_done_o  (inject_done),
-    .init_done_o    (init_done),
-    .scrub_wrap_o   (scrub_wrap)
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .score_i          (score),
+    .slot_usable_i    (slot_usable),
+    .issue_suppress_i (issue_suppress),
+    .prefetch_i       (prefetch),
+    .m_axis_tdata_o   (tdata),
+    .m_axis_tkeep_o   (tkeep),
+    .m_axis_tvalid_o  (tvalid),
+    .m_axis_tlast_o   (tlast),
+    .m_axis_tready_i  (tready),
+    .busy_o           (busy),
+    .reg_req_i        (reg_req),
+    .reg_rsp_o        (reg_rsp),
+    .count_inc_o      (count_inc),
+    .fault_o          (fault),
+    .ecc_count_o      (ecc_count),
+    .scrub_cfg_i      (scrub_cfg),
+    .ecc_inject_i     (ecc_inject),
+    .inject_done_o    (inject_done),
+    .init_done_o      (init_done),
+    .scrub_wrap_o     (scrub_wrap)
   );
 
   // ===========================================================================
@@ -118,6 +122,7 @@ module tb_decision_props;
   instr_t      instruments   [$];
   int unsigned ready_percent;
   int unsigned issue_percent;
+  int unsigned unusable_cycles [2];
 
   function automatic fp32_t pick_score();
     unique case ($urandom_range(
@@ -137,6 +142,9 @@ module tb_decision_props;
     reg_req    = '0;
     ecc_inject = '0;
     scrub_cfg  = '{enable: 1'b1, interval: 16'd3};
+    slot_usable    = 2'b11;
+    issue_suppress = 1'b0;
+    unusable_cycles = '{0, 0};
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       if ((cycle == 0) || (cycle == RESET_AT)) begin
@@ -154,6 +162,15 @@ module tb_decision_props;
       tready   = $urandom_range(0, 99) < ready_percent;
       prefetch = '0;
       score    = '0;
+
+      // A slot that lost a word is verified again after a while
+      for (int m = 0; m < 2; m++) begin
+        if (unusable_cycles[m] > 0) begin
+          unusable_cycles[m]--;
+        end
+        slot_usable[m] = unusable_cycles[m] == 0;
+      end
+      issue_suppress = $urandom_range(0, 15) == 0;
 
       // Prefetch of the next message of the packet
       if ((to_issue > 0) && (outstanding < PENDING) && ($urandom_range(
@@ -173,7 +190,11 @@ module tb_decision_props;
         score.etag.tag.pkt_id  = packet;
         score.etag.tag.msg_idx = MSG_IDX_W'($urandom);
         score.etag.instrument  = instruments.pop_front();
+        score.etag.tag.model_slot = 1'($urandom);
         score.ue               = $urandom_range(0, 31) == 0;
+        if (score.ue) begin
+          unusable_cycles[score.etag.tag.model_slot] = $urandom_range(2, 40);
+        end
         score.score            = pick_score();
         outstanding--;
       end else if ((to_issue == 0) && (outstanding == 0) && ($urandom_range(0, 3) == 0)) begin

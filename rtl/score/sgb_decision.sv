@@ -12,6 +12,8 @@ module sgb_decision
 
   input score_t        score_i,
   input thr_prefetch_t prefetch_i,
+  input logic    [1:0] slot_usable_i,
+  input logic          issue_suppress_i,
 
   output logic [DATA_W-1:0] m_axis_tdata_o,
   output logic [KEEP_W-1:0] m_axis_tkeep_o,
@@ -328,7 +330,11 @@ module sgb_decision
 
   logic             is_score;
   logic             is_token;
+  logic             suppressed_ecc;
+  logic             stale_slot;
   logic             suppressed;
+  logic [      1:0] poisoned_q;
+  logic [      1:0] usable_q;
   logic             nan_score;
   logic             high;
   logic             low;
@@ -346,7 +352,9 @@ module sgb_decision
   assign is_token = score_i.valid && score_i.is_token;
   assign pending_pop = is_score;
 
-  assign suppressed = score_i.ue || head_ue;
+  assign suppressed_ecc = score_i.ue || head_ue;
+  assign stale_slot = poisoned_q[score_i.etag.tag.model_slot];
+  assign suppressed = suppressed_ecc || stale_slot;
   assign nan_score = is_nan(score_i.score[30:0]);
   assign high = fp_less(head_upper, score_i.score);
   assign low = !high && fp_less(score_i.score, head_lower);
@@ -356,6 +364,31 @@ module sgb_decision
   assign room = (OCC_W + 1)'(OUT_FIFO_RECORDS) - (OCC_W + 1)'(occupancy) - (OCC_W + 1)'(open_q);
   assign admit = signal && (room >= (open_q ? (OCC_W + 1)'(1) : (OCC_W + 1)'(2)));
   assign close = is_token && open_q;
+
+  // ===========================================================================
+  // Slots lost in flight
+  // ===========================================================================
+
+  // The tree array checks a slot only when an evaluation starts, so the
+  // evaluations that started before an earlier one found an uncorrectable node
+  // or leaf word are suppressed here, in score order. The mark stays until the
+  // slot is verified again, which a walk does only after its evaluations have
+  // all left the tree array.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poisoned_q <= '0;
+      usable_q   <= '0;
+    end else begin
+      usable_q <= slot_usable_i;
+      for (int m = 0; m < 2; m++) begin
+        if (is_score && score_i.ue && (score_i.etag.tag.model_slot == 1'(m))) begin
+          poisoned_q[m] <= 1'b1;
+        end else if (slot_usable_i[m] && !usable_q[m]) begin
+          poisoned_q[m] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Records
@@ -443,7 +476,11 @@ module sgb_decision
   // Counters and faults
   // ===========================================================================
 
-  count_inc_t count_inc;
+  localparam int unsigned OWED_W = 4;
+
+  count_inc_t              count_inc;
+  logic       [OWED_W-1:0] model_events;
+  logic       [OWED_W-1:0] model_owed_q;
 
   always_comb begin
     count_inc                                = '0;
@@ -452,7 +489,22 @@ module sgb_decision
     count_inc[int'(CNT_CONFIRMS)]            = close && score_i.token.commit;
     count_inc[int'(CNT_RETRACTS)]            = close && !score_i.token.commit;
     count_inc[int'(CNT_NAN_SCORES)]          = is_score && !suppressed && nan_score;
-    count_inc[int'(CNT_EVAL_SUPPRESSED_ECC)] = is_score && suppressed;
+    count_inc[int'(CNT_EVAL_SUPPRESSED_ECC)] = is_score && suppressed_ecc;
+    count_inc[int'(CNT_EVAL_SUPPRESSED_MODEL)] = model_events != '0;
+  end
+
+  // The tree array's suppressions at issue are counted here beside those of
+  // scores. A counter takes one step per cycle, so a suppression that meets
+  // another waits in model_owed_q.
+  assign model_events = OWED_W'(issue_suppress_i)
+                        + OWED_W'(is_score && !suppressed_ecc && stale_slot) + model_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_owed_q <= '0;
+    end else begin
+      model_owed_q <= model_events - OWED_W'(model_events != '0);
+    end
   end
 
   // Registered, so that the threshold compare does not reach the statistics
@@ -534,7 +586,7 @@ module sgb_decision
 
   // The registered count increments keep the unit busy until they reach the counters
   assign busy_o = (pending_count != '0) || (read_kind_q == THR_READ_PREFETCH) || prefetch_i.valid
-                  || score_i.valid || (count_inc_o != '0);
+                  || score_i.valid || (count_inc_o != '0) || (model_owed_q != '0);
 
   // ===========================================================================
   // Registers
@@ -653,6 +705,7 @@ module sgb_decision
   `SGB_ASSERT(response_one_cycle, rsp_q.ready |=> !rsp_q.ready)
   `SGB_ASSERT(ready_only_for_request, rsp_q.ready |-> reg_req_i.valid)
   `SGB_ASSERT(confirm_always_fits, close |-> 32'(occupancy) < OUT_FIFO_RECORDS)
+  `SGB_ASSERT(model_owed_bounded, model_owed_q < OWED_W'(8))
   `SGB_ASSERT_KNOWN(score_valid_known, score_i.valid)
   `SGB_ASSERT_KNOWN(prefetch_valid_known, prefetch_i.valid)
   `SGB_ASSERT_KNOWN(reg_valid_known, reg_req_i.valid)

@@ -1302,6 +1302,7 @@ from . import value_tests  # noqa: E402,F401
 from . import host_access_tests  # noqa: E402,F401
 from . import seq_version_tests  # noqa: E402,F401
 from . import error_injection_tests  # noqa: E402,F401
+from . import score_record_tests  # noqa: E402,F401
 
 
 def build(name, lanes, instruments):

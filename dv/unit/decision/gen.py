@@ -22,6 +22,7 @@ CMD_SCORE = 2
 CMD_TOKEN = 3
 CMD_RELEASE = 4
 CMD_INJECT = 5
+CMD_VERIFY = 6
 CMD_END = 9
 
 SPECIAL = [0x00000000, 0x80000000, POS_INF, NEG_INF, 0x7FC00000, 0x7F800001,
@@ -52,7 +53,9 @@ class Model:
         self.dropped = False
         self.records = []
         self.counters = {'signals': 0, 'confirms': 0, 'retracts': 0, 'dropped': 0, 'nan': 0,
-                         'suppressed': 0}
+                         'suppressed': 0, 'suppressed_model': 0}
+        # model slots that lost a word to an earlier score and are not verified again
+        self.poisoned = [False, False]
 
     def push(self, beat0, beat1):
         self.records.append((beat0, beat1))
@@ -67,6 +70,11 @@ class Model:
             self.lower[instrument] = NEG_INF
         if ue or threshold_ue:
             self.counters['suppressed'] += 1
+            if ue:
+                self.poisoned[slot] = True
+            return
+        if self.poisoned[slot]:
+            self.counters['suppressed_model'] += 1
             return
         if is_nan(value):
             self.counters['nan'] += 1
@@ -146,6 +154,10 @@ def main():
         commands.append('%d %d %d %d' % (CMD_TOKEN, packet, commit, rng.randint(1, 4)))
         model.token(packet, commit)
         packet += 1
+        for slot in (0, 1):
+            if model.poisoned[slot] and rng.random() < 0.4:
+                commands.append('%d %d' % (CMD_VERIFY, slot))
+                model.poisoned[slot] = False
 
     # Phase A: sink mostly ready, nothing dropped
     commands.append('%d 0' % CMD_PHASE)
@@ -163,6 +175,11 @@ def main():
     commands.append('%d 1' % CMD_RELEASE)
     model.stalled = False
     model.occupancy = 0
+
+    for slot in (0, 1):
+        if model.poisoned[slot]:
+            commands.append('%d %d' % (CMD_VERIFY, slot))
+            model.poisoned[slot] = False
 
     # Phase C: an uncorrectable threshold pair suppresses one evaluation
     threshold(5, 0x00000000, 0x80000000, inject=2)
@@ -204,9 +221,9 @@ def main():
             handle.write('%d %d %d\n' % (double, entry, pkt))
     with open(os.path.join(out, 'counters.txt'), 'w') as handle:
         counters = model.counters
-        handle.write('%d %d %d %d %d %d\n' % (counters['signals'], counters['confirms'],
-                                              counters['retracts'], counters['dropped'],
-                                              counters['nan'], counters['suppressed']))
+        handle.write('%d %d %d %d %d %d %d\n' % (
+            counters['signals'], counters['confirms'], counters['retracts'], counters['dropped'],
+            counters['nan'], counters['suppressed'], counters['suppressed_model']))
 
 
 if __name__ == '__main__':

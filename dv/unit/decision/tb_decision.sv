@@ -23,6 +23,7 @@ module tb_decision;
   localparam int CMD_TOKEN     = 3;
   localparam int CMD_RELEASE   = 4;
   localparam int CMD_INJECT    = 5;
+  localparam int CMD_VERIFY    = 6;
   localparam int CMD_END       = 9;
 
   // ===========================================================================
@@ -36,6 +37,8 @@ module tb_decision;
   always #1.5625 clk = !clk;
 
   score_t             score;
+  logic [1:0]         slot_usable;
+  logic               issue_suppress;
   thr_prefetch_t      prefetch;
   logic [DATA_W-1:0]  tdata;
   logic [KEEP_W-1:0]  tkeep;
@@ -57,26 +60,28 @@ module tb_decision;
   sgb_decision #(
     .INSTRUMENTS     (INSTRUMENTS)
   ) u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .score_i         (score),
-    .prefetch_i      (prefetch),
-    .m_axis_tdata_o  (tdata),
-    .m_axis_tkeep_o  (tkeep),
-    .m_axis_tvalid_o (tvalid),
-    .m_axis_tlast_o  (tlast),
-    .m_axis_tready_i (tready),
-    .busy_o          (busy),
-    .reg_req_i       (reg_req),
-    .reg_rsp_o       (reg_rsp),
-    .count_inc_o     (count_inc),
-    .fault_o         (fault),
-    .ecc_count_o     (ecc_count),
-    .scrub_cfg_i     (scrub_cfg),
-    .ecc_inject_i    (ecc_inject),
-    .inject_done_o   (inject_done),
-    .init_done_o     (init_done),
-    .scrub_wrap_o    (scrub_wrap)
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .score_i          (score),
+    .slot_usable_i    (slot_usable),
+    .issue_suppress_i (issue_suppress),
+    .prefetch_i       (prefetch),
+    .m_axis_tdata_o   (tdata),
+    .m_axis_tkeep_o   (tkeep),
+    .m_axis_tvalid_o  (tvalid),
+    .m_axis_tlast_o   (tlast),
+    .m_axis_tready_i  (tready),
+    .busy_o           (busy),
+    .reg_req_i        (reg_req),
+    .reg_rsp_o        (reg_rsp),
+    .count_inc_o      (count_inc),
+    .fault_o          (fault),
+    .ecc_count_o      (ecc_count),
+    .scrub_cfg_i      (scrub_cfg),
+    .ecc_inject_i     (ecc_inject),
+    .inject_done_o    (inject_done),
+    .init_done_o      (init_done),
+    .scrub_wrap_o     (scrub_wrap)
   );
 
   int errors;
@@ -114,6 +119,23 @@ module tb_decision;
   end
 
   // ===========================================================================
+  // Suppressions at issue, counted by the unit beside its own
+  // ===========================================================================
+
+  logic        suppress_on;
+  int unsigned suppress_rng;
+  int          issue_suppressions;
+
+  always @(negedge clk) begin
+    suppress_rng   = suppress_rng * 1103515245 + 12345;
+    issue_suppress = suppress_on && ((suppress_rng >> 16) % 6 == 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && issue_suppress) issue_suppressions++;
+  end
+
+  // ===========================================================================
   // Sink and record check
   // ===========================================================================
 
@@ -148,7 +170,7 @@ module tb_decision;
     end
   end
 
-  int counters [6];
+  int counters [7];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -158,6 +180,7 @@ module tb_decision;
       counters[3] += int'(count_inc[CNT_RECORDS_DROPPED]);
       counters[4] += int'(count_inc[CNT_NAN_SCORES]);
       counters[5] += int'(count_inc[CNT_EVAL_SUPPRESSED_ECC]);
+      counters[6] += int'(count_inc[CNT_EVAL_SUPPRESSED_MODEL]);
     end
   end
 
@@ -329,6 +352,14 @@ module tb_decision;
           void'($fscanf(fd, "%d %d %d", a[0], a[1], a[2]));
           inject_record(a[0] != 0, 8'(a[1]), 8'(a[2]));
         end
+        CMD_VERIFY: begin
+          void'($fscanf(fd, "%d", a[0]));
+          while (due_item.size() != 0) @(posedge clk);
+          @(negedge clk);
+          slot_usable[a[0]] = 1'b0;
+          repeat (2) @(negedge clk);
+          slot_usable[a[0]] = 1'b1;
+        end
         CMD_RELEASE: begin
           void'($fscanf(fd, "%d", a[0]));
           while (due_item.size() != 0) @(posedge clk);
@@ -390,7 +421,7 @@ module tb_decision;
     int          fd;
     logic [63:0] beat0;
     logic [63:0] beat1;
-    int          expected_counters [6];
+    int          expected_counters [7];
     int          out_expected [$][3];
     int          out_fault_row [3];
     logic [31:0] status;
@@ -407,7 +438,11 @@ module tb_decision;
     other_faults = 0;
     out_ce_count = 0;
     out_ue_count = 0;
-    counters     = '{0, 0, 0, 0, 0, 0};
+    counters     = '{0, 0, 0, 0, 0, 0, 0};
+    slot_usable  = 2'b11;
+    suppress_on  = 1'b0;
+    suppress_rng = 11;
+    issue_suppressions = 0;
     rng_state    = 5;
     sink_mode    = 1;
     rst_n        = 1'b0;
@@ -425,7 +460,7 @@ module tb_decision;
     $fclose(fd);
     fd = $fopen("counters.txt", "r");
     if (fd == 0) $fatal(1, "cannot open counters.txt");
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < 7; i++) begin
       if ($fscanf(fd, "%d", expected_counters[i]) != 1) $fatal(1, "counters.txt is short");
     end
     $fclose(fd);
@@ -445,10 +480,14 @@ module tb_decision;
     check(status == FP_POS_INF, "THR_UPPER resets to +inf");
     reg_read(THR_LOWER, status);
     check(status == FP_NEG_INF, "THR_LOWER resets to -inf");
+    suppress_on = 1'b1;
     run_commands();
+    suppress_on = 1'b0;
+    repeat (20) @(posedge clk);
+    expected_counters[6] += issue_suppressions;
 
     check(expected_beat.size() == 0, $sformatf("%0d beats never sent", expected_beat.size()));
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < 7; i++) begin
       check(counters[i] == expected_counters[i], $sformatf("counter %0d is %0d, expected %0d", i,
                                                            counters[i], expected_counters[i]));
     end
