@@ -206,8 +206,9 @@ built in the three configurations of the following table.
 |            |       |             | test_edge_command_arg_rewrite, test_register_fields,         |
 |            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
 |            |       |             | test_err_slot_word_after_swap, test_host_model_commands,     |
-|            |       |             | test_host_array_timing and test_seq_ring_overlap, which also |
-|            |       |             | run in the reduced configuration                             |
+|            |       |             | test_host_array_timing, test_seq_ring_overlap and            |
+|            |       |             | test_state_symbol_rewrite, which also run in the reduced     |
+|            |       |             | configuration                                                |
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
@@ -237,15 +238,16 @@ built in the three configurations of the following table.
 |            |       |             | test_marker_handover, test_feature_back_to_back, every       |
 |            |       |             | test_inj test, every test_seq test, every test_score test,   |
 |            |       |             | test_record_fields_retract_order, test_fifo_drops_exact,     |
-|            |       |             | test_retire_in_flight, test_retire_swap_in_flight and every  |
-|            |       |             | test_host test but test_host_port_timing                     |
+|            |       |             | test_retire_in_flight, test_retire_swap_in_flight, every     |
+|            |       |             | test_state test and every test_host test but                 |
+|            |       |             | test_host_port_timing                                        |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact,                    |
 |            |       |             | test_feature_back_to_back and test_retire_in_flight, which   |
 |            |       |             | also run in the reduced configuration                        |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 188 runs of 172 tests. full_lanes has the tree array, and with it the node and
+The list holds 195 runs of 178 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load, and the features checked on 16 lanes, in a
 shorter simulation.
@@ -1328,6 +1330,59 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | next packet follows at once. The packet's later           |
 |                                      | evaluations stay suppressed, and the next packet signals  |
 |                                      | from the new slot.                                        |
++--------------------------------------+-----------------------------------------------------------+
+| test_state_update_special_pairs      | Reduced configuration. All 256 pairs of 16 special values |
+|                                      | (zeros, infinities, quiet and signalling NaNs of both     |
+|                                      | signs, a NaN with payload, subnormals, the largest and    |
+|                                      | smallest normals and one of each sign), as the word       |
+|                                      | before and as the field, through min, max and EWMA with   |
+|                                      | 16 coefficient pairs. The word before comes from the      |
+|                                      | previous message of the packet or from a committed        |
+|                                      | packet. After HOST_CLEAR every operation must store the   |
+|                                      | field unchanged. Chains of 91 16-byte messages at one     |
+|                                      | beat per cycle update one or two instruments back to      |
+|                                      | back, with one type and with two types whose words        |
+|                                      | overlap.                                                  |
++--------------------------------------+-----------------------------------------------------------+
+| test_state_alias_epochs              | Reduced configuration, scrub stopped. One slot is reached |
+|                                      | through its own symbol, a second symbol of partition 0    |
+|                                      | and a symbol of partition 1, with gaps keeping the two    |
+|                                      | epochs apart. Clears, reads, stale and current updates, a |
+|                                      | poisoned row, a snapshot refresh, a gapped snapshot and   |
+|                                      | equal epochs go through either partition, and the state   |
+|                                      | access counters are checked after every step.             |
++--------------------------------------+-----------------------------------------------------------+
+| test_state_symbol_rewrite            | Reduced and full configurations. A symbol entry is        |
+|                                      | rewritten between packets while its old slot is still the |
+|                                      | active context: moved to another slot and back, made      |
+|                                      | invalid with its slot bits kept, moved to partition 1 and |
+|                                      | back, and rewritten 24 times while a packet names an      |
+|                                      | alias. Symbols that match a mapped one only in bits 13 to |
+|                                      | 0 must be unknown to messages, HOST_READ and HOST_CLEAR.  |
++--------------------------------------+-----------------------------------------------------------+
+| test_state_read_in_packet            | Reduced configuration. HOST_READ is swept over every      |
+|                                      | fourth beat of a committing packet that changes two words |
+|                                      | and restores them, and up to 160 cycles after its last    |
+|                                      | beat, and must return the committed words. Every other    |
+|                                      | round fails on tuser. Clears and reads also fall in       |
+|                                      | packets that change no state: duplicates, a padded        |
+|                                      | heartbeat, partition 19, a filter drop, unknown symbols,  |
+|                                      | partition mismatches and tuser.                           |
++--------------------------------------+-----------------------------------------------------------+
+| test_state_clear_then_abort          | Reduced configuration. HOST_CLEAR of an instrument is     |
+|                                      | written while a packet of 91 instruments drains, and two  |
+|                                      | packets naming it follow at once, each failing (tuser,    |
+|                                      | trailing bytes, a short COUNT, a whole duplicate) or      |
+|                                      | committing. A failing packet must leave the cleared       |
+|                                      | version. Every other round runs at one beat per cycle.    |
++--------------------------------------+-----------------------------------------------------------+
+| test_state_clear_ring_wrap           | Reduced configuration. Symbol 0 and slot 0 are cleared    |
+|                                      | after a gapped heartbeat, before any lookup has named     |
+|                                      | them. Then 200 instruments are cleared in turn with no    |
+|                                      | traffic, so the clears alone wrap the context buffer of   |
+|                                      | 128 entries, with reads of instruments cleared 130 clears |
+|                                      | earlier, not yet cleared and just cleared among them, and |
+|                                      | packets name them again.                                  |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks
