@@ -206,8 +206,9 @@ built in the three configurations of the following table.
 |            |       |             | test_edge_command_arg_rewrite, test_register_fields,         |
 |            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
 |            |       |             | test_err_slot_word_after_swap, test_host_model_commands,     |
-|            |       |             | test_host_array_timing, test_seq_ring_overlap and            |
-|            |       |             | test_state_symbol_rewrite, which also run in the reduced     |
+|            |       |             | test_host_array_timing, test_seq_ring_overlap,               |
+|            |       |             | test_state_symbol_rewrite, test_store_sibling_words and      |
+|            |       |             | test_store_swap_chain_release, which also run in the reduced |
 |            |       |             | configuration                                                |
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
@@ -239,15 +240,15 @@ built in the three configurations of the following table.
 |            |       |             | test_inj test, every test_seq test, every test_score test,   |
 |            |       |             | test_record_fields_retract_order, test_fifo_drops_exact,     |
 |            |       |             | test_retire_in_flight, test_retire_swap_in_flight, every     |
-|            |       |             | test_state test and every test_host test but                 |
-|            |       |             | test_host_port_timing                                        |
+|            |       |             | test_state test, every test_store test and every test_host   |
+|            |       |             | test but test_host_port_timing                               |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact,                    |
 |            |       |             | test_feature_back_to_back and test_retire_in_flight, which   |
 |            |       |             | also run in the reduced configuration                        |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 195 runs of 178 tests. full_lanes has the tree array, and with it the node and
+The list holds 203 runs of 184 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load, and the features checked on 16 lanes, in a
 shorter simulation.
@@ -1383,6 +1384,63 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | 128 entries, with reads of instruments cleared 130 clears |
 |                                      | earlier, not yet cleared and just cleared among them, and |
 |                                      | packets name them again.                                  |
++--------------------------------------+-----------------------------------------------------------+
+| test_store_crc_every_word            | Reduced configuration. Every node and leaf of slot 1      |
+|                                      | holds its own value, thresholds take any bit pattern      |
+|                                      | including NaN and infinity, and some control words have   |
+|                                      | their reserved bits set. The walk passes with the right   |
+|                                      | CRC and fails with each of the 32 values that differ from |
+|                                      | it in one bit, and MODEL_CRC_RESULT gives the computed    |
+|                                      | CRC. Six changes of one bit in one word (the first word   |
+|                                      | of the walk, the last leaf, DEFAULT_RIGHT, FEATURE and    |
+|                                      | threshold bits) fail with the old CRC and pass with the   |
+|                                      | new one. VERIFY_FAILED entries, the VERIFY_DONE           |
+|                                      | interrupt, MODEL_STATUS after each step and the walk of   |
+|                                      | an all-zero slot are checked.                             |
++--------------------------------------+-----------------------------------------------------------+
+| test_store_refused_keep_state        | Reduced configuration. During a walk, a pending ACTIVATE  |
+|                                      | and a pending REVERT, a WRITE or READ of node 63 of the   |
+|                                      | slot walked or activated, a WRITE of the active slot, a   |
+|                                      | VERIFY and the codes 0 and 0x86 must be refused within 4  |
+|                                      | cycles and change nothing. The walk still passes and the  |
+|                                      | swap still happens. MODEL_CRC_RESULT is read while a walk |
+|                                      | runs, and READ_UE stays set through a refused READ and a  |
+|                                      | WRITE into an uncorrectable word and clears at the next   |
+|                                      | clean READ.                                               |
++--------------------------------------+-----------------------------------------------------------+
+| test_store_sibling_words             | Reduced and full configurations. Nodes and leaves that    |
+|                                      | share a stored word are written back to back at the       |
+|                                      | host's fastest pace, at the first and last pair of every  |
+|                                      | level, in trees at the lane edges, in slot 1 and then in  |
+|                                      | slot 0, each read back at once. Every WRITE, READ and     |
+|                                      | VERIFY of the inactive slot must be answered within 64    |
+|                                      | cycles and an accepted ACTIVATE or REVERT within 4.       |
+|                                      | VERIFY follows the last WRITE at once.                    |
++--------------------------------------+-----------------------------------------------------------+
+| test_store_reset_mid_command         | Reduced configuration. Reset during a walk and during a   |
+|                                      | pending activation. Afterwards both slots read as zeros,  |
+|                                      | MODEL_STATUS, MODEL_CRC, MODEL_CRC_RESULT and MODEL_ADDR  |
+|                                      | read 0 and no swap happens. A VERIFY or WRITE written     |
+|                                      | during initialization waits for INIT_DONE and then takes  |
+|                                      | effect.                                                   |
++--------------------------------------+-----------------------------------------------------------+
+| test_store_swap_chain_release        | Reduced and full configurations. ACTIVATE in one packet   |
+|                                      | and REVERT in the next, each followed at once by a frame. |
+|                                      | A WRITE or VERIFY of the slot swapped out and back must   |
+|                                      | be refused within 4 cycles while its packet is in flight, |
+|                                      | and writes of leaves 0 and 63 of tree 0 must wait until   |
+|                                      | the packet has left and must not change its scores. Four  |
+|                                      | rounds alternate the slots.                               |
++--------------------------------------+-----------------------------------------------------------+
+| test_store_command_timing            | Reduced configuration. A WRITE that cancels a walk        |
+|                                      | (MODEL_CRC_RESULT 0) or a pending activation, a VERIFY    |
+|                                      | right after a walk ends, a READ and a WRITE that meet an  |
+|                                      | uncorrectable word, and a WRITE beside a correctable      |
+|                                      | sibling, which is stored corrected and counted once. A    |
+|                                      | root WRITE replaces its word without reading it. READs    |
+|                                      | right after VERIFY correct words before the walk reaches  |
+|                                      | them, and the walk still passes. READs of both slots      |
+|                                      | while the packet before a swap is in flight.              |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

@@ -266,6 +266,7 @@ class Engine(errors.ErrorPaths):
         self.activate_refused = False
         self.read_ue = False
         self.crc_result = 0
+        self.walk_crc = 0
 
         self.scrub_interval = 64
         # evaluations while the scrub runs, and host reads or write-backs of the
@@ -537,10 +538,9 @@ class Engine(errors.ErrorPaths):
                 return regs.SLVERR
             slot = self.slots[inactive]
             slot.verified = False
-            self.crc_result = slot.image.crc()
-            passed = self.crc_result == self.model_crc and not slot.bad_words
-            if slot.bad_words:
-                self.crc_result = 0
+            # MODEL_CRC_RESULT keeps the last walk's CRC until this walk ends
+            self.walk_crc = 0 if slot.bad_words else slot.image.crc()
+            passed = self.walk_crc == self.model_crc and not slot.bad_words
             self.verify_running = inactive
             self.verify_result = passed
             self.walk_ended_early = False
@@ -623,6 +623,7 @@ class Engine(errors.ErrorPaths):
         slot = self.slots[self.verify_running]
         if not self.walk_ended_early:
             self.verify_walk(self.verify_running, slot)
+            self.crc_result = self.walk_crc
         slot.verified = self.verify_result
         if not self.verify_result:
             self.fault(regs.F_VERIFY_FAILED, 0, self.verify_running, 0)
