@@ -240,15 +240,18 @@ built in the three configurations of the following table.
 |            |       |             | test_inj test, every test_seq test, every test_score test,   |
 |            |       |             | test_record_fields_retract_order, test_fifo_drops_exact,     |
 |            |       |             | test_retire_in_flight, test_retire_swap_in_flight, every     |
-|            |       |             | test_state test, every test_store test and every test_host   |
-|            |       |             | test but test_host_port_timing                               |
+|            |       |             | test_state test, every test_store test,                      |
+|            |       |             | test_frame_check_pairs, test_frame_last_beat_widths,         |
+|            |       |             | test_format_header_lanes, test_message_outcome_order,        |
+|            |       |             | test_frame_header_scramble, test_payload_compose_random and  |
+|            |       |             | every test_host test but test_host_port_timing               |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact,                    |
 |            |       |             | test_feature_back_to_back and test_retire_in_flight, which   |
 |            |       |             | also run in the reduced configuration                        |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 203 runs of 184 tests. full_lanes has the tree array, and with it the node and
+The list holds 209 runs of 190 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load, and the features checked on 16 lanes, in a
 shorter simulation.
@@ -1441,6 +1444,58 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | right after VERIFY correct words before the walk reaches  |
 |                                      | them, and the walk still passes. READs of both slots      |
 |                                      | while the packet before a swap is in flight.              |
++--------------------------------------+-----------------------------------------------------------+
+| test_frame_check_pairs               | Reduced configuration. Frames sent while disabled count   |
+|                                      | as DROP_NOT_READY. Every frame check fails alone,         |
+|                                      | untagged and behind a tag with all control bits set: a    |
+|                                      | runt at its bound, EtherType, version, IHL 4, 15 and 6    |
+|                                      | with options, checksum, fragments, protocols, total       |
+|                                      | lengths 43 and 1,501, UDP lengths one off and 0, and      |
+|                                      | filter misses on the address, the port and a mix of two   |
+|                                      | entries. 16 pairs of failing checks in one frame must     |
+|                                      | count under the earlier reason. Headers that must pass    |
+|                                      | include checksums that need the end-around carry, TTL 0,  |
+|                                      | the reserved flag bit and DF alone. Double and foreign    |
+|                                      | tags, total lengths at the limit and padding to 3,500     |
+|                                      | bytes follow, then every drop reason and abort cause      |
+|                                      | between committing packets at one beat per cycle.         |
++--------------------------------------+-----------------------------------------------------------+
+| test_frame_last_beat_widths          | Reduced configuration. For each last beat width from 1 to |
+|                                      | 8 bytes, tagged and untagged: an end exactly at the IPv4  |
+|                                      | total length, padding within the beat and into the next,  |
+|                                      | one byte short, 1 to 8 bytes left over and tuser on the   |
+|                                      | last beat. tuser on every beat but the last, or on the    |
+|                                      | one before it, of packets that must commit.               |
++--------------------------------------+-----------------------------------------------------------+
+| test_format_header_lanes             | Reduced configuration. A message header starts in each of |
+|                                      | the 8 byte lanes, tagged and untagged, with LENGTH values |
+|                                      | of 15, 65 and 0 and values whose low byte alone would be  |
+|                                      | legal, unknown TYPE values whose low four bits name an    |
+|                                      | enabled type, message FLAGS 0xFF and a last message one   |
+|                                      | byte past the payload. COUNT values above 255 whose low   |
+|                                      | byte matches the messages present, also in partial        |
+|                                      | duplicates.                                               |
++--------------------------------------+-----------------------------------------------------------+
+| test_message_outcome_order           | Reduced configuration. Symbol values of 16,384 or more    |
+|                                      | whose low 14 bits name valid entries, in little- and      |
+|                                      | big-endian fields. Each skip reason of section 7.5 paired |
+|                                      | with a later one, an invalid symbol entry and a partition |
+|                                      | mismatch. Frames that end 3 and 4 bytes into a skipped    |
+|                                      | message.                                                  |
++--------------------------------------+-----------------------------------------------------------+
+| test_frame_header_scramble           | Reduced configuration. 450 packets with one or two random |
+|                                      | bytes rewritten in the Ethernet, IPv4, UDP, packet or     |
+|                                      | message headers, some also cut, padded, given tuser or    |
+|                                      | left with extra bytes. 300 packets at line rate, then 150 |
+|                                      | at one beat per cycle. Counters, faults and state are     |
+|                                      | checked after each batch.                                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_payload_compose_random          | Reduced configuration. 300 random payloads with message   |
+|                                      | lengths of 16 to 64 bytes and occasional bad LENGTH,      |
+|                                      | unknown and aliased types, unknown, aliased, invalid and  |
+|                                      | foreign symbols, COUNT off by one or by 256, sequence     |
+|                                      | numbers in order, gapped and duplicated, with restarts,   |
+|                                      | tuser, cuts, padding and bursts.                          |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

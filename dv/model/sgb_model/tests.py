@@ -1305,6 +1305,7 @@ from . import error_injection_tests  # noqa: E402,F401
 from . import score_record_tests  # noqa: E402,F401
 from . import state_host_tests  # noqa: E402,F401
 from . import model_store_tests  # noqa: E402,F401
+from . import frame_format_tests  # noqa: E402,F401
 
 
 def build(name, lanes, instruments):

@@ -274,7 +274,7 @@ size. test_scrub_issue_load keeps the reduced tree array as busy as at full size
 evaluating messages of 80 per frame, and its longest scaled pass was 1,053,936 cycles (3.29
 ms, the symbol table).
 
-`make test` runs 15 unit tests and 203 top-level simulations (184 tests in three
+`make test` runs 15 unit tests and 209 top-level simulations (190 tests in three
 configurations, sixteen of them both full and reduced and three both reduced and full_lanes), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 41 deliberate test bugs,
 30 drawn at random across the units, nine chosen for modules that the draw missed and two for
 corner cases that no test reached before (Test Plan, section 6). Two of them (M06, M12) change no behaviour, which dv/mutants/equiv.sh proves and
