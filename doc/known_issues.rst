@@ -232,10 +232,13 @@ failure, so it does not fail the run.
 | K57    | make pnr checks no max slew or max capacitance. The finish   | syn/pnr_report.py reads setup and hold slack,  |
 |        | report of sgb_tree_level at revision e695031 (make pnr-unit  | router DRC violations, unrouted nets and clock |
 |        | UNIT=sgb_tree_level) shows three input buffers above the 320 | arrivals only. A slew and capacitance check    |
-|        | ps max slew limit, the worst at 345.9 ps. Those of           | has not been added.                            |
-|        | sgb_msg_framer, sgb_ingress_buffer, sgb_feature_update.rest  |                                                |
-|        | and sgb_ingress_parser at revisions e695031, 3f54223,        |                                                |
-|        | b5570a0 and 083cb68 show no slew, capacitance or fanout      |                                                |
-|        | violation. The other layouts' finish reports have not been   |                                                |
-|        | read for these checks.                                       |                                                |
+|        | ps max slew limit, the worst at 345.9 ps. That of            | has not been added.                            |
+|        | sgb_error_mgr.rest at revision b4c6fbf shows 22 cell input   |                                                |
+|        | pins above the limit, the worst at 357.8 ps, and no          |                                                |
+|        | capacitance or fanout violation. Those of sgb_msg_framer,    |                                                |
+|        | sgb_ingress_buffer, sgb_feature_update.rest and              |                                                |
+|        | sgb_ingress_parser at revisions e695031, 3f54223, b5570a0    |                                                |
+|        | and 083cb68 show no slew, capacitance or fanout violation.   |                                                |
+|        | The other layouts' finish reports have not been read for     |                                                |
+|        | these checks.                                                |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -355,7 +355,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_field_lane | 3,790 | 412.3 | 37.5 ps | 7.4 ps | 148 | 0 | 0 | 4207d82 | pass |
 | sgb_context_ring | 52,038 | 9,156.3 | -0.5 ps | 6.7 ps | 3,862 | 0 | 0 | 5f03fe3 | fails setup after two attempts with the current settings, the second by 0.5 ps on probe_i to newest_spec_o, the first by 39.5 ps on state_write_grant_i to drain_done_o, which then had no split path row; macro clocks outside the register arrivals (K52, K50) |
 | sgb_fp_mul_bf16 | 2,696 | 297.4 | 560.9 ps | 11.5 ps | 15 | 0 | 0 | 4207d82 | pass |
-| sgb_error_mgr.rest | 47,540 | 5,868.8 | 641.6 ps | 5.8 ps | 1,458 | 0 | 0 | d2faa52 | pass |
+| sgb_error_mgr.rest | 47,936 | 5,896.3 | 707.1 ps | 5.3 ps | 1,834 | 0 | 0 | b4c6fbf | pass, in 2 h 14 min on eight threads at a peak of 17.1 GB |
 | sgb_regfile | 20,848 | 2,620.8 | 965.9 ps | 4.8 ps | 4,483 | 0 | 0 | 4207d82 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_msg_framer | 23,860 | 2,826.4 | 177.7 ps | 5.8 ps | 1,953 | 0 | 0 | e695031 | pass |
 | sgb_ingress_parser | 23,531 | 2,993.8 | 72.9 ps | 4.8 ps | 1,794 | 0 | 0 | 083cb68 | pass |
