@@ -207,9 +207,11 @@ built in the three configurations of the following table.
 |            |       |             | test_err_state_row_programs, test_err_lost_version_programs, |
 |            |       |             | test_err_slot_word_after_swap, test_host_model_commands,     |
 |            |       |             | test_host_array_timing, test_seq_ring_overlap,               |
-|            |       |             | test_state_symbol_rewrite, test_store_sibling_words and      |
-|            |       |             | test_store_swap_chain_release, which also run in the reduced |
-|            |       |             | configuration                                                |
+|            |       |             | test_state_symbol_rewrite, test_store_sibling_words,         |
+|            |       |             | test_store_swap_chain_release, test_scrub_writeback_readers, |
+|            |       |             | test_scrub_lane_writebacks and                               |
+|            |       |             | test_scrub_uncorrectable_words, which also run in the        |
+|            |       |             | reduced configuration                                        |
 +------------+-------+-------------+--------------------------------------------------------------+
 | reduced    | 4     | 256         | test_basic, test_gap_snapshot,                               |
 |            |       |             | test_sink_stall_failing_packet, test_scrub_line_rate,        |
@@ -243,15 +245,20 @@ built in the three configurations of the following table.
 |            |       |             | test_state test, every test_store test,                      |
 |            |       |             | test_frame_check_pairs, test_frame_last_beat_widths,         |
 |            |       |             | test_format_header_lanes, test_message_outcome_order,        |
-|            |       |             | test_frame_header_scramble, test_payload_compose_random and  |
+|            |       |             | test_frame_header_scramble, test_payload_compose_random,     |
+|            |       |             | every test_table test but test_table_dense_evaluation,       |
+|            |       |             | test_scrub_pass_counters, test_scrub_writeback_readers,      |
+|            |       |             | test_scrub_lane_writebacks, test_scrub_uncorrectable_words,  |
+|            |       |             | test_counter_snapshot_in_packet, test_irq_sources_refire and |
 |            |       |             | every test_host test but test_host_port_timing               |
 +------------+-------+-------------+--------------------------------------------------------------+
 | full_lanes | 16    | 256         | test_scrub_full_rate, test_feature_exact,                    |
 |            |       |             | test_feature_back_to_back and test_retire_in_flight, which   |
-|            |       |             | also run in the reduced configuration                        |
+|            |       |             | also run in the reduced configuration, and                   |
+|            |       |             | test_table_dense_evaluation                                  |
 +------------+-------+-------------+--------------------------------------------------------------+
 
-The list holds 209 runs of 190 tests. full_lanes has the tree array, and with it the node and
+The list holds 224 runs of 202 tests. full_lanes has the tree array, and with it the node and
 leaf arrays, of the full configuration and the instrument arrays of the reduced one, so the
 scrub can be timed under the full evaluation load, and the features checked on 16 lanes, in a
 shorter simulation.
@@ -1496,6 +1503,100 @@ state and committed state as in section 1.2, and in addition the points in the f
 |                                      | foreign symbols, COUNT off by one or by 256, sequence     |
 |                                      | numbers in order, gapped and duplicated, with restarts,   |
 |                                      | tuser, cuts, padding and bursts.                          |
++--------------------------------------+-----------------------------------------------------------+
+| test_table_random_layouts            | Reduced configuration. The type, field and update tables  |
+|                                      | of all 16 types are redrawn at random between batches, 24 |
+|                                      | rounds: every kind, size, byte order and FRAC, offsets up |
+|                                      | to 63, overlapping fields, fields past the message end,   |
+|                                      | symbol and marker fields that fail the layout checks and  |
+|                                      | update entries that name absent fields. Every table word  |
+|                                      | is written with its undefined bits set, and some are read |
+|                                      | back. Messages of 16 to 64 bytes in tagged and untagged   |
+|                                      | frames, at line rate and in bursts, with duplicates.      |
+|                                      | State is read after every round.                          |
++--------------------------------------+-----------------------------------------------------------+
+| test_table_rewrite_between_packets   | Reduced configuration. 29 small rewrites of TYPE, FIELD,  |
+|                                      | UPDATE_OP, UPDATE_COEF and FEATURE words while idle: a    |
+|                                      | field moved, resized or re-signed, FRAC 63, the byte      |
+|                                      | order flipped, VALID 0, the symbol field moved or given   |
+|                                      | another kind, the marker moved, ENABLE, EVALUATE and      |
+|                                      | SNAPSHOT toggled and a whole layout swapped. The first    |
+|                                      | message after each rewrite has the type of the last       |
+|                                      | message before it, and each rewrite is then undone.       |
++--------------------------------------+-----------------------------------------------------------+
+| test_table_handover_sweep            | Reduced configuration. Handover points from 8 to 64       |
+|                                      | bytes, set by a 4- or 8-byte marker or by the symbol      |
+|                                      | field, with probe fields ending at the handover point and |
+|                                      | one byte after it, and messages of the handover length,   |
+|                                      | of 64 bytes and one byte short. Every type starts in      |
+|                                      | every byte lane, and frames cut after the handover point  |
+|                                      | and one byte earlier must evaluate and retract, or not    |
+|                                      | evaluate.                                                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_table_frac_sweep                | Reduced configuration. Every FRAC from 0 to 63 for signed |
+|                                      | and unsigned 4- and 8-byte fields and for symbol-kind     |
+|                                      | fields, in both byte orders, with range ends, ties and    |
+|                                      | values that carry into the next binade. Overlapping       |
+|                                      | fields show one value at several scales, and every result |
+|                                      | is read back bit for bit.                                 |
++--------------------------------------+-----------------------------------------------------------+
+| test_table_reads_under_traffic       | Reduced configuration. Frames of up to 91 messages of 16  |
+|                                      | to 24 bytes, each of another type than the one before, at |
+|                                      | line rate and at one beat per cycle, with update programs |
+|                                      | that chain EWMA, min and max words and SCRUB_INTERVAL 1.  |
+|                                      | The host makes 160 table reads back to back per round,    |
+|                                      | and writes that must get SLVERR.                          |
++--------------------------------------+-----------------------------------------------------------+
+| test_table_dense_evaluation          | full_lanes configuration. Every message evaluates, 32 to  |
+|                                      | 64 bytes back to back at line rate, with random           |
+|                                      | evaluating layouts and rank trees over copies of fields 0 |
+|                                      | to 15, so that the score follows every field value.       |
++--------------------------------------+-----------------------------------------------------------+
+| test_scrub_pass_counters             | Reduced configuration. Arrays that are not scrubbed count |
+|                                      | no pass. SCRUB_INTERVAL written 0x10000 or 0 stops every  |
+|                                      | pass counter over 20,000 cycles, reserved bits are        |
+|                                      | ignored, and the interval is changed between 64, 0xFFFF,  |
+|                                      | 1 and 0 in the middle of passes. The rise of each pass    |
+|                                      | counter is bounded by its words and the interval, and     |
+|                                      | every scrubbed array then completes two passes. 80 host   |
+|                                      | writes of filter words race the scrub write-back and must |
+|                                      | read back the new value.                                  |
++--------------------------------------+-----------------------------------------------------------+
+| test_scrub_writeback_readers         | Reduced and full configurations. Two single-bit flips in  |
+|                                      | each of FILTER, TYPE, FIELD, FEATURE, SYMBOL, THRESHOLD,  |
+|                                      | STATE, NODE and LEAF. A host reader finds one word of     |
+|                                      | each pair and the scrub at interval 1 finds the other and |
+|                                      | the UPDATE words. Each word is counted and queued exactly |
+|                                      | once with PACKET_ID 0, and a later read finds it clean.   |
++--------------------------------------+-----------------------------------------------------------+
+| test_counter_snapshot_in_packet      | Reduced configuration. Every counter reads 0 before the   |
+|                                      | first snapshot. Snapshots are taken at beat 120 of a long |
+|                                      | committing packet and of a long packet that fails on      |
+|                                      | tuser, two snapshots in a row read the same, the counters |
+|                                      | keep the last snapshot while six packets run, and a reset |
+|                                      | inside a packet returns every counter to 0.               |
++--------------------------------------+-----------------------------------------------------------+
+| test_irq_sources_refire              | Reduced configuration. All six interrupt sources pending  |
+|                                      | at once, IRQ_ENABLE walked bit by bit with its reserved   |
+|                                      | bits driving nothing, GAP and OVERFLOW cleared inside a   |
+|                                      | gapped packet whose end sets them again, and a write of 1 |
+|                                      | to every bit during initialization, which must leave      |
+|                                      | INIT_DONE set when initialization ends.                   |
++--------------------------------------+-----------------------------------------------------------+
+| test_scrub_lane_writebacks           | Reduced and full configurations. Correctable leaf words   |
+|                                      | of one scrub step in every lane are written back one lane |
+|                                      | per pass, lowest lane first, and node words of one step   |
+|                                      | in all lanes at once, with one fault per step.            |
++--------------------------------------+-----------------------------------------------------------+
+| test_scrub_uncorrectable_words       | Reduced and full configurations. The scrub finds an       |
+|                                      | uncorrectable node word of the active slot and retires it |
+|                                      | (SLOT_RETIRED with PACKET_ID 0, the RETIRED interrupt,    |
+|                                      | evaluations suppressed). After a swap the same word in    |
+|                                      | the inactive slot gives ECC_UNCORRECTED alone.            |
+|                                      | Uncorrectable SYMBOL, THRESHOLD and STATE words found by  |
+|                                      | the scrub are rewritten empty, as +inf and -inf and       |
+|                                      | poisoned, and their effect on the following traffic is    |
+|                                      | checked.                                                  |
 +--------------------------------------+-----------------------------------------------------------+
 
 2.2 Requirement checks

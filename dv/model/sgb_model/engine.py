@@ -355,7 +355,9 @@ class Engine(errors.ErrorPaths):
                 self.irq_verify_done = False
             if data & regs.IRQ_OVERFLOW:
                 self.irq_overflow = False
-            if data & regs.IRQ_INIT_DONE:
+            # INIT_DONE is set when initialization ends, so a write of 1 before then
+            # finds the bit clear and the event still sets it
+            if data & regs.IRQ_INIT_DONE and not self.initializing:
                 self.irq_init_done = False
         elif addr == regs.COMMAND_ARG:
             self.command_arg = data

@@ -277,12 +277,26 @@ class ErrorPaths:
         return value
 
     def scrub_read(self, array, key, index):
-        """The scrub reads one word; a correctable word is written back."""
+        """The scrub reads one word; a correctable word is written back. An
+        uncorrectable MAP word is rewritten as damaged, and an uncorrectable SYMBOL
+        entry, THRESHOLD pair or STATE row is rewritten as after any other reader."""
         self.hit(f"scrub_read_array_{array}")
-        if self.read_group([(array, key, index)], 0) and array == regs.ARR_MAP:
+        if not self.read_group([(array, key, index)], 0):
+            return
+        if array == regs.ARR_MAP:
             self.hit("scrub_map_damaged")
             self.write_word(array, key)
             self.map_damaged.add(key)
+        elif array == regs.ARR_SYMBOL:
+            self.write_word(array, key)
+            self.symbols[key] = (False, 0, 0)
+        elif array == regs.ARR_THRESHOLD:
+            self.write_word(array, key)
+            self.thresholds[key] = (0x7F800000, 0xFF800000)
+        elif array == regs.ARR_STATE:
+            # a poisoned row reads with the complement of its reader's epoch
+            self.write_word(array, key)
+            self.state[key] = self.stale_row(0)
 
     def verify_walk(self, slot_index, slot):
         """The walk reads every word in order, writes corrected words back and stops at

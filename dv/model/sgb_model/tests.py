@@ -1306,6 +1306,8 @@ from . import score_record_tests  # noqa: E402,F401
 from . import state_host_tests  # noqa: E402,F401
 from . import model_store_tests  # noqa: E402,F401
 from . import frame_format_tests  # noqa: E402,F401
+from . import table_conversion_tests  # noqa: E402,F401
+from . import scrub_counter_tests  # noqa: E402,F401
 
 
 def build(name, lanes, instruments):

@@ -274,8 +274,8 @@ size. test_scrub_issue_load keeps the reduced tree array as busy as at full size
 evaluating messages of 80 per frame, and its longest scaled pass was 1,053,936 cycles (3.29
 ms, the symbol table).
 
-`make test` runs 15 unit tests and 209 top-level simulations (190 tests in three
-configurations, sixteen of them both full and reduced and three both reduced and full_lanes), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 41 deliberate test bugs,
+`make test` runs 15 unit tests and 224 top-level simulations (202 tests in three
+configurations, nineteen of them both full and reduced and three both reduced and full_lanes), and `make elab` and `make lint` check the full and the reduced configuration. The mutant table in dv/mutants holds 41 deliberate test bugs,
 30 drawn at random across the units, nine chosen for modules that the draw missed and two for
 corner cases that no test reached before (Test Plan, section 6). Two of them (M06, M12) change no behaviour, which dv/mutants/equiv.sh proves and
 dv/mutants/survivors.tsv records, and one (M09) is waived (Sutherlin-GBDT Known Issues, K42).
