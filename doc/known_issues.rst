@@ -29,26 +29,23 @@ failure, so it does not fail the run.
 |        | 8dc074b on and share hold across a port from revision        | not as one make pnr run, and a layout takes 5  |
 |        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over three hours here               |
 |        | out with them at revisions 5afec35, 4207d82, e695031,        | (sgb_tree_level took 3 h 25 min on four        |
-|        | 3f54223, b5570a0 and 083cb68 (make pnr-unit, current flow    | threads). Two run side by side only when their |
-|        | settings), sgb_tree_array.rest, sgb_feature_lane,            | synthesized cells add up to under 40,000,      |
-|        | sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store,        | because a layout of about 60,000 cells takes   |
-|        | sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16,        | about 18 GB of the machine's 24.               |
-|        | sgb_regfile, sgb_msg_framer, sgb_ingress_parser and          | sgb_leaf_reduce peaked at 23.5 GB and          |
-|        | sgb_feature_update.rest pass. sgb_ingress_buffer and         | sgb_context_mgr.rest at 22.5 GB, each alone.   |
-|        | sgb_decision route every net with no violation and no        | The remaining layouts have not had the machine |
-|        | negative slack and fail only the clock arrival check (K50).  | time yet.                                      |
-|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
-|        | net with no negative slack and fails on 3 shorts at the die  |                                                |
-|        | edge pins (K51). The first attempt at sgb_feature_unit.rest, |                                                |
-|        | at revision b5570a0, stopped in the hold repair of CTS at    |                                                |
-|        | the limit of 20 % of the instances (RSZ-0060, 5,747 hold     |                                                |
-|        | buffers) and it now has a limit of 40 %. sgb_leaf_reduce,    |                                                |
-|        | sgb_context_mgr.rest, sgb_field_extractor.rest,              |                                                |
-|        | sgb_ram_1r1w, sgb_feature_tables, sgb_feature_unit.rest,     |                                                |
-|        | sgb_context_ring and sgb_error_mgr.rest have no complete     |                                                |
-|        | layout since revision 8dc074b. Their latest layouts are in   |                                                |
-|        | the README's layout table, and K47, K49, K51 and K52         |                                                |
-|        | describe their failures there.                               |                                                |
+|        | 3f54223, b5570a0, 083cb68, b4c6fbf and 5d8f0fb (make         | threads, sgb_error_mgr.rest 2 h 14 min on      |
+|        | pnr-unit, current flow settings), sgb_tree_array.rest,       | eight). Two run side by side only when their   |
+|        | sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16,       | synthesized cells add up to under 40,000,      |
+|        | sgb_model_store, sgb_feature_results, sgb_field_lane,        | because a layout of about 60,000 cells takes   |
+|        | sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer,                | about 18 GB of the machine's 24.               |
+|        | sgb_ingress_parser, sgb_feature_update.rest and              | sgb_leaf_reduce peaked at 23.5 GB and          |
+|        | sgb_error_mgr.rest pass. sgb_ingress_buffer and sgb_decision | sgb_context_mgr.rest at 22.5 GB, each alone.   |
+|        | route every net with no violation and no negative slack and  | The remaining layouts have not had the machine |
+|        | fail only the clock arrival check (K50). sgb_tree_level      | time yet.                                      |
+|        | fails (K43). sgb_eval_queue.rest routes every net with no    |                                                |
+|        | negative slack and fails on 3 shorts at the die edge pins    |                                                |
+|        | (K51). sgb_feature_unit.rest fails after two attempts (K49). |                                                |
+|        | sgb_leaf_reduce, sgb_context_mgr.rest,                       |                                                |
+|        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_feature_tables   |                                                |
+|        | and sgb_context_ring have no complete layout since revision  |                                                |
+|        | 8dc074b. Their latest layouts are in the README's layout     |                                                |
+|        | table, and K47 and K52 describe their failures there.        |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |

@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0 and 083cb68), 16 of 24 units and pieces have been laid out. Twelve pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). The other 8 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf and 5d8f0fb), 18 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). The other 6 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -326,10 +326,11 @@ The constraints changed at revision 8dc074b, which timed a unit's rst_ni (a fals
 before) and left hold across a port to the receiving side (input minimum delay 0, output
 50 ps), and again at revision 5afec35, which shares it (input 40 ps, output 10 ps), as Port delays
 and split paths gives above. The rows at revisions 5afec35, 4207d82, e695031, 3f54223,
-b5570a0 and 083cb68 were laid out with the current constraints. The RTL of their units is
-that of the current revision, and the revisions differ otherwise in the core utilization of
-sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223 on), in the
-hold buffer limit of sgb_feature_unit.rest, and in documents and tests. The older rows have the constraints before revision 8dc074b, whose hold figures
+b5570a0, 083cb68, b4c6fbf and 5d8f0fb were laid out with the current constraints. The RTL of
+their units is that of the current revision, and the revisions differ otherwise in the core
+utilization of sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223
+on), in the hold buffer limit and core utilization of sgb_feature_unit.rest, in the RTL of
+other units (sgb_decision changed at 5d8f0fb), and in documents and tests. The older rows have the constraints before revision 8dc074b, whose hold figures
 assume the earlier minimum delays and which time no recovery or removal, and they do not
 stand for the current design (Known Issues,
 K2). The following table gives the latest layout of each unit and
@@ -361,12 +362,12 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_ingress_parser | 23,531 | 2,993.8 | 72.9 ps | 4.8 ps | 1,794 | 0 | 0 | 083cb68 | pass |
 | sgb_ingress_buffer | 9,619 | 2,028.2 | 849.8 ps | 11.0 ps | 1,352 | 0 | 0 | 3f54223 | every net routed with no negative slack, at a core utilization of 20 %, with a hold buffer limit of 40 % of the instances and a hold repair target of 30 ps (the first attempt, at 40 %, stopped in macro placement with MPL-0004); macro clocks outside the register arrivals (K50) |
 | sgb_model_store | 5,105 | 583.0 | 366.6 ps | 5.3 ps | 270 | 0 | 0 | 4207d82 | pass |
-| sgb_decision | 15,747 | 3,615.8 | 920.0 ps | 0.7 ps | 1,995 | 0 | 0 | 4207d82 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
+| sgb_decision | 15,472 | 3,598.8 | 970.4 ps | 1.9 ps | 1,774 | 0 | 0 | 5d8f0fb | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
 
 The clock arrivals of the units and pieces with macros, laid out with the current settings,
 are given in the following table, earliest to latest in ps, after CTS and after detailed
 routing. The rows of sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their
-layouts at revisions e695031, 3f54223 and 4207d82, and the others from the latest layouts
+layouts at revisions e695031, 3f54223 and 5d8f0fb, and the others from the latest layouts
 with the constraints before revision 8dc074b.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
@@ -379,8 +380,8 @@ with the constraints before revision 8dc074b.
 | sgb_ingress_buffer | detailed routing | 158.1 to 181.8 | 168.1 to 175.7 | 92.3 to 111.1 | 116.7 to 123.6 |
 | sgb_context_ring | CTS | 385.8 to 437.8 | 338.3 to 396.1 | 254.8 to 299.6 | 235.6 to 284.2 |
 | sgb_context_ring | detailed routing | 293.9 to 330.4 | 240.9 to 294.6 | 174.8 to 200.1 | 147.3 to 195.6 |
-| sgb_decision | CTS | 228.7 to 271.0 | 203.7 to 264.3 | 145.3 to 178.7 | 147.7 to 203.3 |
-| sgb_decision | detailed routing | 190.4 to 221.2 | 156.7 to 200.3 | 109.9 to 130.8 | 103.3 to 141.0 |
+| sgb_decision | CTS | 232.7 to 276.3 | 197.8 to 257.7 | 147.7 to 181.1 | 141.7 to 193.4 |
+| sgb_decision | detailed routing | 192.8 to 222.7 | 156.7 to 199.3 | 111.3 to 131.0 | 104.3 to 139.8 |
 | sgb_feature_tables | CTS | 393.5 to 451.4 | 363.3 to 435.0 | 261.1 to 308.2 | 254.6 to 312.6 |
 | sgb_feature_tables | detailed routing | 283.4 to 329.0 | 253.1 to 292.9 | 167.3 to 198.3 | 157.9 to 191.4 |
 | sgb_leaf_reduce | CTS | 635.9 to 902.5 | 583.4 to 770.4 | 442.0 to 668.6 | 421.8 to 590.1 |
