@@ -2596,20 +2596,21 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone, merged the data of 183
-simulations: the 168 top-level runs and the 15 unit tests, all of which passed. It measured
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone at revision 49bcc40, merged
+the data of 224 simulations: the 209 top-level runs of that revision and the 15 unit tests,
+all of which passed. It measured
 the figures in the following table, and its report passed.
 
 +-----------------------------------+------------+--------+---------+
 | Measure                           | Points hit | Points | Result  |
 +===================================+============+========+=========+
-| Line points                       |        923 |    924 |  99.9%  |
+| Line points                       |        927 |    928 |  99.9%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points                     |      1,459 |  1,468 |  99.4%  |
+| Branch points                     |      1,465 |  1,474 |  99.4%  |
 +-----------------------------------+------------+--------+---------+
-| Line points before exclusions     |        941 |    958 |  98.2%  |
+| Line points before exclusions     |        945 |    962 |  98.2%  |
 +-----------------------------------+------------+--------+---------+
-| Branch points before exclusions   |      1,472 |  1,484 |  99.2%  |
+| Branch points before exclusions   |      1,478 |  1,490 |  99.2%  |
 +-----------------------------------+------------+--------+---------+
 | Cover points of sections 3.1, 3.2 |        164 |    164 | all hit |
 | and the RTL goals of section 3.3  |            |        |         |
@@ -2620,8 +2621,9 @@ which the two optional ones were not hit. Of the RTL goals, write_back_waits was
 (the parser unit test and test_edge_filter_writes_meet), declare_queued 5 times (the framer
 unit test), token_waits_for_credit 205 times (the tree_lane unit test), c_type_write_before_scrub
 4 times, c_field_write_meets_write_back 2 times (both the extractor unit test) and
-feature_write_before_scrub 3 times (the feature unit test). The run took 54 minutes on an
-8-core machine with four jobs, beside a layout of eight threads.
+feature_write_before_scrub 3 times (the feature unit test). The run took 68 minutes on an
+8-core machine with four jobs, beside a layout of eight threads and other simulations. The
+15 top-level runs added after revision 49bcc40 were run without coverage and passed.
 
 4. Limits
 =========
