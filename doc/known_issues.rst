@@ -239,3 +239,14 @@ failure, so it does not fail the run.
 |        | The other layouts' finish reports have not been read for     |                                                |
 |        | these checks.                                                |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
+| K58    | The reference model counts and queues only the first         | The model stops at the first word, which is    |
+|        | uncorrectable node or leaf word on one evaluation's path,    | enough to suppress the evaluation and affect   |
+|        | while the Interface Specification (section 14.5) counts      | the slot. A rule for the order of the other    |
+|        | every word read. No test places two uncorrectable words on   | words was not written.                         |
+|        | one path, so the two have not been compared.                 |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K59    | The Interface Specification does not say which MODEL_CRC     | Software writes MODEL_CRC before VERIFY. The   |
+|        | value a running verify walk compares with when MODEL_CRC is  | RTL behaviour has not been read or measured    |
+|        | written during the walk, and section 16 has no row for it.   | for this case.                                 |
+|        | No test writes MODEL_CRC during a walk.                      |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
