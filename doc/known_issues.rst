@@ -209,9 +209,14 @@ failure, so it does not fail the run.
 |        | speculative version (850.5 ps placed, 647 ps in synthesis)   | skew (K50). Neither side has time to give, so  |
 |        | to the cut port newest_spec_o. The first attempt, at         | a register on this path or macro clocks        |
 |        | 07ed53c, missed by 39.5 ps from state_write_grant_i to       | balanced with the registers would close it.    |
-|        | drain_done_o, which had no split path row then. The macro    | Neither was made.                              |
-|        | clock pins lie outside the register clock arrivals after CTS |                                                |
-|        | and after detailed routing (K50).                            |                                                |
+|        | drain_done_o, which had no split path row then. A layout     | Neither was made.                              |
+|        | with the current constraints, at revision 5d8f0fb on eight   |                                                |
+|        | threads, placed 4,568 hold buffers and had a setup slack of  |                                                |
+|        | -17.2 ps at WC on the same path after global routing (47,719 |                                                |
+|        | cells). It was stopped in the first iteration of detailed    |                                                |
+|        | routing for lack of session time, so it is not counted as an |                                                |
+|        | attempt. The macro clock pins lie outside the register clock |                                                |
+|        | arrivals after CTS and after detailed routing (K50).         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K54    | The MAC model of the testbench spaces frames by 24 byte      | The figures of section 17 hold at the          |
 |        | times besides the delivered bytes, while the frames carry no | specified rate by the arithmetic of the issue  |
