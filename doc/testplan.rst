@@ -2381,6 +2381,12 @@ Each cover point must be hit by at least one test of the list.
 | scrub_read_array_3                   | a scrub read of a FIELD word that the    | test_err_inject_writeback        |
 |                                      | model follows                            |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
+| scrub_read_array_0, 2, 4, 5, 7, 8,   | a scrub read that the model follows of a | test_scrub_writeback_readers,    |
+| 10, 11, 12,                          | FILTER, TYPE, SYMBOL, STATE, UPDATE,     | test_scrub_lane_writebacks,      |
+| scrub_retires_active_slot            | FEATURE, NODE, LEAF and THRESHOLD word,  | test_scrub_uncorrectable_words   |
+|                                      | and an uncorrectable node word of the    |                                  |
+|                                      | active slot found by the scrub           |                                  |
++--------------------------------------+------------------------------------------+----------------------------------+
 | abort_corrupt_table_gap,             | a table-corrupt abort declares a gap, in | test_err_program_tables          |
 | abort_corrupt_table_gapped           | an ordinary and in a gapped packet       |                                  |
 +--------------------------------------+------------------------------------------+----------------------------------+
@@ -2596,10 +2602,11 @@ rows fall into the groups in the following table.
 3.4 Coverage results
 --------------------
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone at revision 49bcc40, merged
-the data of 224 simulations: the 209 top-level runs of that revision and the 15 unit tests,
-all of which passed. It measured
-the figures in the following table, and its report passed.
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone at revision 6f4b671, merged
+the data of 239 simulations: the 224 top-level runs and the 15 unit tests, all of which
+passed. It measured the figures in the following table. Its report failed on ten model cover
+points that were hit but missing from the list, which the next revision adds, and the report
+of that revision over the same data passed.
 
 +-----------------------------------+------------+--------+---------+
 | Measure                           | Points hit | Points | Result  |
@@ -2612,18 +2619,17 @@ the figures in the following table, and its report passed.
 +-----------------------------------+------------+--------+---------+
 | Branch points before exclusions   |      1,478 |  1,490 |  99.2%  |
 +-----------------------------------+------------+--------+---------+
-| Cover points of sections 3.1, 3.2 |        164 |    164 | all hit |
+| Cover points of sections 3.1, 3.2 |        174 |    174 | all hit |
 | and the RTL goals of section 3.3  |            |        |         |
 +-----------------------------------+------------+--------+---------+
 
-The 10 points not hit are listed in holes.txt. The list of cover points holds 166 points, of
+The 10 points not hit are listed in holes.txt. The list of cover points holds 176 points, of
 which the two optional ones were not hit. Of the RTL goals, write_back_waits was hit 7 times
 (the parser unit test and test_edge_filter_writes_meet), declare_queued 5 times (the framer
 unit test), token_waits_for_credit 205 times (the tree_lane unit test), c_type_write_before_scrub
 4 times, c_field_write_meets_write_back 2 times (both the extractor unit test) and
-feature_write_before_scrub 3 times (the feature unit test). The run took 68 minutes on an
-8-core machine with four jobs, beside a layout of eight threads and other simulations. The
-15 top-level runs added after revision 49bcc40 were run without coverage and passed.
+feature_write_before_scrub 3 times (the feature unit test). The run took 74 minutes on an
+8-core machine with four jobs, beside a layout of eight threads.
 
 4. Limits
 =========
