@@ -1154,7 +1154,8 @@ The model commands are written to MODEL_CMD. Their effects are given in the foll
 A read of the active slot waits for free cycles of its banks, which can take a few hundred
 cycles at line rate (section 14.2). A verify walk ends with VERIFY_DONE = 1, sets IRQ_STATUS.VERIFY_DONE and
 writes the CRC it computed to MODEL_CRC_RESULT. VERIFY_PASS and VERIFIED are set when the CRC
-matches MODEL_CRC. A walk that finds an uncorrectable word, or that a write to the slot cancels,
+matches MODEL_CRC as it stands when the walk ends, so a write of MODEL_CRC during the walk
+applies to it. A walk that finds an uncorrectable word, or that a write to the slot cancels,
 ends at once with VERIFY_DONE = 1, VERIFY_PASS = 0 and MODEL_CRC_RESULT = 0. A failed verify
 queues the fault VERIFY_FAILED.
 

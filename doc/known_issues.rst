@@ -250,8 +250,3 @@ failure, so it does not fail the run.
 |        | every word read. No test places two uncorrectable words on   | words was not written.                         |
 |        | one path, so the two have not been compared.                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K59    | The Interface Specification does not say which MODEL_CRC     | Software writes MODEL_CRC before VERIFY. The   |
-|        | value a running verify walk compares with when MODEL_CRC is  | RTL behaviour has not been read or measured    |
-|        | written during the walk, and section 16 has no row for it.   | for this case.                                 |
-|        | No test writes MODEL_CRC during a walk.                      |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
