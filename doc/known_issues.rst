@@ -29,23 +29,24 @@ failure, so it does not fail the run.
 |        | 8dc074b on and share hold across a port from revision        | not as one make pnr run, and a layout takes 5  |
 |        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over three hours here               |
 |        | out with them at revisions 5afec35, 4207d82, e695031,        | (sgb_tree_level took 3 h 25 min on four        |
-|        | 3f54223, b5570a0, 083cb68, b4c6fbf and 5d8f0fb (make         | threads, sgb_error_mgr.rest 2 h 14 min on      |
-|        | pnr-unit, current flow settings), sgb_tree_array.rest,       | eight). Two run side by side only when their   |
+|        | 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5      | threads, sgb_error_mgr.rest 2 h 14 min on      |
+|        | (make pnr-unit, current flow settings), sgb_tree_array.rest, | eight). Two run side by side only when their   |
 |        | sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16,       | synthesized cells add up to under 40,000,      |
 |        | sgb_model_store, sgb_feature_results, sgb_field_lane,        | because a layout of about 60,000 cells takes   |
 |        | sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer,                | about 18 GB of the machine's 24.               |
 |        | sgb_ingress_parser, sgb_feature_update.rest and              | sgb_leaf_reduce peaked at 23.5 GB and          |
-|        | sgb_error_mgr.rest pass. sgb_ingress_buffer and sgb_decision | sgb_context_mgr.rest at 22.5 GB, each alone.   |
-|        | route every net with no violation and no negative slack and  | The remaining layouts have not had the machine |
-|        | fail only the clock arrival check (K50). sgb_tree_level      | time yet.                                      |
-|        | fails (K43). sgb_eval_queue.rest routes every net with no    |                                                |
-|        | negative slack and fails on 3 shorts at the die edge pins    |                                                |
-|        | (K51). sgb_feature_unit.rest fails after two attempts (K49). |                                                |
-|        | sgb_leaf_reduce, sgb_context_mgr.rest,                       |                                                |
-|        | sgb_field_extractor.rest, sgb_ram_1r1w, sgb_feature_tables   |                                                |
-|        | and sgb_context_ring have no complete layout since revision  |                                                |
-|        | 8dc074b. Their latest layouts are in the README's layout     |                                                |
-|        | table, and K47 and K52 describe their failures there.        |                                                |
+|        | sgb_error_mgr.rest pass. sgb_ingress_buffer, sgb_decision    | sgb_context_mgr.rest at 22.5 GB, each alone.   |
+|        | and sgb_context_ring route every net with no violation and   | The remaining layouts have not had the machine |
+|        | no negative slack and fail only the clock arrival check      | time yet.                                      |
+|        | (K50). sgb_tree_level fails (K43). sgb_eval_queue.rest       |                                                |
+|        | routes every net with no negative slack and fails on 3       |                                                |
+|        | shorts at the die edge pins (K51). sgb_feature_unit.rest     |                                                |
+|        | fails after two attempts (K49). sgb_leaf_reduce,             |                                                |
+|        | sgb_context_mgr.rest, sgb_field_extractor.rest, sgb_ram_1r1w |                                                |
+|        | and sgb_feature_tables have no complete layout since         |                                                |
+|        | revision 8dc074b. Their latest layouts are in the README's   |                                                |
+|        | layout table, and K47 describes the failure of               |                                                |
+|        | sgb_context_mgr.rest there.                                  |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -197,26 +198,6 @@ failure, so it does not fail the run.
 |        | same way, and sgb_tree_level (K43) ended at revision e695031 |                                                |
 |        | with 3 shorts on M7 at the die edge and a spacing violation  |                                                |
 |        | beside a macro.                                              |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K52    | sgb_context_ring fails setup after two attempts with the     | The split path from probe through newest_spec  |
-|        | current flow settings (make pnr-unit UNIT=sgb_context_ring). | to the write data of the manager's map RAM     |
-|        | The second, at revision 5f03fe3 on eight threads, routed     | does not fit one period at placed delays. On   |
-|        | every net with 0 DRC violations and hold slack 6.7 ps at BC  | the routed manager piece (revision 6f558cc,    |
-|        | and missed setup by 0.5 ps at WC on one endpoint, with       | same newest_spec row) OpenSTA gives its part   |
-|        | 52,038 cells, 9,156.3 um2, 43.8 % utilization, 3,862 hold    | -6.2 ps, including 47.5 ps of macro clock skew |
-|        | buffers, 29 minutes and 16.8 GB. Its worst path runs from    | and six hold buffers (about 210 ps) that the   |
-|        | the cut port probe_i through the search for the newest       | hold repair placed on the path because of that |
-|        | speculative version (850.5 ps placed, 647 ps in synthesis)   | skew (K50). Neither side has time to give, so  |
-|        | to the cut port newest_spec_o. The first attempt, at         | a register on this path or macro clocks        |
-|        | 07ed53c, missed by 39.5 ps from state_write_grant_i to       | balanced with the registers would close it.    |
-|        | drain_done_o, which had no split path row then. A layout     | Neither was made.                              |
-|        | with the current constraints, at revision 5d8f0fb on eight   |                                                |
-|        | threads, placed 4,568 hold buffers and had a setup slack of  |                                                |
-|        | -17.2 ps at WC on the same path after global routing (47,719 |                                                |
-|        | cells). It was stopped in the first iteration of detailed    |                                                |
-|        | routing for lack of session time, so it is not counted as an |                                                |
-|        | attempt. The macro clock pins lie outside the register clock |                                                |
-|        | arrivals after CTS and after detailed routing (K50).         |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K54    | The MAC model of the testbench spaces frames by 24 byte      | The figures of section 17 hold at the          |
 |        | times besides the delivered bytes, while the frames carry no | specified rate by the arithmetic of the issue  |

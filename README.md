@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf and 5d8f0fb), 18 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer and sgb_decision route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). The other 6 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5), 19 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision and sgb_context_ring route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). The other 5 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -326,7 +326,7 @@ The constraints changed at revision 8dc074b, which timed a unit's rst_ni (a fals
 before) and left hold across a port to the receiving side (input minimum delay 0, output
 50 ps), and again at revision 5afec35, which shares it (input 40 ps, output 10 ps), as Port delays
 and split paths gives above. The rows at revisions 5afec35, 4207d82, e695031, 3f54223,
-b5570a0, 083cb68, b4c6fbf and 5d8f0fb were laid out with the current constraints. The RTL of
+b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5 were laid out with the current constraints. The RTL of
 their units is that of the current revision, and the revisions differ otherwise in the core
 utilization of sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223
 on), in the hold buffer limit and core utilization of sgb_feature_unit.rest, in the RTL of
@@ -354,7 +354,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
 | sgb_feature_unit.rest | 37,032 after global routing | | 0.4 ps after global routing | 10.1 ps after global routing | 9,377 | 120 when stopped | | b4c6fbf | fails after two attempts with the current constraints: the first, at b5570a0, stopped in the hold repair of CTS at the limit of 20 % of the instances, and the second, at 30 % utilization, was stopped in the 14th detailed routing iteration with 120 violations at the die edge pins; the best figure, at 6f558cc with the constraints before revision 8dc074b, is one short left at the die edge pins (K49) |
 | sgb_field_lane | 3,790 | 412.3 | 37.5 ps | 7.4 ps | 148 | 0 | 0 | 4207d82 | pass |
-| sgb_context_ring | 52,038 | 9,156.3 | -0.5 ps | 6.7 ps | 3,862 | 0 | 0 | 5f03fe3 | fails setup after two attempts with the current settings, the second by 0.5 ps on probe_i to newest_spec_o, the first by 39.5 ps on state_write_grant_i to drain_done_o, which then had no split path row; macro clocks outside the register arrivals (K52, K50) |
+| sgb_context_ring | 52,794 | 9,212.1 | 0.3 ps | 3.3 ps | 4,568 | 0 | 0 | ae65ff5 | every net routed with no negative slack, in 62 minutes on eight threads at a peak of 17.0 GB; the two attempts with the constraints before revision 8dc074b failed setup by 0.5 ps and 39.5 ps; macro clocks outside the register arrivals (K50) |
 | sgb_fp_mul_bf16 | 2,696 | 297.4 | 560.9 ps | 11.5 ps | 15 | 0 | 0 | 4207d82 | pass |
 | sgb_error_mgr.rest | 47,936 | 5,896.3 | 707.1 ps | 5.3 ps | 1,834 | 0 | 0 | b4c6fbf | pass, in 2 h 14 min on eight threads at a peak of 17.1 GB |
 | sgb_regfile | 20,848 | 2,620.8 | 965.9 ps | 4.8 ps | 4,483 | 0 | 0 | 4207d82 | pass, with a hold buffer limit of 40 % of the instances |
@@ -366,8 +366,8 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 
 The clock arrivals of the units and pieces with macros, laid out with the current settings,
 are given in the following table, earliest to latest in ps, after CTS and after detailed
-routing. The rows of sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their
-layouts at revisions e695031, 3f54223 and 5d8f0fb, and the others from the latest layouts
+routing. The rows of sgb_tree_level, sgb_ingress_buffer, sgb_decision and sgb_context_ring come
+from their layouts at revisions e695031, 3f54223, 5d8f0fb and ae65ff5, and the others from the latest layouts
 with the constraints before revision 8dc074b.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
@@ -378,8 +378,8 @@ with the constraints before revision 8dc074b.
 | sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
 | sgb_ingress_buffer | CTS | 204.5 to 240.6 | 193.6 to 203.2 | 132.9 to 164.8 | 141.2 to 149.5 |
 | sgb_ingress_buffer | detailed routing | 158.1 to 181.8 | 168.1 to 175.7 | 92.3 to 111.1 | 116.7 to 123.6 |
-| sgb_context_ring | CTS | 385.8 to 437.8 | 338.3 to 396.1 | 254.8 to 299.6 | 235.6 to 284.2 |
-| sgb_context_ring | detailed routing | 293.9 to 330.4 | 240.9 to 294.6 | 174.8 to 200.1 | 147.3 to 195.6 |
+| sgb_context_ring | CTS | 391.1 to 441.1 | 338.3 to 396.1 | 259.0 to 300.6 | 235.6 to 284.2 |
+| sgb_context_ring | detailed routing | 291.9 to 326.9 | 236.8 to 291.1 | 174.2 to 197.6 | 143.7 to 192.8 |
 | sgb_decision | CTS | 232.7 to 276.3 | 197.8 to 257.7 | 147.7 to 181.1 | 141.7 to 193.4 |
 | sgb_decision | detailed routing | 192.8 to 222.7 | 156.7 to 199.3 | 111.3 to 131.0 | 104.3 to 139.8 |
 | sgb_feature_tables | CTS | 393.5 to 451.4 | 363.3 to 435.0 | 261.1 to 308.2 | 254.6 to 312.6 |
