@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5), 19 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision and sgb_context_ring route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). The other 5 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5), 20 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision, sgb_context_ring and sgb_field_extractor.rest route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). The other 4 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -344,7 +344,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50); the state_write_ctx row has since been set from the routed layouts and the piece has not been laid out with it |
 | sgb_feature_lane | 9,835 | 968.5 | 230.6 ps | 5.9 ps | 160 | 0 | 0 | 5afec35 | pass |
 | sgb_fp_fma_bf16 | 5,963 | 665.8 | 112.7 ps | 8.4 ps | 166 | 0 | 0 | 4207d82 | pass |
-| sgb_field_extractor.rest | 48,308 | 6,488.2 | 18.5 ps | 3.4 ps | 4,261 | 0 | 0 | 1e471a3 | every net routed with no negative slack; macro clocks outside the register arrivals (K50) |
+| sgb_field_extractor.rest | 48,694 | 6,512.7 | 17.3 ps | 7.1 ps | 4,628 | 0 | 0 | ae65ff5 | every net routed with no negative slack, in 38 minutes on eight threads at a peak of 15.6 GB; macro clocks outside the register arrivals (K50) |
 | sgb_eval_queue.rest | 39,114 | 4,834.0 | 113.8 ps | 9.2 ps | 824 | 3 | 0 | 4207d82 | fails on 3 shorts at the die edge pins after 40 detailed routing iterations, on eight threads in 104 minutes; with the minimum delays of revision 8dc074b it stopped twice before detailed routing on its hold buffers, and with the constraints before that revision it failed twice on shorts at the die edge pins (K51) |
 | sgb_tree_array.rest | 41,183 | 5,045.2 | 59.1 ps | 3.5 ps | 9,230 | 0 | 0 | 5afec35 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_tree_lane.rest | 5,975 | 571.3 | 49.3 ps | 10.3 ps | 152 | 0 | 0 | 4207d82 | pass |
@@ -366,8 +366,9 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 
 The clock arrivals of the units and pieces with macros, laid out with the current settings,
 are given in the following table, earliest to latest in ps, after CTS and after detailed
-routing. The rows of sgb_tree_level, sgb_ingress_buffer, sgb_decision and sgb_context_ring come
-from their layouts at revisions e695031, 3f54223, 5d8f0fb and ae65ff5, and the others from the latest layouts
+routing. The rows of sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their layouts at
+revisions e695031, 3f54223 and 5d8f0fb, those of sgb_context_ring and
+sgb_field_extractor.rest from their layouts at revision ae65ff5, and the others from the latest layouts
 with the constraints before revision 8dc074b.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
@@ -386,8 +387,8 @@ with the constraints before revision 8dc074b.
 | sgb_feature_tables | detailed routing | 283.4 to 329.0 | 253.1 to 292.9 | 167.3 to 198.3 | 157.9 to 191.4 |
 | sgb_leaf_reduce | CTS | 635.9 to 902.5 | 583.4 to 770.4 | 442.0 to 668.6 | 421.8 to 590.1 |
 | sgb_leaf_reduce | detailed routing | 398.4 to 529.8 | 321.4 to 439.4 | 242.3 to 341.9 | 207.3 to 304.8 |
-| sgb_field_extractor.rest | CTS | 328.4 to 377.7 | 292.1 to 345.5 | 219.4 to 257.3 | 206.7 to 246.3 |
-| sgb_field_extractor.rest | detailed routing | 245.4 to 279.5 | 197.1 to 234.6 | 146.0 to 167.7 | 119.2 to 149.7 |
+| sgb_field_extractor.rest | CTS | 330.1 to 381.3 | 292.1 to 345.5 | 220.7 to 259.4 | 206.7 to 246.3 |
+| sgb_field_extractor.rest | detailed routing | 245.9 to 282.9 | 194.3 to 232.6 | 145.5 to 170.2 | 116.9 to 149.6 |
 
 The stock options of clock_tree_synthesis did not put the macros inside the register
 arrivals of any of them (Known Issues, K50); sgb_ingress_buffer misses by at most 12.4 ps (BC,
