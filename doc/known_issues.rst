@@ -35,18 +35,17 @@ failure, so it does not fail the run.
 |        | sgb_model_store, sgb_feature_results, sgb_field_lane,        | because a layout of about 60,000 cells takes   |
 |        | sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer,                | about 18 GB of the machine's 24.               |
 |        | sgb_ingress_parser, sgb_feature_update.rest and              | sgb_leaf_reduce peaked at 23.5 GB and          |
-|        | sgb_error_mgr.rest pass. sgb_ingress_buffer, sgb_decision,   | sgb_context_mgr.rest at 22.5 GB, each alone.   |
-|        | sgb_context_ring and sgb_field_extractor.rest route every    | The remaining layouts have not had the machine |
-|        | net with no violation and no negative slack and fail only    | time yet.                                      |
-|        | the clock arrival check (K50). sgb_tree_level fails (K43).   |                                                |
-|        | sgb_eval_queue.rest routes every net with no negative slack  |                                                |
-|        | and fails on 3 shorts at the die edge pins (K51).            |                                                |
-|        | sgb_feature_unit.rest fails after two attempts (K49).        |                                                |
-|        | sgb_leaf_reduce, sgb_context_mgr.rest, sgb_ram_1r1w and      |                                                |
-|        | sgb_feature_tables have no complete layout since revision    |                                                |
-|        | 8dc074b. Their latest layouts are in the README's layout     |                                                |
-|        | table, and K47 describes the failure of sgb_context_mgr.rest |                                                |
-|        | there.                                                       |                                                |
+|        | sgb_error_mgr.rest pass. sgb_ingress_buffer, sgb_decision,   | sgb_context_mgr.rest at 22.5 GB, each alone,   |
+|        | sgb_context_ring, sgb_field_extractor.rest and               | and sgb_feature_tables at 21.4 GB. The         |
+|        | sgb_feature_tables route every net with no violation and no  | remaining layouts have not had the machine     |
+|        | negative slack and fail only the clock arrival check (K50).  | time yet.                                      |
+|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
+|        | net with no negative slack and fails on 3 shorts at the die  |                                                |
+|        | edge pins (K51). sgb_feature_unit.rest fails after two       |                                                |
+|        | attempts (K49). sgb_leaf_reduce, sgb_context_mgr.rest and    |                                                |
+|        | sgb_ram_1r1w have no complete layout since revision 8dc074b. |                                                |
+|        | Their latest layouts are in the README's layout table, and   |                                                |
+|        | K47 describes the failure of sgb_context_mgr.rest there.     |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -222,9 +221,10 @@ failure, so it does not fail the run.
 |        | sgb_field_extractor.rest at revision ae65ff5 shows 4 cell    |                                                |
 |        | input pins in its field tables above the limit, the worst at |                                                |
 |        | 322.0 ps, and no capacitance or fanout violation. Those of   |                                                |
-|        | sgb_msg_framer, sgb_ingress_buffer, sgb_feature_update.rest, |                                                |
-|        | sgb_ingress_parser and sgb_context_ring at revisions         |                                                |
-|        | e695031, 3f54223, b5570a0, 083cb68 and ae65ff5 show no slew, |                                                |
+|        | sgb_msg_framer, sgb_ingress_buffer, sgb_feature_update.rest  |                                                |
+|        | and sgb_ingress_parser at revisions e695031, 3f54223,        |                                                |
+|        | b5570a0 and 083cb68, and of sgb_context_ring and             |                                                |
+|        | sgb_feature_tables at revision ae65ff5, show no slew,        |                                                |
 |        | capacitance or fanout violation. The other layouts' finish   |                                                |
 |        | reports have not been read for these checks.                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5), 20 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision, sgb_context_ring and sgb_field_extractor.rest route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). The other 4 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5), 21 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision, sgb_context_ring, sgb_field_extractor.rest and sgb_feature_tables route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). The other 3 have only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -349,7 +349,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_tree_array.rest | 41,183 | 5,045.2 | 59.1 ps | 3.5 ps | 9,230 | 0 | 0 | 5afec35 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_tree_lane.rest | 5,975 | 571.3 | 49.3 ps | 10.3 ps | 152 | 0 | 0 | 4207d82 | pass |
 | sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass |
-| sgb_feature_tables | 58,177 | 8,164.8 | 59.4 ps | 6.4 ps | 2,068 | 0 | 0 | 0f73d51 | every net routed with no negative slack, at the second attempt, with a core utilization of 30 %; the first stopped in macro placement (MPL-0040) at 40 %; macro clocks outside the register arrivals (K50) |
+| sgb_feature_tables | 58,308 | 8,176.4 | 26.5 ps | 7.7 ps | 2,174 | 0 | 0 | ae65ff5 | every net routed with no negative slack, with a core utilization of 30 %, in 47 minutes on eight threads at a peak of 21.4 GB; macro clocks outside the register arrivals (K50) |
 | sgb_feature_update.rest | 34,007 | 3,707.9 | 17.8 ps | 7.6 ps | 1,976 | 0 | 0 | b5570a0 | pass |
 | sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
 | sgb_feature_unit.rest | 37,032 after global routing | | 0.4 ps after global routing | 10.1 ps after global routing | 9,377 | 120 when stopped | | b4c6fbf | fails after two attempts with the current constraints: the first, at b5570a0, stopped in the hold repair of CTS at the limit of 20 % of the instances, and the second, at 30 % utilization, was stopped in the 14th detailed routing iteration with 120 violations at the die edge pins; the best figure, at 6f558cc with the constraints before revision 8dc074b, is one short left at the die edge pins (K49) |
@@ -367,8 +367,8 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 The clock arrivals of the units and pieces with macros, laid out with the current settings,
 are given in the following table, earliest to latest in ps, after CTS and after detailed
 routing. The rows of sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their layouts at
-revisions e695031, 3f54223 and 5d8f0fb, those of sgb_context_ring and
-sgb_field_extractor.rest from their layouts at revision ae65ff5, and the others from the latest layouts
+revisions e695031, 3f54223 and 5d8f0fb, those of sgb_context_ring,
+sgb_field_extractor.rest and sgb_feature_tables from their layouts at revision ae65ff5, and the others from the latest layouts
 with the constraints before revision 8dc074b.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
@@ -383,8 +383,8 @@ with the constraints before revision 8dc074b.
 | sgb_context_ring | detailed routing | 291.9 to 326.9 | 236.8 to 291.1 | 174.2 to 197.6 | 143.7 to 192.8 |
 | sgb_decision | CTS | 232.7 to 276.3 | 197.8 to 257.7 | 147.7 to 181.1 | 141.7 to 193.4 |
 | sgb_decision | detailed routing | 192.8 to 222.7 | 156.7 to 199.3 | 111.3 to 131.0 | 104.3 to 139.8 |
-| sgb_feature_tables | CTS | 393.5 to 451.4 | 363.3 to 435.0 | 261.1 to 308.2 | 254.6 to 312.6 |
-| sgb_feature_tables | detailed routing | 283.4 to 329.0 | 253.1 to 292.9 | 167.3 to 198.3 | 157.9 to 191.4 |
+| sgb_feature_tables | CTS | 397.6 to 456.5 | 363.6 to 435.3 | 263.1 to 316.0 | 254.9 to 312.9 |
+| sgb_feature_tables | detailed routing | 291.9 to 338.0 | 255.3 to 298.9 | 172.7 to 203.9 | 159.8 to 195.8 |
 | sgb_leaf_reduce | CTS | 635.9 to 902.5 | 583.4 to 770.4 | 442.0 to 668.6 | 421.8 to 590.1 |
 | sgb_leaf_reduce | detailed routing | 398.4 to 529.8 | 321.4 to 439.4 | 242.3 to 341.9 | 207.3 to 304.8 |
 | sgb_field_extractor.rest | CTS | 330.1 to 381.3 | 292.1 to 345.5 | 220.7 to 259.4 | 206.7 to 246.3 |
