@@ -150,14 +150,16 @@ routing_adjustment_sgb_tree_array.rest := 0.10
 # uncertainty. Most of sgb_regfile's registers are such counter and snapshot words
 # (1,280 snapshot and 768 counter bits), and each loop takes hold buffers.
 hold_percent_sgb_regfile := 40
-# sgb_ingress_buffer, sgb_tree_array.rest, sgb_eval_queue.rest and sgb_feature_unit.rest
-# load wide registers straight from their input ports (the queue RAM write data, the
-# feature vector registers, the queue head and token entries, the evaluation output
-# register), and every such bit takes hold buffers, so they are allowed 40 %.
+# sgb_ingress_buffer, sgb_tree_array.rest, sgb_eval_queue.rest, sgb_feature_unit.rest and
+# sgb_ram_1r1w load wide registers straight from their input ports (the queue RAM write
+# data, the feature vector registers, the queue head and token entries, the evaluation
+# output register, the words of the RAM), and every such bit takes hold buffers, so they
+# are allowed 40 %.
 hold_percent_sgb_ingress_buffer := 40
 hold_percent_sgb_tree_array.rest := 40
 hold_percent_sgb_eval_queue.rest := 40
 hold_percent_sgb_feature_unit.rest := 40
+hold_percent_sgb_ram_1r1w := 40
 
 # A unit whose hold slack at BC fell below zero in detailed routing with the repair
 # target HOLD_SLACK_MARGIN of syn/config.mk takes a larger target of its own

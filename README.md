@@ -299,7 +299,7 @@ a hold repair target (HOLD_SLACK_MARGIN) of 10 ps. Detailed routing stops after 
 revision 1b4b217 on. The layouts from revision 6f558cc on that routed without violations did
 so within ten iterations, so for them the limit changes nothing; the iteration counts of the
 two earlier passes with the current settings, sgb_regfile and sgb_tree_array.rest, were not
-kept. Seven units and pieces take settings of their own from the Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
+kept. Eight units and pieces take settings of their own from the Makefile: sgb_tree_level and sgb_tree_array.rest a global routing derate of 5 % and 10 %
 instead of 25 %, because with a pin on every track their global routing overflowed beside
 the pins of the feature vectors;
 sgb_feature_tables a core utilization of 30 %, because at 40 % the macro placer found no
@@ -312,12 +312,13 @@ instances instead of 20 %, because most of its registers are counter and snapsho
 an enable, which the cell library builds as a mux from the register's own output, and that
 loop is shorter than the 50 ps hold uncertainty; sgb_ingress_buffer a hold repair target of
 30 ps, because 20 ps left -2.3 ps at BC after detailed routing; and sgb_ingress_buffer,
-sgb_tree_array.rest, sgb_eval_queue.rest and sgb_feature_unit.rest a hold buffer limit of
-40 %, because they load wide registers straight from their input ports and each such bit
-takes hold buffers. The CTS
+sgb_tree_array.rest, sgb_eval_queue.rest, sgb_feature_unit.rest and sgb_ram_1r1w a hold
+buffer limit of 40 %, because they load wide registers straight from their input ports and
+each such bit takes hold buffers. The CTS
 repair of sgb_tree_array.rest placed 9,192 hold buffers, 29 % of its instances, that of
 sgb_feature_unit.rest stopped at the limit of 20 % with 5,747 at revision b5570a0 (RSZ-0060)
-and placed 9,376 with the limit of 40 % at revision b4c6fbf, and the other two keep the limit that they needed with the minimum delays of revision 8dc074b.
+and placed 9,376 with the limit of 40 % at revision b4c6fbf, that of sgb_ram_1r1w stopped
+at the limit of 20 % with 9,757 at revision ae65ff5 (RSZ-0060), and the other two keep the limit that they needed with the minimum delays of revision 8dc074b.
 
 These settings hold from revision 8f1cfe1 on. The earlier settings placed the pins on M4 and
 M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 ps.
@@ -348,7 +349,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_eval_queue.rest | 39,114 | 4,834.0 | 113.8 ps | 9.2 ps | 824 | 3 | 0 | 4207d82 | fails on 3 shorts at the die edge pins after 40 detailed routing iterations, on eight threads in 104 minutes; with the minimum delays of revision 8dc074b it stopped twice before detailed routing on its hold buffers, and with the constraints before that revision it failed twice on shorts at the die edge pins (K51) |
 | sgb_tree_array.rest | 41,183 | 5,045.2 | 59.1 ps | 3.5 ps | 9,230 | 0 | 0 | 5afec35 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_tree_lane.rest | 5,975 | 571.3 | 49.3 ps | 10.3 ps | 152 | 0 | 0 | 4207d82 | pass |
-| sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass |
+| sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass with the constraints before revision 8dc074b; with the current constraints, at revision ae65ff5, it stopped in the hold repair of CTS at the limit of 20 % of the instances (RSZ-0060), and the Makefile now allows it 40 % |
 | sgb_feature_tables | 58,308 | 8,176.4 | 26.5 ps | 7.7 ps | 2,174 | 0 | 0 | ae65ff5 | every net routed with no negative slack, with a core utilization of 30 %, in 47 minutes on eight threads at a peak of 21.4 GB; macro clocks outside the register arrivals (K50) |
 | sgb_feature_update.rest | 34,007 | 3,707.9 | 17.8 ps | 7.6 ps | 1,976 | 0 | 0 | b5570a0 | pass |
 | sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
