@@ -167,6 +167,9 @@ hold_percent_sgb_ram_1r1w := 40
 # to one leaf buffer came out of detailed routing slower, and a path from the read
 # hold register of the queue RAM to fault_o lost about 22 ps.
 hold_margin_sgb_ingress_buffer := 30
+# sgb_leaf_reduce kept -9.1 ps at BC at 10 ps, on a path between two registers of its
+# temporal metadata chain.
+hold_margin_sgb_leaf_reduce := 30
 
 # The macro placer found no place for the 18 program table macros of sgb_feature_tables
 # at 40 % (MPL-0040): its standard cells at the placement density of 0.55 and the

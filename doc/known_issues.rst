@@ -34,18 +34,20 @@ failure, so it does not fail the run.
 |        | sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16,       | synthesized cells add up to under 40,000,      |
 |        | sgb_model_store, sgb_feature_results, sgb_field_lane,        | because a layout of about 60,000 cells takes   |
 |        | sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer,                | about 18 GB of the machine's 24.               |
-|        | sgb_ingress_parser, sgb_feature_update.rest and              | sgb_leaf_reduce peaked at 23.5 GB and          |
-|        | sgb_error_mgr.rest pass. sgb_ingress_buffer, sgb_decision,   | sgb_context_mgr.rest at 22.5 GB, each alone,   |
-|        | sgb_context_ring, sgb_field_extractor.rest and               | and sgb_feature_tables at 21.4 GB. The         |
-|        | sgb_feature_tables route every net with no violation and no  | remaining layouts have not had the machine     |
-|        | negative slack and fail only the clock arrival check (K50).  | time yet.                                      |
+|        | sgb_ingress_parser, sgb_feature_update.rest and              | sgb_leaf_reduce peaked at 23.2 GB on six       |
+|        | sgb_error_mgr.rest pass. sgb_ingress_buffer, sgb_decision,   | threads, sgb_context_mgr.rest at 22.5 GB and   |
+|        | sgb_context_ring, sgb_field_extractor.rest and               | sgb_feature_tables at 21.4 GB on eight, each   |
+|        | sgb_feature_tables route every net with no violation and no  | alone. The remaining layouts have not had the  |
+|        | negative slack and fail only the clock arrival check (K50).  | machine time yet.                              |
 |        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
 |        | net with no negative slack and fails on 3 shorts at the die  |                                                |
 |        | edge pins (K51). sgb_feature_unit.rest fails after two       |                                                |
-|        | attempts (K49). sgb_leaf_reduce, sgb_context_mgr.rest and    |                                                |
-|        | sgb_ram_1r1w have no complete layout since revision 8dc074b. |                                                |
-|        | Their latest layouts are in the README's layout table, and   |                                                |
-|        | K47 describes the failure of sgb_context_mgr.rest there.     |                                                |
+|        | attempts (K49). sgb_leaf_reduce routes every net and fails   |                                                |
+|        | hold (K60). sgb_ram_1r1w stopped in CTS at its hold buffer   |                                                |
+|        | limit of 20 % at its first attempt, and the Makefile now     |                                                |
+|        | allows it 40 %. sgb_context_mgr.rest has no complete layout  |                                                |
+|        | since revision 8dc074b. Its latest layout is in the README's |                                                |
+|        | layout table, and K47 describes its failure there.           |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -217,8 +219,11 @@ failure, so it does not fail the run.
 |        | ps max slew limit, the worst at 345.9 ps. That of            | has not been added.                            |
 |        | sgb_error_mgr.rest at revision b4c6fbf shows 22 cell input   |                                                |
 |        | pins above the limit, the worst at 357.8 ps, and no          |                                                |
-|        | capacitance or fanout violation. That of                     |                                                |
-|        | sgb_field_extractor.rest at revision ae65ff5 shows 4 cell    |                                                |
+|        | capacitance or fanout violation. That of sgb_leaf_reduce at  |                                                |
+|        | revision ae65ff5 shows 27 pins above the limit, the worst at |                                                |
+|        | 399.9 ps, in the read hold logic of a leaf bank and at       |                                                |
+|        | output buffers, and no capacitance or fanout violation. That |                                                |
+|        | of sgb_field_extractor.rest at revision ae65ff5 shows 4 cell |                                                |
 |        | input pins in its field tables above the limit, the worst at |                                                |
 |        | 322.0 ps, and no capacitance or fanout violation. Those of   |                                                |
 |        | sgb_msg_framer, sgb_ingress_buffer, sgb_feature_update.rest  |                                                |
@@ -233,4 +238,13 @@ failure, so it does not fail the run.
 |        | while the Interface Specification (section 14.5) counts      | the slot. A rule for the order of the other    |
 |        | every word read. No test places two uncorrectable words on   | words was not written.                         |
 |        | one path, so the two have not been compared.                 |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K60    | sgb_leaf_reduce fails hold with the current constraints      | The hold repair runs with a target of 10 ps    |
+|        | (make pnr-unit UNIT=sgb_leaf_reduce). The first attempt, at  | before detailed routing, and the routed clock  |
+|        | revision ae65ff5 on six threads, routed every net with 0 DRC | and data wires of this path took more than     |
+|        | violations and setup slack 40.9 ps at WC, and kept hold      | that margin. The Makefile now gives the piece  |
+|        | slack -9.1 ps at BC on two endpoints (total -10.8 ps), from  | a target of 30 ps, as for sgb_ingress_buffer.  |
+|        | g_temporal[2].meta_q2[71] to g_temporal[3].meta_q1[71] of    |                                                |
+|        | its temporal metadata chain, with 76,100 cells, 5,618 hold   |                                                |
+|        | buffers, 65 minutes and 23.2 GB.                             |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
