@@ -29,25 +29,25 @@ failure, so it does not fail the run.
 |        | 8dc074b on and share hold across a port from revision        | not as one make pnr run, and a layout takes 5  |
 |        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over three hours here               |
 |        | out with them at revisions 5afec35, 4207d82, e695031,        | (sgb_tree_level took 3 h 25 min on four        |
-|        | 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5      | threads, sgb_error_mgr.rest 2 h 14 min on      |
-|        | (make pnr-unit, current flow settings), sgb_tree_array.rest, | eight). Two run side by side only when their   |
-|        | sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16,       | synthesized cells add up to under 40,000,      |
-|        | sgb_model_store, sgb_feature_results, sgb_field_lane,        | because a layout of about 60,000 cells takes   |
-|        | sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer,                | about 18 GB of the machine's 24.               |
-|        | sgb_ingress_parser, sgb_feature_update.rest and              | sgb_leaf_reduce peaked at 23.2 GB on six       |
-|        | sgb_error_mgr.rest pass. sgb_ingress_buffer, sgb_decision,   | threads, sgb_context_mgr.rest at 22.5 GB and   |
-|        | sgb_context_ring, sgb_field_extractor.rest and               | sgb_feature_tables at 21.4 GB on eight, each   |
+|        | 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5 and     | threads, sgb_error_mgr.rest 2 h 14 min on      |
+|        | 06b3e6c (make pnr-unit, current flow settings),              | eight). Two run side by side only when their   |
+|        | sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest,   | synthesized cells add up to under 40,000,      |
+|        | sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results,       | because a layout of about 60,000 cells takes   |
+|        | sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile,                | about 18 GB of the machine's 24.               |
+|        | sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest  | sgb_leaf_reduce peaked at 23.2 GB on six       |
+|        | and sgb_error_mgr.rest pass. sgb_ingress_buffer,             | threads, sgb_context_mgr.rest at 22.5 GB and   |
+|        | sgb_decision, sgb_context_ring, sgb_field_extractor.rest and | sgb_feature_tables at 21.4 GB on eight, each   |
 |        | sgb_feature_tables route every net with no violation and no  | alone. The remaining layouts have not had the  |
 |        | negative slack and fail only the clock arrival check (K50).  | machine time yet.                              |
 |        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
 |        | net with no negative slack and fails on 3 shorts at the die  |                                                |
 |        | edge pins (K51). sgb_feature_unit.rest fails after two       |                                                |
 |        | attempts (K49). sgb_leaf_reduce routes every net and fails   |                                                |
-|        | hold (K60). sgb_ram_1r1w stopped in CTS at its hold buffer   |                                                |
-|        | limit of 20 % at its first attempt, and the Makefile now     |                                                |
-|        | allows it 40 %. sgb_context_mgr.rest has no complete layout  |                                                |
-|        | since revision 8dc074b. Its latest layout is in the README's |                                                |
-|        | layout table, and K47 describes its failure there.           |                                                |
+|        | hold (K60). sgb_ram_1r1w routes every net and fails setup    |                                                |
+|        | after two attempts (K61). sgb_context_mgr.rest has no        |                                                |
+|        | complete layout since revision 8dc074b. Its latest layout is |                                                |
+|        | in the README's layout table, and K47 describes its failure  |                                                |
+|        | there.                                                       |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -223,15 +223,19 @@ failure, so it does not fail the run.
 |        | revision ae65ff5 shows 27 pins above the limit, the worst at |                                                |
 |        | 399.9 ps, in the read hold logic of a leaf bank and at       |                                                |
 |        | output buffers, and no capacitance or fanout violation. That |                                                |
-|        | of sgb_field_extractor.rest at revision ae65ff5 shows 4 cell |                                                |
-|        | input pins in its field tables above the limit, the worst at |                                                |
-|        | 322.0 ps, and no capacitance or fanout violation. Those of   |                                                |
-|        | sgb_msg_framer, sgb_ingress_buffer, sgb_feature_update.rest  |                                                |
-|        | and sgb_ingress_parser at revisions e695031, 3f54223,        |                                                |
-|        | b5570a0 and 083cb68, and of sgb_context_ring and             |                                                |
-|        | sgb_feature_tables at revision ae65ff5, show no slew,        |                                                |
-|        | capacitance or fanout violation. The other layouts' finish   |                                                |
-|        | reports have not been read for these checks.                 |                                                |
+|        | of sgb_ram_1r1w at revision 06b3e6c shows 32 pins above the  |                                                |
+|        | limit, the worst at 364.9 ps, at the inputs of buffers that  |                                                |
+|        | placement inserted, among them the write address tree of its |                                                |
+|        | worst setup path, and no capacitance or fanout violation.    |                                                |
+|        | That of sgb_field_extractor.rest at revision ae65ff5 shows 4 |                                                |
+|        | cell input pins in its field tables above the limit, the     |                                                |
+|        | worst at 322.0 ps, and no capacitance or fanout violation.   |                                                |
+|        | Those of sgb_msg_framer, sgb_ingress_buffer,                 |                                                |
+|        | sgb_feature_update.rest and sgb_ingress_parser at revisions  |                                                |
+|        | e695031, 3f54223, b5570a0 and 083cb68, and of                |                                                |
+|        | sgb_context_ring and sgb_feature_tables at revision ae65ff5, |                                                |
+|        | show no slew, capacitance or fanout violation. The other     |                                                |
+|        | layouts' finish reports have not been read for these checks. |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K58    | The reference model counts and queues only the first         | The model stops at the first word, which is    |
 |        | uncorrectable node or leaf word on one evaluation's path,    | enough to suppress the evaluation and affect   |
@@ -247,4 +251,21 @@ failure, so it does not fail the run.
 |        | g_temporal[2].meta_q2[71] to g_temporal[3].meta_q1[71] of    |                                                |
 |        | its temporal metadata chain, with 76,100 cells, 5,618 hold   |                                                |
 |        | buffers, 65 minutes and 23.2 GB.                             |                                                |
++--------+--------------------------------------------------------------+------------------------------------------------+
+| K61    | sgb_ram_1r1w (the evaluation queue storage, 4 words of 2,190 | The split path rows of we_i and waddr_i give   |
+|        | bits) fails setup after two attempts with the current        | the RAM 600 ps to the enables of 8,760 word    |
+|        | constraints (make pnr-unit UNIT=sgb_ram_1r1w). The first, at | register bits, and the hold buffers that every |
+|        | revision ae65ff5, stopped in the hold repair of CTS at the   | write data bit takes raise the utilization to  |
+|        | limit of 20 % of the instances with 9,757 hold buffers       | 47.9 %. The driving part has room (the queue's |
+|        | (RSZ-0060). The second, at revision 06b3e6c with a limit of  | 216 ps after head_pop_i at 1,200 ps, the error |
+|        | 40 %, placed 12,593 hold buffers, routed every net with 0    | manager's 488 ps), so an earlier split gives   |
+|        | DRC violations and hold slack 6.2 ps at BC, and missed setup | the RAM the time it lacks by arithmetic. It    |
+|        | at WC by 36.6 ps (total -1,405.8 ps on 99 endpoints), with   | was not made, because it changes the output    |
+|        | 61,457 cells, 47.9 % utilization, 46 minutes on eight        | budgets of sgb_eval_queue.rest and             |
+|        | threads and 19.6 GB. Its worst path runs from waddr_i[0],    | sgb_error_mgr.rest, whose layouts would have   |
+|        | which arrives at 2,475 ps by its split path row, through the | to be run again.                               |
+|        | input buffer, three buffers of the address tree and the word |                                                |
+|        | enable to mem_q[0][319]. With the constraints before         |                                                |
+|        | revision 8dc074b it passed with 18.0 ps and 8,226 hold       |                                                |
+|        | buffers (revision 0d2aede).                                  |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+

@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5), 22 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision, sgb_context_ring, sgb_field_extractor.rest and sgb_feature_tables route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). sgb_leaf_reduce routes every net and fails hold at BC by 9.1 ps at its first attempt (K60). sgb_ram_1r1w stopped in CTS at the hold buffer limit at its first attempt. sgb_context_mgr.rest has only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5 and 06b3e6c), 23 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision, sgb_context_ring, sgb_field_extractor.rest and sgb_feature_tables route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). sgb_leaf_reduce routes every net and fails hold at BC by 9.1 ps at its first attempt (K60). sgb_ram_1r1w routes every net and fails setup by 36.6 ps after two attempts (K61). sgb_context_mgr.rest has only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -320,7 +320,8 @@ each such bit takes hold buffers. The CTS
 repair of sgb_tree_array.rest placed 9,192 hold buffers, 29 % of its instances, that of
 sgb_feature_unit.rest stopped at the limit of 20 % with 5,747 at revision b5570a0 (RSZ-0060)
 and placed 9,376 with the limit of 40 % at revision b4c6fbf, that of sgb_ram_1r1w stopped
-at the limit of 20 % with 9,757 at revision ae65ff5 (RSZ-0060), and the other two keep the limit that they needed with the minimum delays of revision 8dc074b.
+at the limit of 20 % with 9,757 at revision ae65ff5 (RSZ-0060) and placed 12,593 with the
+limit of 40 % at revision 06b3e6c, and the other two keep the limit that they needed with the minimum delays of revision 8dc074b.
 
 These settings hold from revision 8f1cfe1 on. The earlier settings placed the pins on M4 and
 M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 ps.
@@ -329,7 +330,7 @@ The constraints changed at revision 8dc074b, which timed a unit's rst_ni (a fals
 before) and left hold across a port to the receiving side (input minimum delay 0, output
 50 ps), and again at revision 5afec35, which shares it (input 40 ps, output 10 ps), as Port delays
 and split paths gives above. The rows at revisions 5afec35, 4207d82, e695031, 3f54223,
-b5570a0, 083cb68, b4c6fbf, 5d8f0fb and ae65ff5 were laid out with the current constraints. The RTL of
+b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5 and 06b3e6c were laid out with the current constraints. The RTL of
 their units is that of the current revision, and the revisions differ otherwise in the core
 utilization of sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223
 on), in the hold buffer limit and core utilization of sgb_feature_unit.rest, in the RTL of
@@ -351,7 +352,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 | sgb_eval_queue.rest | 39,114 | 4,834.0 | 113.8 ps | 9.2 ps | 824 | 3 | 0 | 4207d82 | fails on 3 shorts at the die edge pins after 40 detailed routing iterations, on eight threads in 104 minutes; with the minimum delays of revision 8dc074b it stopped twice before detailed routing on its hold buffers, and with the constraints before that revision it failed twice on shorts at the die edge pins (K51) |
 | sgb_tree_array.rest | 41,183 | 5,045.2 | 59.1 ps | 3.5 ps | 9,230 | 0 | 0 | 5afec35 | pass, with a hold buffer limit of 40 % of the instances |
 | sgb_tree_lane.rest | 5,975 | 571.3 | 49.3 ps | 10.3 ps | 152 | 0 | 0 | 4207d82 | pass |
-| sgb_ram_1r1w | 57,067 | 8,290.8 | 18.0 ps | 3.3 ps | 8,226 | 0 | 0 | 0d2aede | pass with the constraints before revision 8dc074b; with the current constraints, at revision ae65ff5, it stopped in the hold repair of CTS at the limit of 20 % of the instances (RSZ-0060), and the Makefile now allows it 40 % |
+| sgb_ram_1r1w | 61,457 | 8,610.7 | -36.6 ps | 6.2 ps | 12,645 | 0 | 0 | 06b3e6c | fails setup after two attempts with the current constraints, the second with a hold buffer limit of 40 % of the instances, by 36.6 ps at WC (total -1,405.8 ps on 99 endpoints) from waddr_i to the word registers, in 46 minutes on eight threads at a peak of 19.6 GB; the first, at revision ae65ff5, stopped in the hold repair of CTS at the limit of 20 % (RSZ-0060); it passed with the constraints before revision 8dc074b (K61) |
 | sgb_feature_tables | 58,308 | 8,176.4 | 26.5 ps | 7.7 ps | 2,174 | 0 | 0 | ae65ff5 | every net routed with no negative slack, with a core utilization of 30 %, in 47 minutes on eight threads at a peak of 21.4 GB; macro clocks outside the register arrivals (K50) |
 | sgb_feature_update.rest | 34,007 | 3,707.9 | 17.8 ps | 7.6 ps | 1,976 | 0 | 0 | b5570a0 | pass |
 | sgb_feature_results | 5,405 | 497.5 | 135.0 ps | 7.4 ps | 34 | 0 | 0 | 4207d82 | pass |
