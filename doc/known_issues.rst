@@ -29,25 +29,24 @@ failure, so it does not fail the run.
 |        | 8dc074b on and share hold across a port from revision        | not as one make pnr run, and a layout takes 5  |
 |        | 5afec35 on (input minimum delay 40 ps, output 10 ps). Laid   | minutes to over three hours here               |
 |        | out with them at revisions 5afec35, 4207d82, e695031,        | (sgb_tree_level took 3 h 25 min on four        |
-|        | 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5 and     | threads, sgb_error_mgr.rest 2 h 14 min on      |
-|        | 06b3e6c (make pnr-unit, current flow settings),              | eight). Two run side by side only when their   |
+|        | 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5,        | threads, sgb_error_mgr.rest 2 h 14 min on      |
+|        | 06b3e6c and 984a17f (make pnr-unit, current flow settings),  | eight). Two run side by side only when their   |
 |        | sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest,   | synthesized cells add up to under 40,000,      |
 |        | sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results,       | because a layout of about 60,000 cells takes   |
 |        | sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile,                | about 18 GB of the machine's 24.               |
-|        | sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest  | sgb_leaf_reduce peaked at 23.2 GB on six       |
+|        | sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest  | sgb_leaf_reduce peaked at 23.7 GB on six       |
 |        | and sgb_error_mgr.rest pass. sgb_ingress_buffer,             | threads, sgb_context_mgr.rest at 22.5 GB and   |
-|        | sgb_decision, sgb_context_ring, sgb_field_extractor.rest and | sgb_feature_tables at 21.4 GB on eight, each   |
-|        | sgb_feature_tables route every net with no violation and no  | alone. The remaining layouts have not had the  |
-|        | negative slack and fail only the clock arrival check (K50).  | machine time yet.                              |
-|        | sgb_tree_level fails (K43). sgb_eval_queue.rest routes every |                                                |
-|        | net with no negative slack and fails on 3 shorts at the die  |                                                |
-|        | edge pins (K51). sgb_feature_unit.rest fails after two       |                                                |
-|        | attempts (K49). sgb_leaf_reduce routes every net and fails   |                                                |
-|        | hold (K60). sgb_ram_1r1w routes every net and fails setup    |                                                |
-|        | after two attempts (K61). sgb_context_mgr.rest has no        |                                                |
-|        | complete layout since revision 8dc074b. Its latest layout is |                                                |
-|        | in the README's layout table, and K47 describes its failure  |                                                |
-|        | there.                                                       |                                                |
+|        | sgb_decision, sgb_context_ring, sgb_field_extractor.rest,    | sgb_feature_tables at 21.4 GB on eight, each   |
+|        | sgb_feature_tables and sgb_leaf_reduce route every net with  | alone. The remaining layouts have not had the  |
+|        | no violation and no negative slack and fail only the clock   | machine time yet.                              |
+|        | arrival check (K50). sgb_tree_level fails (K43).             |                                                |
+|        | sgb_eval_queue.rest routes every net with no negative slack  |                                                |
+|        | and fails on 3 shorts at the die edge pins (K51).            |                                                |
+|        | sgb_feature_unit.rest fails after two attempts (K49).        |                                                |
+|        | sgb_ram_1r1w routes every net and fails setup after two      |                                                |
+|        | attempts (K61). sgb_context_mgr.rest has no complete layout  |                                                |
+|        | since revision 8dc074b. Its latest layout is in the README's |                                                |
+|        | layout table, and K47 describes its failure there.           |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -220,9 +219,9 @@ failure, so it does not fail the run.
 |        | sgb_error_mgr.rest at revision b4c6fbf shows 22 cell input   |                                                |
 |        | pins above the limit, the worst at 357.8 ps, and no          |                                                |
 |        | capacitance or fanout violation. That of sgb_leaf_reduce at  |                                                |
-|        | revision ae65ff5 shows 27 pins above the limit, the worst at |                                                |
-|        | 399.9 ps, in the read hold logic of a leaf bank and at       |                                                |
-|        | output buffers, and no capacitance or fanout violation. That |                                                |
+|        | revision 984a17f shows 29 pins above the limit, the worst at |                                                |
+|        | 412.9 ps, at output buffers and in the read hold logic of    |                                                |
+|        | the leaf banks, and no capacitance or fanout violation. That |                                                |
 |        | of sgb_ram_1r1w at revision 06b3e6c shows 32 pins above the  |                                                |
 |        | limit, the worst at 364.9 ps, at the inputs of buffers that  |                                                |
 |        | placement inserted, among them the write address tree of its |                                                |
@@ -242,15 +241,6 @@ failure, so it does not fail the run.
 |        | while the Interface Specification (section 14.5) counts      | the slot. A rule for the order of the other    |
 |        | every word read. No test places two uncorrectable words on   | words was not written.                         |
 |        | one path, so the two have not been compared.                 |                                                |
-+--------+--------------------------------------------------------------+------------------------------------------------+
-| K60    | sgb_leaf_reduce fails hold with the current constraints      | The hold repair runs with a target of 10 ps    |
-|        | (make pnr-unit UNIT=sgb_leaf_reduce). The first attempt, at  | before detailed routing, and the routed clock  |
-|        | revision ae65ff5 on six threads, routed every net with 0 DRC | and data wires of this path took more than     |
-|        | violations and setup slack 40.9 ps at WC, and kept hold      | that margin. The Makefile now gives the piece  |
-|        | slack -9.1 ps at BC on two endpoints (total -10.8 ps), from  | a target of 30 ps, as for sgb_ingress_buffer.  |
-|        | g_temporal[2].meta_q2[71] to g_temporal[3].meta_q1[71] of    |                                                |
-|        | its temporal metadata chain, with 76,100 cells, 5,618 hold   |                                                |
-|        | buffers, 65 minutes and 23.2 GB.                             |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K61    | sgb_ram_1r1w (the evaluation queue storage, 4 words of 2,190 | The split path rows of we_i and waddr_i give   |
 |        | bits) fails setup after two attempts with the current        | the RAM 600 ps to the enables of 8,760 word    |
