@@ -35,18 +35,17 @@ failure, so it does not fail the run.
 |        | sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results,       | because a layout of about 60,000 cells takes   |
 |        | sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile,                | about 18 GB of the machine's 24.               |
 |        | sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest  | sgb_leaf_reduce peaked at 23.7 GB on six       |
-|        | and sgb_error_mgr.rest pass. sgb_ingress_buffer,             | threads, sgb_context_mgr.rest at 22.5 GB and   |
-|        | sgb_decision, sgb_context_ring, sgb_field_extractor.rest,    | sgb_feature_tables at 21.4 GB on eight, each   |
-|        | sgb_feature_tables and sgb_leaf_reduce route every net with  | alone. The remaining layouts have not had the  |
-|        | no violation and no negative slack and fail only the clock   | machine time yet.                              |
+|        | and sgb_error_mgr.rest pass. sgb_ingress_buffer,             | threads, sgb_context_mgr.rest at 21.6 GB on    |
+|        | sgb_decision, sgb_context_ring, sgb_field_extractor.rest,    | six threads, and sgb_feature_tables at 21.4 GB |
+|        | sgb_feature_tables and sgb_leaf_reduce route every net with  | on eight, each alone.                          |
+|        | no violation and no negative slack and fail only the clock   |                                                |
 |        | arrival check (K50). sgb_tree_level fails (K43).             |                                                |
 |        | sgb_eval_queue.rest routes every net with no negative slack  |                                                |
 |        | and fails on 3 shorts at the die edge pins (K51).            |                                                |
 |        | sgb_feature_unit.rest fails after two attempts (K49).        |                                                |
 |        | sgb_ram_1r1w routes every net and fails setup after two      |                                                |
-|        | attempts (K61). sgb_context_mgr.rest has no complete layout  |                                                |
-|        | since revision 8dc074b. Its latest layout is in the README's |                                                |
-|        | layout table, and K47 describes its failure there.           |                                                |
+|        | attempts (K61). sgb_context_mgr.rest routes every net and    |                                                |
+|        | fails setup (K47).                                           |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K3     | The context manager proof (make formal, ctx harness) checks  | The symbol table, state and SCB RAMs answer    |
 |        | which version a lookup resolves, not the words it returns,   | with free data in the proof. Checking the      |
@@ -102,20 +101,25 @@ failure, so it does not fail the run.
 |        | variants with heartbeats or two held quote packets did not   | it 205 times and the proofs leaf_token and     |
 |        | reach it.                                                    | tree_token cover the credit rule.              |
 +--------+--------------------------------------------------------------+------------------------------------------------+
-| K47    | sgb_context_mgr.rest fails setup after two attempts with the | The hold repair pads the port paths into the   |
-|        | current flow settings (make pnr-unit                         | macros, whose clock pins are not balanced with |
-|        | UNIT=sgb_context_mgr.rest). The first was killed by the      | the registers (K50), and the padding lands on  |
-|        | out-of-memory killer in detailed routing beside another      | the short part of the split path. On the       |
-|        | layout, after global routing with setup slack -20.8 ps at    | routed layouts the ring's part of this path    |
-|        | WC. The second, alone on the machine at revision 6f558cc,    | takes 1,368 ps and the manager's 1,108 ps with |
-|        | routed every net with 0 DRC violations and hold slack 3.3 ps | its macro skew, so the split path row of       |
-|        | at BC, and kept setup slack -58.4 ps at WC (total -291.3     | state_write_ctx was set again from them (ring  |
-|        | ps), with 56,080 cells, 41.5 % utilization and 1,798 hold    | 1,700 ps, manager 1,375 ps, revision 119f92d). |
-|        | buffers; its peak was 22.5 GB. The worst path runs from the  | The piece has not been laid out with it.       |
-|        | cut port state_write_ctx[20] through eleven hold buffers     |                                                |
-|        | (about 330 ps) and the epoch ECC encoder to wd_in of a state |                                                |
-|        | RAM macro. Its macro clock pins lie outside the register     |                                                |
-|        | clock arrivals after CTS and after detailed routing (K50).   |                                                |
+| K47    | sgb_context_mgr.rest fails setup after three attempts (make  | The hold repair pads the paths into the state  |
+|        | pnr-unit UNIT=sgb_context_mgr.rest). With the current        | RAM macros, whose clock pins are not balanced  |
+|        | constraints, at revision 984a17f alone on six threads, it    | with the registers (K50), and on the worst     |
+|        | routed every net with 0 DRC violations and hold slack 7.0 ps | path the padding is several times the miss.    |
+|        | at BC, and kept setup slack -93.2 ps at WC (total -130.3 ps  | The split path row of state_write_ctx was set  |
+|        | on 4 endpoints), with 57,079 cells, 41.5 % utilization, 994  | from the routed layouts at revision 119f92d    |
+|        | hold buffers, 68 minutes and a peak of 21.6 GB. Its worst    | (ring 1,700 ps, manager 1,375 ps). Macro       |
+|        | path runs from the unit port wb_valid_i (input delay 937.5   | clocks balanced with the registers would       |
+|        | ps) through the lookup and the state write select, then      | remove the padding; that was not made.         |
+|        | twelve hold buffers (about 470 ps) and the epoch ECC         |                                                |
+|        | encoder, to wd_in of a state RAM macro. The other three      |                                                |
+|        | failing endpoints were not read. With the constraints before |                                                |
+|        | revision 8dc074b the first attempt was killed by the         |                                                |
+|        | out-of-memory killer in detailed routing beside another      |                                                |
+|        | layout, and the second, at revision 6f558cc, kept -58.4 ps   |                                                |
+|        | (total -291.3 ps) from the cut port state_write_ctx[20]      |                                                |
+|        | through eleven hold buffers to the same encoder and macro.   |                                                |
+|        | The macro clock pins lie outside the register clock arrivals |                                                |
+|        | after CTS and after detailed routing (K50).                  |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K49    | sgb_feature_unit.rest fails after two attempts with the      | The pins sit on every track of M4 and of M6,   |
 |        | current constraints (make pnr-unit                           | and of M5 and M7, so a wire that cannot leave  |
@@ -226,15 +230,18 @@ failure, so it does not fail the run.
 |        | limit, the worst at 364.9 ps, at the inputs of buffers that  |                                                |
 |        | placement inserted, among them the write address tree of its |                                                |
 |        | worst setup path, and no capacitance or fanout violation.    |                                                |
-|        | That of sgb_field_extractor.rest at revision ae65ff5 shows 4 |                                                |
-|        | cell input pins in its field tables above the limit, the     |                                                |
-|        | worst at 322.0 ps, and no capacitance or fanout violation.   |                                                |
-|        | Those of sgb_msg_framer, sgb_ingress_buffer,                 |                                                |
-|        | sgb_feature_update.rest and sgb_ingress_parser at revisions  |                                                |
-|        | e695031, 3f54223, b5570a0 and 083cb68, and of                |                                                |
-|        | sgb_context_ring and sgb_feature_tables at revision ae65ff5, |                                                |
-|        | show no slew, capacitance or fanout violation. The other     |                                                |
-|        | layouts' finish reports have not been read for these checks. |                                                |
+|        | That of sgb_context_mgr.rest at revision 984a17f shows 8     |                                                |
+|        | pins in its state path above the limit, the worst at 338.6   |                                                |
+|        | ps, and no capacitance or fanout violation. That of          |                                                |
+|        | sgb_field_extractor.rest at revision ae65ff5 shows 4 cell    |                                                |
+|        | input pins in its field tables above the limit, the worst at |                                                |
+|        | 322.0 ps, and no capacitance or fanout violation. Those of   |                                                |
+|        | sgb_msg_framer, sgb_ingress_buffer, sgb_feature_update.rest  |                                                |
+|        | and sgb_ingress_parser at revisions e695031, 3f54223,        |                                                |
+|        | b5570a0 and 083cb68, and of sgb_context_ring and             |                                                |
+|        | sgb_feature_tables at revision ae65ff5, show no slew,        |                                                |
+|        | capacitance or fanout violation. The other layouts' finish   |                                                |
+|        | reports have not been read for these checks.                 |                                                |
 +--------+--------------------------------------------------------------+------------------------------------------------+
 | K58    | The reference model counts and queues only the first         | The model stops at the first word, which is    |
 |        | uncorrectable node or leaf word on one evaluation's path,    | enough to suppress the evaluation and affect   |

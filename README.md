@@ -246,7 +246,7 @@ contain no wire delay.
 | Feature unit alone at full size after synthesis, slow corner, no wire load | 320 MHz | 446,361 cells, 23,145 flops, 18 macros, 51,520 um2, worst setup slack 330.7 ps (552,753 cells and -70.2 ps with the update program in flops) | make synth-unit UNIT=sgb_feature_unit |
 | Field extractor alone at full size after synthesis, slow corner, no wire load | 320 MHz | 92,794 cells, 8,232 flops, 8 macros, 12,003 um2, worst setup slack 348.3 ps from a host read of a TYPE word to its write-back (151,965 cells and 398.8 ps with the field table in flops) | make synth-unit UNIT=sgb_field_extractor |
 | Other units, each alone at full size after synthesis, slow corner, no wire load | 320 MHz | worst setup slack: sgb_regfile 1,177.9 ps (13,203 cells), sgb_model_store 622.7 ps (3,704 cells), sgb_leaf_reduce 110.7 ps (32 macros), sgb_context_mgr 180.4 ps; sgb_tree_array not run to the end | make synth-unit UNIT=name |
-| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5, 06b3e6c and 984a17f), 23 of 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision, sgb_context_ring, sgb_field_extractor.rest, sgb_feature_tables and sgb_leaf_reduce route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). sgb_ram_1r1w routes every net and fails setup by 36.6 ps after two attempts (K61). sgb_context_mgr.rest has only layouts with earlier constraints (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
+| Place and route, unit by unit and piece by piece at reduced size (4 lanes, 256 instruments), slow (WC) and fast (BC) corners | 320 MHz, every net routed, no router DRC violation, no negative setup or hold slack | With the current constraints (revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5, 06b3e6c and 984a17f), all 24 units and pieces have been laid out. Thirteen pass (sgb_tree_array.rest, sgb_feature_lane, sgb_tree_lane.rest, sgb_fp_fma_bf16, sgb_model_store, sgb_feature_results, sgb_field_lane, sgb_fp_mul_bf16, sgb_regfile, sgb_msg_framer, sgb_ingress_parser, sgb_feature_update.rest, sgb_error_mgr.rest). sgb_ingress_buffer, sgb_decision, sgb_context_ring, sgb_field_extractor.rest, sgb_feature_tables and sgb_leaf_reduce route every net with no violation and no negative slack and fail only the clock arrival check (K50). sgb_tree_level fails on 4 router violations at the die edge pins and a setup slack of -16.7 ps (K43). sgb_eval_queue.rest routes every net with no negative slack and fails on 3 shorts at the die edge pins (K51). sgb_feature_unit.rest fails after two attempts, the second stopped in detailed routing with 120 violations at the die edge pins (K49). sgb_ram_1r1w routes every net and fails setup by 36.6 ps after two attempts (K61). sgb_context_mgr.rest routes every net and fails setup by 93.2 ps (K47) (Layout, below, and Known Issues, K2) | make pnr-unit UNIT=name |
 | Gate-level reset from unknown state in Icarus, reduced netlist of make synth (4 lanes, 256 instruments, 1,369,164 cells, 131,518 flops, 165 macros) from the revision before the release read (the shared RAM package, the split token type, the unit type packages and the shared node type came after it and change no behaviour at the ports) | every control output known after reset | passed: no X or Z on s_axis_tready_o, m_axis_tvalid_o, m_axis_tlast_o, the AXI4-Lite ready and valid outputs or irq_o in 1,025 cycles after reset; cell models 95 s, Icarus compile 82 s at 4.3 GB, run 203 s at 1.2 GB | make gls |
 | Gate-level test_basic in Verilator, same netlist | test_basic passes with the expected records of RTL simulation | passed: 73,398 cycles, 2 records, 0 errors, latency 70 cycles as in RTL simulation; 43 unit blocks built apart as libraries in 1,732 s (largest process 1.8 GB, three at a time), top build and simulation 671 s at 1.4 GB (about 188 cycles/s), about 47 min in all on a shared machine | make gls |
 
@@ -329,15 +329,15 @@ M5 two tracks apart, ran CTS without the balancing step and repaired hold to 20 
 The constraints changed at revision 8dc074b, which timed a unit's rst_ni (a false path
 before) and left hold across a port to the receiving side (input minimum delay 0, output
 50 ps), and again at revision 5afec35, which shares it (input 40 ps, output 10 ps), as Port delays
-and split paths gives above. The rows at revisions 5afec35, 4207d82, e695031, 3f54223,
-b5570a0, 083cb68, b4c6fbf, 5d8f0fb, ae65ff5, 06b3e6c and 984a17f were laid out with the current constraints. The RTL of
+and split paths gives above. Every row of the following table was laid out with the current
+constraints, at revisions 5afec35, 4207d82, e695031, 3f54223, b5570a0, 083cb68, b4c6fbf,
+5d8f0fb, ae65ff5, 06b3e6c and 984a17f. The RTL of
 their units is that of the current revision, and the revisions differ otherwise in the core
 utilization of sgb_tree_level (25 % at 4207d82) and sgb_ingress_buffer (20 % from 3f54223
-on), in the hold buffer limit and core utilization of sgb_feature_unit.rest, in the RTL of
-other units (sgb_decision changed at 5d8f0fb), and in documents and tests. The older rows have the constraints before revision 8dc074b, whose hold figures
-assume the earlier minimum delays and which time no recovery or removal, and they do not
-stand for the current design (Known Issues,
-K2). The following table gives the latest layout of each unit and
+on), in the hold buffer limit and core utilization of sgb_feature_unit.rest, in the hold
+buffer limit of sgb_ram_1r1w (40 % from 06b3e6c) and the hold repair target of
+sgb_leaf_reduce (30 ps from 984a17f), in the RTL of
+other units (sgb_decision changed at 5d8f0fb), and in documents and tests. The following table gives the latest layout of each unit and
 piece by make pnr-unit UNIT=name at the revision named, every one of them with the current
 settings unless its row says otherwise. Cells include the buffers of timing repair, hold buffers those of both hold repairs.
 
@@ -345,7 +345,7 @@ settings unless its row says otherwise. Cells include the buffers of timing repa
 |---|---|---|---|---|---|---|---|---|---|
 | sgb_tree_level | 19,684 | 7,265.5 | -16.7 ps | 2.7 ps | 630 | 4 | 0 | e695031 | fails after three attempts with the current constraints, the last at 40 % after 40 detailed routing iterations with 3 shorts on M7 between feature_i pins at the bottom die edge and a spacing violation on M2 between feature_i[3519] and a bank macro, and setup at WC by 16.7 ps from writeback_code_i[66] to a bank macro, in 3 h 25 min on four threads at 11.0 GB; macro clocks outside the register arrivals (K43, K50) |
 | sgb_leaf_reduce | 81,421 | 51,904.4 | 109.4 ps | 14.6 ps | 5,815 | 0 | 0 | 984a17f | every net routed with no negative slack, at the second attempt with the current constraints, with a hold repair target of 30 ps, in 65 minutes on six threads at a peak of 23.7 GB; the first, at revision ae65ff5 with 10 ps, kept -9.1 ps of hold slack at BC; macro clocks outside the register arrivals (K50) |
-| sgb_context_mgr.rest | 56,080 | 41,026.0 | -58.4 ps | 3.3 ps | 1,798 | 0 | 0 | 6f558cc | fails setup after two attempts with the current settings, the first killed by the out-of-memory killer in detailed routing beside another layout; macro clocks outside the register arrivals (K47, K50); the state_write_ctx row has since been set from the routed layouts and the piece has not been laid out with it |
+| sgb_context_mgr.rest | 57,079 | 41,102.0 | -93.2 ps | 7.0 ps | 994 | 0 | 0 | 984a17f | fails setup by 93.2 ps at WC (total -130.3 ps on 4 endpoints) from wb_valid_i through twelve hold buffers and the epoch ECC encoder to a state RAM macro, in 68 minutes on six threads at a peak of 21.6 GB; with the constraints before revision 8dc074b it failed twice, the better by 58.4 ps at 6f558cc; macro clocks outside the register arrivals (K47, K50) |
 | sgb_feature_lane | 9,835 | 968.5 | 230.6 ps | 5.9 ps | 160 | 0 | 0 | 5afec35 | pass |
 | sgb_fp_fma_bf16 | 5,963 | 665.8 | 112.7 ps | 8.4 ps | 166 | 0 | 0 | 4207d82 | pass |
 | sgb_field_extractor.rest | 48,694 | 6,512.7 | 17.3 ps | 7.1 ps | 4,628 | 0 | 0 | ae65ff5 | every net routed with no negative slack, in 38 minutes on eight threads at a peak of 15.6 GB; macro clocks outside the register arrivals (K50) |
@@ -372,16 +372,15 @@ The clock arrivals of the units and pieces with macros, laid out with the curren
 are given in the following table, earliest to latest in ps, after CTS and after detailed
 routing. The rows of sgb_tree_level, sgb_ingress_buffer and sgb_decision come from their layouts at
 revisions e695031, 3f54223 and 5d8f0fb, those of sgb_context_ring,
-sgb_field_extractor.rest and sgb_feature_tables from their layouts at revision ae65ff5, that of
-sgb_leaf_reduce from its layout at revision 984a17f, and the others from the latest layouts
-with the constraints before revision 8dc074b.
+sgb_field_extractor.rest and sgb_feature_tables from their layouts at revision ae65ff5, and those of
+sgb_leaf_reduce and sgb_context_mgr.rest from their layouts at revision 984a17f.
 
 | Unit or piece | Stage | Registers WC | Macros WC | Registers BC | Macros BC |
 |---|---|---|---|---|---|
 | sgb_tree_level | CTS | 239.5 to 283.8 | 234.5 to 274.6 | 162.4 to 200.1 | 186.3 to 223.4 |
 | sgb_tree_level | detailed routing | 176.5 to 200.0 | 132.5 to 197.8 | 107.7 to 125.1 | 92.2 to 158.2 |
-| sgb_context_mgr.rest | CTS | 543.1 to 705.9 | 603.5 to 725.1 | 363.8 to 505.1 | 437.0 to 563.4 |
-| sgb_context_mgr.rest | detailed routing | 395.7 to 464.5 | 319.5 to 430.8 | 235.3 to 287.2 | 205.5 to 315.5 |
+| sgb_context_mgr.rest | CTS | 530.2 to 697.2 | 603.6 to 725.3 | 353.9 to 497.1 | 437.1 to 563.5 |
+| sgb_context_mgr.rest | detailed routing | 394.5 to 463.4 | 329.3 to 438.8 | 232.3 to 287.0 | 206.9 to 325.5 |
 | sgb_ingress_buffer | CTS | 204.5 to 240.6 | 193.6 to 203.2 | 132.9 to 164.8 | 141.2 to 149.5 |
 | sgb_ingress_buffer | detailed routing | 158.1 to 181.8 | 168.1 to 175.7 | 92.3 to 111.1 | 116.7 to 123.6 |
 | sgb_context_ring | CTS | 391.1 to 441.1 | 338.3 to 396.1 | 259.0 to 300.6 | 235.6 to 284.2 |
