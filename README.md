@@ -108,7 +108,7 @@ jobs and the other two builds two each. The plain unit tests and then the CI mut
 and the mutants' equivalence proofs start before their tests. make formal runs three of its
 proofs, cover tasks and simulations at a time, the longest first. Verilator builds go through
 ccache (Debian package ccache), so a mutant build recompiles only what its fault changes, and
-the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision 6f4b671 with JOBS=4 on an 8-core machine beside a layout of eight threads, took 4,436 s (74 minutes). Lint, elaboration, 15 unit tests, 239 coverage runs (the 224 top-level runs and the unit tests, all passing), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 772 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 927 s after the start) passed, but its coverage report failed, because ten model cover points that the new scrub tests hit were missing from dv/coverage/cover_points.txt. The next revision adds them, and the report of that revision run on the same coverage data passed. The run before, at revision 49bcc40, passed in 4,075 s. The run at revision ef5d93f on the idle machine with one job per core took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 174 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
+the harness builds of make formal compile the Verilator run-time library once. The last run of `.ci/run` on a clean clone, at revision 60c386f with JOBS=8 on the otherwise idle 8-core machine, passed in 1,524 s: lint, elaboration, 15 unit tests, 239 coverage runs (the 224 top-level runs and the unit tests, all passing), all eleven proofs, the four cover runs and eleven Verilator runs of make formal (the context manager and fault queue proofs are reported as unbounded, and the two token credit harnesses are unbounded proofs by k-induction at depth 2, which a run of make formal alone reported; a cover run is reported as reached, not as a proof; 659 s) and 41 of 41 mutant rows (38 caught, M06 and M12 proved equivalent, M09 waived; done 408 s after the start). The run before, at revision ae65ff5 with JOBS=3 beside a layout, passed in 3,664 s. The run at revision ef5d93f on the idle machine with one job per core took 655 s. The coverage report passed with line coverage 99.9%, branch coverage 99.4% and all 174 required cover points of the test plan hit, six of them RTL cover properties, and 31 of 31 RTL cover properties in all (Test Plan, section 3.4). The two Murphi models passed in their latest run of make model, on two threads beside other work (load average about 12): the message model explored 10,864,140 states in 185 s and the pipeline model 4,660,419 states in 254 s (the same states in 102 s and 142 s in an earlier run).
 
 ## Port delays and split paths
 
